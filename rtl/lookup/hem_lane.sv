@@ -21,6 +21,7 @@ module hem_lane
     input  hem_mnt_root_t                       mnt_root_i,
     output hem_tap_root_t                       tap_root_o,
     input  hem_mnt_default_t                    mnt_default_i,
+    output hem_tap_default_t                    tap_default_o,
     input  hem_mnt_node_t [1:0][MAX_STAGES-1:0] mnt_node_i,
     output hem_tap_node_t [1:0][MAX_STAGES-1:0] tap_node_o,
     output hem_ovf_query_t                      ovf_query_o,

@@ -348,6 +348,11 @@ package hem_pkg;
     hem_root_t root;
   } hem_tap_root_t;
 
+  typedef struct packed {
+    logic         valid;
+    hem_default_t dflt;
+  } hem_tap_default_t;
+
   // Probe injected in the bubble of slot 0, one per lane.
   typedef struct packed {
     logic              valid;

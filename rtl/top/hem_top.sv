@@ -138,6 +138,7 @@ module hem_top
   hem_ovf_query_t [1:0]                        ovf_query;
   hem_ovf_result_t [1:0]                       ovf_result;
   hem_tap_root_t [1:0]                         tap_root;
+  hem_tap_default_t [1:0]                      tap_default;
   hem_tap_node_t [1:0][1:0][MAX_STAGES-1:0]    tap_node;
   hem_probe_rsp_t [1:0]                        probe_rsp;
   hem_ovf_probe_rsp_t                          ovf_probe_rsp;
@@ -162,6 +163,7 @@ module hem_top
         .mnt_root_i   (mnt_root),
         .tap_root_o   (tap_root[lane]),
         .mnt_default_i(mnt_default),
+        .tap_default_o(tap_default[lane]),
         .mnt_node_i   (mnt_node),
         .tap_node_o   (tap_node[lane]),
         .ovf_query_o  (ovf_query[lane]),
@@ -427,6 +429,7 @@ module hem_top
       .wave_o         (wave),
       .wave_done_i    (wave_done),
       .tap_root_i     (tap_root),
+      .tap_default_i  (tap_default),
       .tap_node_i     (tap_node),
       .probe_rsp_i    (probe_rsp),
       .ovf_probe_rsp_i(ovf_probe_rsp)

@@ -36,6 +36,7 @@ module hem_tree_engine
     output hem_wave_t                                wave_o,
     input  logic                                     wave_done_i,
     input  hem_tap_root_t [1:0]                      tap_root_i,
+    input  hem_tap_default_t [1:0]                   tap_default_i,
     input  hem_tap_node_t [1:0][1:0][MAX_STAGES-1:0] tap_node_i,
     input  hem_probe_rsp_t [1:0]                     probe_rsp_i,
     input  hem_ovf_probe_rsp_t                       ovf_probe_rsp_i
