@@ -1,0 +1,587 @@
+Hematite-LPM interface specification
+====================================
+
+Hematite-LPM answers longest-prefix-match lookups on two lanes and applies
+route commands that software places in rings in host memory. This note
+specifies what is seen at the ports and registers. It is the reference for
+the testbench and the reference model.
+
+We use these terms throughout:
+
+- A *route* is ``(family, vrf, prefix, length, next_hop)``. IPv4 lengths are
+  0 to 32 and IPv6 lengths 0 to 128.
+- A *command* inserts or deletes one route.
+- A *frame* is ten clock cycles. Its first cycle is the *reserved slot*.
+
+Clock and reset
+---------------
+
+There is one clock, ``clk``, and one reset, ``rst_n``, which is asynchronous
+and active low. Every port, including both AXI ports, is synchronous to
+``clk``.
+
+Internally ``rst_n`` is asserted at once and released through a two-stage
+synchronizer, so the block leaves reset on the second rising edge of ``clk``
+after ``rst_n`` rises. While the block is in reset no port accepts a
+transfer: ``req_ready_o``, ``s_axil_awready``, ``s_axil_wready`` and
+``s_axil_arready`` are low, and ``rsp_valid_o``, ``s_axil_bvalid``,
+``s_axil_rvalid``, every AXI4 manager valid and ``irq_o`` are low.
+
+Reset clears every register to the value in the register table, empties the
+command queues and drops any command in progress. Completions that were not
+yet written are lost, and an AXI4 transaction in flight at the reset is
+abandoned, so software must not assert reset while the manager port has an
+outstanding transaction unless the interconnect is reset with it.
+
+After reset the block runs *init*. It writes every word of every node
+memory with an empty node, invalidates every root and default entry, clears
+the overflow table, maps every VRF to partition 0 and fills the free lists.
+Init takes one cycle per word of the deepest node memory (22,103 cycles in
+the reduced configuration and 78,996 at full size, plus a few cycles).
+``STATUS.INIT_DONE`` is set when it ends.
+
+- During init both lanes hold ``req_ready_o`` low and no command is fetched.
+- The register port accepts accesses from the first cycle after reset,
+  including during init. A ring may be configured and enabled during init.
+  Fetching starts when init is done.
+- The first cycle in which a lane can accept a request is the first cycle
+  after init in which it is not in the reserved slot.
+
+Lookup lanes
+------------
+
+Each lane has a request port with ``valid`` and ``ready`` and a response port
+with ``valid`` only. The lane types are the package types ``hem_req_t`` and
+``hem_rsp_t``, and the top takes them as type parameters.
+
+.. list-table:: Lane ports (index 0 and 1)
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Description
+   * - ``req_valid_i[l]``
+     - in
+     - request valid
+   * - ``req_ready_o[l]``
+     - out
+     - the lane accepts a request in this cycle
+   * - ``req_i[l]``
+     - in
+     - request ``{tag[15:0], vrf[11:0], family, key[127:0]}``
+   * - ``rsp_valid_o[l]``
+     - out
+     - response valid, no backpressure
+   * - ``rsp_o[l]``
+     - out
+     - response ``{tag[15:0], status[1:0], length[7:0], next_hop[19:0]}``
+
+A request is accepted in a cycle in which both ``req_valid_i`` and
+``req_ready_o`` are high. ``req_ready_o`` does not depend on
+``req_valid_i``. It is low in the reserved slot of every frame, during reset
+and during init, and high in every other cycle. Both lanes therefore accept
+in nine cycles of ten, together, and the reserved slots of the two lanes
+fall in the same cycle.
+
+``family`` is 0 for IPv4 and 1 for IPv6. An IPv4 key is held in
+``key[31:0]``. An IPv6 key is the 128-bit address with its first bit in
+``key[127]``. Bits of ``key`` outside the family's address are ignored. A
+``vrf`` at or above the configured number of VRFs is looked up as an empty
+VRF and answers miss.
+
+Every accepted request gives exactly one response on the same lane, exactly
+30 cycles after the cycle in which it was accepted, for both families and
+every status. Responses therefore leave each lane in request order. A cycle
+without an accepted request gives no response 30 cycles later. The tag is
+returned unchanged.
+
+.. list-table:: Response status
+   :header-rows: 1
+
+   * - ``status``
+     - Name
+     - ``length``
+     - ``next_hop``
+   * - 1
+     - hit: the longest route of the VRF and family that contains the key has
+       length 1 or more
+     - its length, 1 to 128
+     - its next hop
+   * - 2
+     - default: no such route, but the VRF has a default route (length 0) in
+       this family
+     - 0
+     - the default route's next hop
+   * - 0
+     - miss: no route of any length contains the key
+     - 0
+     - 0
+   * - 3
+     - error: a word read for this lookup had an uncorrectable error
+     - 0
+     - 0
+
+A route ``p/L`` contains a key when the first ``L`` bits of the key equal the
+first ``L`` bits of ``p``. The longest route that contains the key wins, and
+IPv6 routes longer than /64 compete with the shorter ones on equal terms.
+The two families of one VRF are separate tables.
+
+Commands
+--------
+
+Software writes commands into a command ring in host memory and reads
+completions from a completion ring. Each partition has its own pair of
+rings. The block fetches commands through the AXI4 manager port, executes
+them one at a time in the order of each ring, and writes one completion per
+command.
+
+Command format
+~~~~~~~~~~~~~~
+
+A command is 32 bytes, naturally aligned, little endian (byte 0 is bits 7:0
+of the first 128-bit beat).
+
+.. list-table:: Command
+   :header-rows: 1
+
+   * - Bytes
+     - Bits
+     - Field
+   * - 0 to 15
+     - 127:0
+     - ``prefix``, in the same alignment as a request key
+   * - 16 to 19
+     - 19:0
+     - ``next_hop``. Bits 31:20 are reserved and must be 0
+   * - 20 to 21
+     - 11:0
+     - ``vrf``. Bits 15:12 are reserved and must be 0
+   * - 22
+     - 7:0
+     - ``length``
+   * - 23
+     - 0
+     - ``family``, 0 for IPv4 and 1 for IPv6
+   * - 23
+     - 7:4
+     - ``opcode``, 1 insert, 2 delete
+   * - 24 to 31
+     - 63:0
+     - ``cookie``, returned in the completion
+
+Bits of ``prefix`` beyond ``length`` are ignored. An insert of a route that
+exists with the same family, VRF, prefix and length replaces its next hop.
+
+Completion format
+~~~~~~~~~~~~~~~~~
+
+A completion is 16 bytes, written in one 128-bit beat.
+
+.. list-table:: Completion
+   :header-rows: 1
+
+   * - Bytes
+     - Bits
+     - Field
+   * - 0 to 7
+     - 63:0
+     - ``cookie`` of the command
+   * - 8
+     - 7:0
+     - ``status``
+   * - 9
+     - 7:0
+     - partition number
+   * - 15
+     - 7
+     - ``phase``. Bits not listed are written as 0
+
+.. list-table:: Command status
+   :header-rows: 1
+
+   * - Code
+     - Name
+     - Meaning
+   * - 0
+     - success
+     - the command took effect
+   * - 1
+     - not found
+     - a delete named a route that does not exist. Nothing was written
+   * - 2
+     - cap exceeded
+     - the partition's cap of node words would be exceeded. Nothing was
+       written
+   * - 3
+     - no space
+     - a node memory has no free word for the partition. Nothing was written
+   * - 4
+     - tree full
+     - the VRF's tree would need a level above its top. Nothing was written
+   * - 5
+     - overflow full
+     - the IPv6 overflow table has no free entry. Nothing was written
+   * - 6
+     - bad command
+     - bad opcode, an IPv4 length above 32, an IPv6 length above 128, a VRF
+       at or above the number of VRFs, or a VRF not mapped to the ring's
+       partition. Nothing was written
+   * - 7
+     - ECC error
+     - an uncorrectable error in both copies of a word was found before the
+       first write. Nothing was written
+   * - 8
+     - partly applied
+     - an uncorrectable error in both copies was found after the first write.
+       The VRF is marked faulted and the interrupt is raised
+   * - 9
+     - unsupported
+     - the command needs a node split, merge or borrow, or a range rewrite
+       over more than one node, which this release does not perform. Nothing
+       was written
+
+A refused command changes no table, no node usage and no route count.
+
+Rings
+~~~~~
+
+A ring holds 2\ :sup:`n` entries for ``n`` from 1 to 15, at a base address
+aligned to the ring's size in bytes. Indices run from 0 to 2\ :sup:`n` - 1
+and wrap.
+
+- The command ring is empty when ``CMD_CONS`` equals ``CMD_PROD``. Software
+  writes a command at index ``CMD_PROD`` and then writes ``CMD_PROD`` + 1
+  (modulo the size) to the ``CMD_PROD`` register, which is the doorbell.
+  Software must keep one entry free, so the ring is full when ``CMD_PROD`` +
+  1 equals ``CMD_CONS``.
+- The block advances ``CMD_CONS`` past a command once it has been read.
+  ``CMD_CONS`` only tells software that the entry may be reused. It says
+  nothing about completion.
+- The block writes completions at ``CPL_PROD`` and advances it. It keeps one
+  entry free and writes only while ``CPL_PROD`` + 1 differs from
+  ``CPL_CONS``. Software reads completions and writes the index of the next
+  one it will read to ``CPL_CONS``.
+- The phase bit of the completions of the first pass over the ring is 1, of
+  the second pass 0, and so on. Software clears the ring memory before it
+  enables the ring, and a completion is new when its phase bit equals the
+  phase software expects.
+- A ring is configured while ``CTRL.ENABLE`` of its partition is 0. Setting
+  ``ENABLE`` resets ``CMD_CONS``, ``CPL_PROD`` and the phase to their reset
+  values. Clearing ``ENABLE`` stops fetching. Commands already fetched still
+  run and their completions are still written.
+
+The block reads commands with INCR bursts of 128-bit beats and writes each
+completion as a single beat with every strobe set. ``AxCACHE`` is 0 and
+``AxPROT`` is 0. Reads and writes may be outstanding at once, and IDs are
+not used to reorder anything software can see.
+
+AXI errors and restart
+~~~~~~~~~~~~~~~~~~~~~~
+
+An SLVERR or DECERR response on the manager port stops the partition whose
+ring was being accessed. Other partitions continue.
+
+- On a read error, fetching stops. The command whose read failed is not
+  consumed, so ``CMD_CONS`` points at it. Commands fetched before the error
+  run to their end.
+- On a write error, the completion is kept and every later completion of
+  that partition waits behind it, in order.
+- The partition's ``STATUS.STOPPED`` is set with the response code in
+  ``STATUS.ERROR_RESP``, and ``IRQ_STATUS.RING_ERROR`` is set.
+- Software restarts the partition by writing 1 to ``CTRL.RESTART``. Fetching
+  resumes at ``CMD_CONS`` and the kept completions are written again, in
+  order.
+
+Commands that were already fetched are never dropped by an AXI error. A
+command is therefore never executed twice unless software writes it twice.
+
+Partitions
+----------
+
+Every VRF belongs to one partition. Only commands from that partition's
+ring may change the VRF. After init every VRF belongs to partition 0.
+
+A write of ``MAP_PARTITION`` moves the VRF selected by ``MAP_VRF`` to
+another partition. The write is refused, and nothing changes, unless the
+VRF is empty (no route of any length in either family) and no command for
+it is queued, suspended or running. A refused write sets
+``MAP_STATUS.REFUSED`` and ``IRQ_STATUS.MAP_REFUSED``. A taken write clears
+``MAP_STATUS.REFUSED``. The write response is returned after the decision
+is made.
+
+Update bandwidth is shared among partitions by deficit round robin. Each
+partition has a weight (``WEIGHT``, 1 to 255) and ``MAX_WEIGHT`` must be
+set to the largest weight in use. A command runs as one step, or as several
+steps when it rewrites a long range. A step that held the update engine for
+``f`` frames costs ``f`` times ``MAX_WEIGHT``, and every visit of the
+arbiter adds the partition's weight to its credit. A partition with a queued
+or suspended command is served at most ``ceil(C / w)`` rounds after it
+becomes eligible, where ``C`` is the cost of the longest step in frames and
+``w`` its weight, and a round lasts at most the sum over the other
+partitions of their weight plus ``C`` frames.
+
+A partition is eligible only while its completion ring has room for a
+completion of every command it has started. A partition whose software
+stops reading completions stops on its own, and other partitions continue.
+
+Node memory is shared by reservation and cap. Each partition has a
+reservation of words per node memory, which is always available to it, and
+a cap. A command that would take a partition past its cap completes with
+cap exceeded before anything is written. A reservation write is refused
+(``IRQ_STATUS.RESV_REFUSED``) when the sum of the unused reservations plus
+the maintenance reserve would exceed the words not in use.
+
+Ordering
+--------
+
+These rules cover every case where two requests meet on one resource.
+
+- Lookups on one lane are answered in the order accepted. The two lanes are
+  independent, and a lookup on lane 0 and one on lane 1 accepted in the same
+  cycle see the same table.
+- Every lookup sees the table as it was before a command or as it is after
+  it, never a mix. A lookup accepted after a completion has been written to
+  host memory sees the table with that command applied. A lookup accepted
+  while a command is in progress sees either table.
+- Commands of one partition take effect and complete in ring order.
+  Commands of different partitions touch disjoint VRFs and may interleave.
+- A map write and a command for the same VRF cannot overlap, because the map
+  write is refused while a command for the VRF is queued or running. A
+  command fetched after a map write is checked against the new map.
+- Two register writes take effect in the order of their write responses.
+  A register read returns the value after every write whose response has
+  been returned.
+
+Registers
+---------
+
+The register port is AXI4-Lite with 32-bit data and a 16-bit address. Every
+access completes with OKAY, including accesses to unmapped addresses, which
+read 0 and ignore writes. Byte strobes are honoured on writable registers.
+The software view is ``include/hem_regs.h``.
+
+.. list-table:: Global registers
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Description
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x48454D01
+     - block identifier
+   * - 0x004
+     - ``VRFS``
+     - RO
+     - configured
+     - number of VRFs
+   * - 0x008
+     - ``PARTITIONS``
+     - RO
+     - configured
+     - number of partitions
+   * - 0x00C
+     - ``STATUS``
+     - RO
+     - 0
+     - bit 0 ``INIT_DONE``
+   * - 0x010
+     - ``IRQ_STATUS``
+     - RW1C
+     - 0
+     - bit 0 ``CPL`` (a completion was written), bit 1 ``RING_ERROR``, bit 2
+       ``MAP_REFUSED``, bit 3 ``ECC``, bit 4 ``RESV_REFUSED``
+   * - 0x014
+     - ``IRQ_ENABLE``
+     - RW
+     - 0
+     - same bits. ``irq_o`` is high while any enabled status bit is set
+   * - 0x018
+     - ``MAX_WEIGHT``
+     - RW
+     - 1
+     - bits 7:0, the largest partition weight in use
+   * - 0x01C
+     - ``SCRUB_PERIOD``
+     - RW
+     - 16
+     - bits 7:0, one frame in this many is given to the scrubber
+   * - 0x020
+     - ``MAP_VRF``
+     - RW
+     - 0
+     - bits 11:0, the VRF that ``MAP_PARTITION`` accesses
+   * - 0x024
+     - ``MAP_PARTITION``
+     - RW
+     - 0
+     - bits 3:0. A write asks to move ``MAP_VRF`` to this partition. A read
+       returns the partition of ``MAP_VRF``
+   * - 0x028
+     - ``MAP_STATUS``
+     - RO
+     - 0
+     - bit 1 ``REFUSED``, the last map write was refused
+   * - 0x02C
+     - ``RING_STOPPED``
+     - RO
+     - 0
+     - bit ``p`` is ``STATUS.STOPPED`` of partition ``p``
+
+Each partition ``p`` has a block of registers at 0x100 + 0x40 * ``p``.
+
+.. list-table:: Partition registers
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Description
+   * - 0x00
+     - ``CMD_BASE_LO``
+     - RW
+     - 0
+     - command ring base, bits 31:0. Bits 4:0 read as 0
+   * - 0x04
+     - ``CMD_BASE_HI``
+     - RW
+     - 0
+     - command ring base, bits 63:32
+   * - 0x08
+     - ``CMD_SIZE``
+     - RW
+     - 1
+     - bits 3:0, ``n`` for a ring of 2\ :sup:`n` commands
+   * - 0x0C
+     - ``CMD_PROD``
+     - RW
+     - 0
+     - bits 15:0, producer index and doorbell
+   * - 0x10
+     - ``CMD_CONS``
+     - RO
+     - 0
+     - bits 15:0, consumer index
+   * - 0x14
+     - ``CPL_BASE_LO``
+     - RW
+     - 0
+     - completion ring base, bits 31:0. Bits 3:0 read as 0
+   * - 0x18
+     - ``CPL_BASE_HI``
+     - RW
+     - 0
+     - completion ring base, bits 63:32
+   * - 0x1C
+     - ``CPL_SIZE``
+     - RW
+     - 1
+     - bits 3:0, ``n`` for a ring of 2\ :sup:`n` completions
+   * - 0x20
+     - ``CPL_PROD``
+     - RO
+     - 0
+     - bits 15:0, producer index
+   * - 0x24
+     - ``CPL_CONS``
+     - RW
+     - 0
+     - bits 15:0, consumer index
+   * - 0x28
+     - ``WEIGHT``
+     - RW
+     - 1
+     - bits 7:0, arbitration weight. 0 is taken as 1
+   * - 0x2C
+     - ``CTRL``
+     - RW
+     - 0
+     - bit 0 ``ENABLE``. Bit 1 ``RESTART`` reads 0, and writing 1 restarts
+       a stopped partition
+   * - 0x30
+     - ``STATUS``
+     - RO
+     - 0
+     - bit 0 ``STOPPED``, bits 2:1 ``ERROR_RESP``, bit 3 ``PHASE`` (the phase
+       of the next completion)
+
+Writes to ``CMD_BASE``, ``CMD_SIZE``, ``CPL_BASE`` and ``CPL_SIZE`` while
+``ENABLE`` is 1 are ignored. An index written outside the ring is taken
+modulo the ring size.
+
+Tables and capacity
+-------------------
+
+Each VRF and family has one B-tree of range endpoints. IPv4 trees have six
+levels of nodes with up to 15 entries, and IPv6 trees eight levels of nodes
+with up to 7 entries. A route of length 1 to 32 (IPv4) or 1 to 64 (IPv6)
+takes one or two entries. IPv6 routes of length 65 to 128 go to a 512-entry
+overflow table shared by all VRFs. The default route of each VRF and family
+is held apart.
+
+One VRF is guaranteed 561,735 IPv4 entries (about 280K routes) and 152,950
+IPv6 entries (about 76K routes) before its tree is full, when node memory
+allows. Every non-root node is at least half full after any command
+sequence, which means at least 7 entries for IPv4 and 3 for IPv6.
+
+Node memory is sized for the worst spread of the routes over the VRFs. A
+level ``k`` above the leaves holds at most ``N / ((m + 1)^(k + 1) - 1)``
+non-root nodes for ``N`` entries and a minimum fill of ``m``, plus one root
+for each VRF and a reserve of two words.
+
+.. list-table:: Node words per level memory
+   :header-rows: 1
+
+   * - Stage
+     - IPv4 full
+     - IPv6 full
+     - IPv4 reduced
+     - IPv6 reduced
+   * - 0
+     - none
+     - 4,100
+     - none
+     - 259
+   * - 1
+     - none
+     - 4,106
+     - none
+     - 262
+   * - 2
+     - 4,100
+     - 4,130
+     - 258
+     - 274
+   * - 3
+     - 4,114
+     - 4,226
+     - 260
+     - 322
+   * - 4
+     - 4,226
+     - 4,612
+     - 274
+     - 515
+   * - 5
+     - 5,124
+     - 6,178
+     - 386
+     - 1,298
+   * - 6
+     - 12,420
+     - 12,836
+     - 1,298
+     - 4,627
+   * - 7 (leaves)
+     - 78,996
+     - 47,788
+     - 9,620
+     - 22,103
+
+The full size holds 256K IPv4 and 64K IPv6 routes over 4,096 VRFs in 16
+partitions. The reduced size holds a 32K-prefix table per family over 256
+VRFs in 4 partitions.
