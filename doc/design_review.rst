@@ -1,0 +1,136 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had only the
+requirements and the plan. They worked concrete cases through it and
+reported faults they could show. A second reading of the plan and the
+requirements added cases S1 to S4. The table keeps each case that held for
+the plan, the fix and what covers it. "Not yet covered" names what is
+missing.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - Per-VRF counters in one single-port RAM per lane need 19 accesses in
+       a ten-cycle frame, and back-to-back lookups of one VRF read a stale
+       count.
+     - serious
+     - One-read one-write counter array with a same-VRF bypass. Host reads
+       use the read port in the bubble.
+     - Not yet covered. Counters are not built.
+   * - R2
+     - A walk chunk limited only by write frames lets one covering insert
+       probe thousands of leaves while every other partition waits.
+     - serious
+     - A chunk is bounded by every frame the step holds the engine.
+     - Not yet covered. The range walk over several nodes is not built.
+   * - R3
+     - A partition whose host stops draining completions blocks the engine,
+       drops a completion or needs an unbounded buffer.
+     - serious
+     - A partition is eligible only while its completion ring has a place
+       for every command it has started. The place is taken at the first
+       grant.
+     - Scheduler unit test (full completion ring) and the top-level test of
+       a full completion ring on one partition while another runs.
+   * - R4
+     - A VRF moved to another partition while a walk is suspended lets the
+       resumed walk write stale next hops, and node accounts move.
+     - serious
+     - A map write is refused and flagged unless the VRF is empty and no
+       command for it is queued, suspended or running.
+     - VRF map unit test and the top-level map refusal test.
+   * - R5
+     - An uncorrectable error found after a delete's walk has written is
+       reported as nothing written.
+     - serious
+     - Status partly applied, the VRF marked faulted, interrupt raised.
+       Before the first write the status is ECC error.
+     - Not yet covered. SECDED is not built. The status codes are defined.
+   * - R6
+     - At the proof size an insert whose boundary and start entry each split
+       a leaf is admitted from separate paths, then needs a root split after
+       the boundary is written.
+     - serious
+     - Admission applies both insertions in order to the captured paths and
+       decides tree full before any write.
+     - Not yet covered. Splits are not built. An insert that needs a split
+       completes unsupported with nothing written, checked by the engine
+       unit test.
+   * - R7
+     - A quantum of one frame per weight unit gives a flooding partition
+       four steps per turn, so a victim waits more than twice its unloaded
+       latency.
+     - serious
+     - A visit runs at most one step while the deficit is positive. A step
+       costs its frames times the largest weight.
+     - Scheduler unit test (flooding partition). The top-level isolation
+       measurement is in the test plan.
+   * - R8
+     - The grant bound ignores a deficit driven far below zero by a step
+       dearer than the quantum, and the scrubber's frames.
+     - serious
+     - The bound counts ``ceil(C / w)`` rounds, the round length and the
+       scrubber's frames.
+     - Scheduler unit test checks every grant against the bound. The formal
+       proof is not yet written.
+   * - R9
+     - Seven IPv6 levels fill at about 19K routes in one VRF loaded in
+       address order.
+     - serious
+     - Eight IPv6 levels. IPv4 memories sit on stages 2 to 7.
+     - Lane unit test and top-level tests use eight IPv6 stages. The
+       tree-full load test needs splits and is not yet covered.
+   * - R10
+     - A shadow word between allocation and link, and the maintenance
+       reserve, belong to none of tree, free list and deferred free.
+     - minor
+     - The reserve is a floor on the free list. A word counts as tree from
+       allocation to unlink.
+     - Allocator unit test checks free plus deferred plus allocated equals
+       the class depth. The formal proof is not yet written.
+   * - R11
+     - A walk costs about three frames per leaf, not two.
+     - minor
+     - Budget three frames per leaf, or 1.5 with sibling fetch.
+     - Not yet covered. The range walk is not built.
+   * - S1
+     - An AXI error during a suspended insert drops it. The host sends it
+       again, the engine sees the start entry and treats it as a replace,
+       and the boundary keeps a stale next hop.
+     - serious
+     - An AXI error stops fetching only. Every fetched command runs to its
+       end and its completion is kept until it can be written. Restart
+       resumes fetching at ``CMD_CONS``.
+     - Host unit test and the top-level AXI error and restart test.
+   * - S2
+     - Class depths set from minimum fill run out when routes are spread
+       over many VRFs, because every VRF has a root that may hold one entry.
+     - serious
+     - Each level is sized for the worst spread, with one root per VRF and
+       the reserve. The depths are listed in the specification.
+     - The depths follow from the rule in the interface specification.
+       A load test over many VRFs needs splits and is not yet covered.
+   * - S3
+     - A lone partition of weight 1 with the largest weight at 100 waits
+       about 500 visits between steps while the engine idles.
+     - serious
+     - When no eligible partition has a positive deficit, every eligible
+       deficit advances by many rounds in one cycle.
+     - Scheduler unit test (idle engine, weight 1 against 100).
+   * - S4
+     - Raising a reservation after the pool is in use leaves it
+       unallocatable, and reservations may sum past the class depth.
+     - serious
+     - A reservation write is refused and flagged when the unused
+       reservations plus the maintenance reserve would exceed the words not
+       in use.
+     - Not yet covered. Reservations and caps are not built. The rule is in
+       the interface specification and the case is in the test plan.
