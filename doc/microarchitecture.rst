@@ -1,0 +1,199 @@
+Hematite-LPM microarchitecture
+==============================
+
+The engine keeps the sorted range endpoints of every VRF and family in a
+B-tree with one node per SRAM word. Two lanes search the trees in a fixed
+pipeline, and a maintenance sequencer applies route updates in a reserved
+cycle of every ten-cycle frame, so lookups never stall and never see a half
+applied update.
+
+.. code-block:: text
+
+              lane 0 requests                       lane 1 requests
+                    |                                     |
+   +----------------v----------------+  +----------------v----------------+
+   | ingress, root table (replica 0) |  | ingress, root table (replica 1) |
+   | stage 0 .. stage 7              |  | stage 0 .. stage 7              |
+   |   level memories (replica 0)    |  |   level memories (replica 1)    |
+   | result, default table           |  | result, default table           |
+   +----------------+----------------+  +----------------+----------------+
+                    |        ^  overflow table  ^         |
+                    v        +------ (shared) --+         v
+               responses              ^              responses
+                                      | writes, probes, taps
+                          +-----------+-----------+
+                          | maintenance sequencer |
+                          +-----------+-----------+
+                                      | waves
+   AXI4-Lite --> registers    +-------+--------+     allocator, VRF map
+   AXI4 <------> ring engine ->  queues -> scheduler -> tree update engine
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Module
+     - Work
+   * - Frame
+     - ``hem_frame``
+     - slot counter, slot 0 is the reserved cycle
+   * - Lane
+     - ``hem_lane``
+     - ingress, root table, eight ``hem_level_stage`` instances, result
+   * - Level stage
+     - ``hem_level_stage``
+     - memory read, correction register, compare and child select
+   * - Level memory
+     - ``hem_level_mem``
+     - one class, packs the node into the narrowest word
+   * - Overflow table
+     - ``hem_ovf_table``
+     - 512 IPv6 routes above /64, one compare pipeline per lane
+   * - Maintenance sequencer
+     - ``hem_maint_seq``
+     - init writes, then one wave at a time
+   * - Registers
+     - ``hem_host_regs``
+     - AXI4-Lite register file, map access, interrupt
+   * - Ring engine
+     - ``hem_ring_engine``
+     - command fetch and completion writes on AXI4
+   * - Command queues
+     - ``hem_cmd_queue``
+     - a few commands per partition
+   * - Scheduler
+     - ``hem_sched``
+     - deficit round robin, completion credits, suspended commands
+   * - Allocator
+     - ``hem_alloc``
+     - free lists per class, admission, deferred free
+   * - VRF map
+     - ``hem_vrf_map``
+     - partition and route count per VRF
+   * - Tree update engine
+     - ``hem_tree_engine``
+     - probes, node edits, completions
+
+Lane timing
+-----------
+
+Cycle 0 is the cycle in which a request is accepted. Every memory on the
+lookup path is read in one fixed cycle, so the bubble of slot 0 passes each
+memory in one known cycle of every frame. That cycle is the memory's
+maintenance slot.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Work
+   * - 0
+     - request accepted
+   * - 1
+     - root table read, overflow entries sampled by the compare
+   * - 3 + 3s
+     - stage ``s`` memory read (stages 0 to 7)
+   * - 4 + 3s
+     - memory output registered, where SECDED correction will sit
+   * - 5 + 3s
+     - compare ``{key, code}`` with every entry, rank, candidate and child
+   * - 26
+     - default table read
+   * - 27 to 29
+     - merge of overflow, tree and default answers, status, output register
+   * - 30
+     - response valid
+
+A stage compares the lookup key with all entries at once. The rank ``r`` is
+the number of entries not above ``{key, code}``, where a lookup uses the
+greatest code so it lands after every entry at its own address. The
+candidate becomes entry ``r - 1`` and the next node is child ``r``. The
+candidate that leaves the last stage is the tree answer, because a deeper
+candidate is always greater than a shallower one.
+
+Waves
+-----
+
+The update engine hands the sequencer one *wave* at a time. A wave carries
+up to three memory operations and two probes. The sequencer takes it in a
+slot-0 cycle and presents each operation to its memory in that memory's
+maintenance slot, which is exactly when the bubble passes it. A lookup ahead
+of the bubble reads every memory before the wave's writes and a lookup
+behind it reads every memory after them, so the writes of one wave are seen
+together.
+
+A probe rides the bubble down a lane and compares the full ``{addr, code}``
+key. The lane shows every word the probe reads on its taps, so the engine
+captures the whole search path in one wave. The two lanes read their own
+replicas, so one wave can carry two different probes. An insert of
+``s/L`` probes ``{s, L}`` on lane 0 and ``{e+1, 0}`` on lane 1.
+
+The next wave is taken only after the previous one has left the last stage,
+so the engine sees the result of its probe before it decides its writes.
+
+Update path
+-----------
+
+1. The ring engine fetches commands from rings whose queue has room, in
+   round robin, and pushes them into the partition's queue.
+2. The scheduler picks a partition by deficit round robin and grants one
+   step. It takes a completion place for the command at its first grant.
+3. The engine checks the command, reads the partition of its VRF from the
+   VRF map, and probes the tree, the overflow table or the default table.
+4. The engine asks the allocator for every word the command may need, at
+   once, and refuses the command before any write if one is missing.
+5. The engine writes in one or more waves and hands the completion to the
+   ring engine after the last write wave has passed the last stage.
+6. Words that a command unlinks go to deferred free and return to their
+   free list after the pipeline has drained.
+
+This release edits one leaf word per tree command. An insert into a leaf
+with room, a replace, a delete that leaves the leaf at least half full, the
+first insert into an empty tree and the delete that empties a root leaf are
+all single-wave edits. A command that needs a split, merge, borrow or a
+rewrite over several nodes completes as unsupported and writes nothing.
+
+Memories
+--------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Memory
+     - Copies
+     - Words
+     - Word
+   * - Level memory, IPv4, stages 2 to 7
+     - 2
+     - per class
+     - count, 15 entries of 90 bits, 16 child pointers (none in leaves)
+   * - Level memory, IPv6, stages 0 to 7
+     - 2
+     - per class
+     - count, 7 entries of 125 bits, 8 child pointers (none in leaves)
+   * - Root table
+     - 2
+     - 2 x VRFs
+     - valid, stage, pointer
+   * - Default table
+     - 2
+     - 2 x VRFs
+     - valid, next hop
+   * - Overflow table
+     - 1, flops
+     - 512
+     - valid, VRF, prefix, length, next hop
+   * - Free lists
+     - 1
+     - per class
+     - node pointer
+   * - VRF map
+     - 1
+     - VRFs
+     - partition, route count
+
+Every array over 4,096 bits is tiled from ASAP7 fakeram macros inside
+``hem_ram_sp``. Smaller arrays are flops.
