@@ -1,0 +1,115 @@
+SHELL := /bin/bash
+.SHELLFLAGS := -o pipefail -c
+.DEFAULT_GOAL := all
+
+include tools/tools.mk
+
+BUILD := build
+JOBS ?= $(shell nproc)
+
+# DESIGN
+RTL_LIST ?= rtl/hem.f
+TOP ?= hem_top
+# Simulation models of the SRAM macros. Synthesis keeps every module they
+# declare as a black box.
+MODELS ?= $(wildcard dv/models/*.sv dv/models/*.v)
+MACROS = $(shell sed -n 's/^[[:space:]]*module[[:space:]]\+\([A-Za-z_][A-Za-z0-9_]*\).*/\1/p' $(MODELS) /dev/null)
+
+# Shipped builds and their configuration
+BUILDS ?= full reduced
+CFG_full :=
+CFG_reduced := hem_pkg::HEM_CFG_REDUCED
+
+# Verilator takes no structure on -G, so the reduced build has a lint top
+VLT_TOP_full = $(TOP)
+VLT_TOP_reduced = hem_top_reduced
+VLT_FILES_reduced = lint/hem_top_reduced.sv
+
+# LINT
+VERILATOR_LINT = verilator --lint-only --quiet -Wall lint/verilator.vlt
+SLANG_LINT = slang -q -Wextra -Wconversion -Wunused -Werror -f lint/slang.args
+
+LINT_RUNS := $(foreach build,$(BUILDS),$(foreach mode,sim synth,\
+  lint-verilator-$(build)-$(mode) lint-slang-$(build)-$(mode)))
+DEFINE_sim :=
+DEFINE_synth := SYNTHESIS
+VLT_WAIVERS_sim := lint/verilator_sim.vlt
+VLT_WAIVERS_synth :=
+
+.PHONY: all lint test elab synth mutants check-tools clean $(LINT_RUNS)
+
+all: lint test elab
+
+# TOOLS
+check-tools:
+	@missing=""; \
+	for tool in verilator slang python3 g++ shuf $(TOOLS); do \
+	  command -v $$tool >/dev/null || missing="$$missing $$tool"; \
+	done; \
+	if [ -n "$$missing" ]; then echo "error: not found:$$missing (see tools/README.rst)"; exit 1; fi; \
+	verilator --version; slang --version; $(TOOL_VERSIONS)
+
+lint: $(LINT_RUNS)
+
+$(BUILD)/lint $(BUILD)/elab $(BUILD)/synth:
+	mkdir -p $@
+
+# Target names: lint-TOOL-BUILD-MODE
+lint_build = $(word 3,$(subst -, ,$(1)))
+lint_mode = $(word 4,$(subst -, ,$(1)))
+
+$(filter lint-verilator-%,$(LINT_RUNS)): lint-verilator-%: | $(BUILD)/lint
+	@echo "== $@"
+	$(VERILATOR_LINT) $(VLT_WAIVERS_$(call lint_mode,$@)) \
+	  --top-module $(VLT_TOP_$(call lint_build,$@)) \
+	  $(addprefix +define+,$(DEFINE_$(call lint_mode,$@))) \
+	  -f $(RTL_LIST) $(MODELS) $(VLT_FILES_$(call lint_build,$@)) 2>&1 | tee $(BUILD)/lint/$@.log
+
+$(filter lint-slang-%,$(LINT_RUNS)): lint-slang-%: | $(BUILD)/lint
+	@echo "== $@"
+	$(SLANG_LINT) --top $(TOP) \
+	  $(addprefix -G CFG=,$(CFG_$(call lint_build,$@))) \
+	  $(addprefix -D ,$(DEFINE_$(call lint_mode,$@))) \
+	  -f $(RTL_LIST) $(MODELS) 2>&1 | tee $(BUILD)/lint/$@.log
+
+# TEST
+test:
+	python3 dv/run_tests.py --list dv/tests.list --known dv/known_issues.list \
+	  --out $(BUILD)/test --jobs $(JOBS) --results $(BUILD)/test/results.tsv \
+	  $(addprefix --only ,$(TESTS)) 2>&1 | tee $(BUILD)/test/summary.log
+
+$(BUILD)/test:
+	mkdir -p $@
+test: | $(BUILD)/test
+
+# ELABORATION
+ELAB_RUNS := $(addprefix elab-,$(BUILDS))
+.PHONY: $(ELAB_RUNS)
+
+elab: $(ELAB_RUNS)
+
+$(ELAB_RUNS): elab-%: | $(BUILD)/elab
+	@echo "== $@"
+	$(call elab_cmd,$(TOP),$(addprefix CFG=,$(CFG_$*)),$(MACROS),-f $(RTL_LIST) $(MODELS)) \
+	  2>&1 | tee $(BUILD)/elab/$*.log
+
+# SYNTHESIS
+# Full size at the slow corner. Not part of CI.
+PLATFORM_DIR ?= $(FLOW_HOME)/platforms/asap7
+SYNTH_BUILD ?= full
+SYNTH_SDC ?= syn/hem.sdc
+SYNTH_LIBS ?= $(wildcard $(PLATFORM_DIR)/lib/NLDM/asap7sc7p5t_*_RVT_SS_nldm_2*.lib*) \
+  $(foreach macro,$(MACROS),$(wildcard $(PLATFORM_DIR)/lib/NLDM/$(macro).lib))
+SYNTH_DONT_USE ?= *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+
+synth: | $(BUILD)/synth
+	$(call synth_cmd,$(TOP),$(addprefix CFG=,$(CFG_$(SYNTH_BUILD))),$(MACROS),$(RTL_LIST),$(BUILD)/synth) \
+	  2>&1 | tee $(BUILD)/synth/synth.log
+
+# MUTANTS
+mutants:
+	python3 scripts/mutants/run.py --table scripts/mutants/mutants.tsv --out $(BUILD)/mutants \
+	  $(addprefix --only ,$(MUTANTS))
+
+clean:
+	rm -rf $(BUILD)/lint $(BUILD)/test $(BUILD)/elab $(BUILD)/synth $(BUILD)/mutants

@@ -1,0 +1,281 @@
+#!/usr/bin/env python3
+"""Run the tests of a test list in the simulator and in Verilator, in parallel."""
+
+import argparse
+import concurrent.futures
+import os
+import re
+import shlex
+import shutil
+import signal
+import subprocess
+import sys
+import threading
+import time
+
+SIMULATORS = ("sim", "verilator")
+VERDICT = re.compile(r"^\s*(\d+) passed, (\d+) failed\s*$")
+RUN_TIMEOUT = 600
+BUILD_TIMEOUT = 900
+
+VERILATOR_BUILD = [
+    "verilator", "--binary", "--timing", "--assert", "-O3",
+    "--x-assign", "unique", "--x-initial", "unique",
+]
+VERILATOR_RUN = ["+verilator+rand+reset+2"]
+
+# Outcomes of one run. Only FAIL means the testbench itself saw the fault.
+PASS, FAIL, BUILD, TIMEOUT, CRASH, NO_VERDICT, NO_START = (
+    "PASS", "FAIL", "BUILD ERROR", "TIMEOUT", "CRASH", "NO VERDICT", "CANNOT START")
+NOT_STARTED = "not started"
+
+
+class Test:
+    def __init__(self, fields, where, root):
+        if len(fields) < 5:
+            raise ValueError(f"{where}: expected name, files, top, seeds and simulators")
+        self.name, files, self.top, seeds, sims = fields[:5]
+        folder = os.path.isdir(os.path.join(root, files)) or files.endswith("/")
+        self.files = os.path.join(files, "files.f") if folder else files
+        try:
+            self.seeds = [int(seed) for seed in seeds.split(",")]
+        except ValueError:
+            raise ValueError(f"{where}: bad seed list '{seeds}'") from None
+        self.sims = list(SIMULATORS) if sims == "both" else sims.split(",")
+        for sim in self.sims:
+            if sim not in SIMULATORS:
+                raise ValueError(f"{where}: unknown simulator '{sim}'")
+        self.timeout = RUN_TIMEOUT
+        self.compile = {sim: [] for sim in SIMULATORS}
+        self.plusargs = {sim: [] for sim in SIMULATORS}
+        for option in fields[5:]:
+            targets = SIMULATORS
+            prefix, colon, rest = option.partition(":")
+            if colon and prefix in SIMULATORS:
+                targets, option = (prefix,), rest
+            if option.startswith("timeout="):
+                self.timeout = int(option.split("=", 1)[1])
+                continue
+            runtime = option.startswith("+") and not option.startswith(("+define+", "+incdir+"))
+            for sim in targets:
+                (self.plusargs if runtime else self.compile)[sim].append(option)
+
+
+def read_list(path, root):
+    tests = []
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            fields = line.split("#", 1)[0].split()
+            if fields:
+                tests.append(Test(fields, f"{path}:{number}", root))
+    names = [test.name for test in tests]
+    duplicates = sorted({name for name in names if names.count(name) > 1})
+    if duplicates:
+        raise ValueError(f"{path}: tests listed twice: {', '.join(duplicates)}")
+    return tests
+
+
+def read_known(path):
+    known = {}
+    if path and os.path.exists(path):
+        with open(path) as handle:
+            for number, line in enumerate(handle, 1):
+                text = line.split("#", 1)[0].strip()
+                if not text:
+                    continue
+                name, _, reason = text.partition(" ")
+                if not reason.strip():
+                    raise ValueError(f"{path}:{number}: a known issue needs a reason")
+                known[name] = reason.strip()
+    return known
+
+
+def run_logged(command, log, timeout, cwd):
+    """Run a command with its output in log. Returns the exit code, or None on a time-out."""
+    with open(log, "w") as out:
+        out.write("$ " + shlex.join(command) + "\n")
+        out.flush()
+        try:
+            process = subprocess.Popen(command, stdout=out, stderr=subprocess.STDOUT,
+                                       stdin=subprocess.DEVNULL, cwd=cwd, start_new_session=True)
+        except OSError as error:
+            out.write(f"cannot start: {error}\n")
+            return NOT_STARTED
+        try:
+            return process.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            out.write(f"\nwall-clock limit of {timeout} s reached\n")
+            return None
+
+
+def verdict(log):
+    found = None
+    with open(log, errors="replace") as handle:
+        for line in handle:
+            match = VERDICT.match(line)
+            if match:
+                found = (int(match.group(1)), int(match.group(2)))
+    return found
+
+
+class Runner:
+    def __init__(self, args):
+        self.root = os.path.abspath(args.root)
+        self.out = os.path.abspath(args.out)
+        self.jobs = args.jobs
+        self.sim_command = shlex.split(os.environ.get("HEM_SIM_CMD", ""))
+        self.sim_started = os.environ.get("HEM_SIM_STARTED", "")
+        self.builds = {}
+        self.lock = threading.Lock()
+        self.build_jobs = str(max(1, min(4, self.jobs)))
+
+    def tool_missing(self, sim):
+        if sim == "sim":
+            if not self.sim_command:
+                return "HEM_SIM_CMD is not set (the make include gives it)"
+            program = self.sim_command[0]
+        else:
+            program = "verilator"
+        return None if shutil.which(program) else f"{program} not found"
+
+    def verilator_build(self, test):
+        """Build once per invocation; Verilator's own make keeps what has not changed."""
+        with self.lock:
+            entry = self.builds.setdefault(test.name, [threading.Lock(), None])
+        with entry[0]:
+            if entry[1] is None:
+                folder = os.path.join(self.out, test.name, "verilator")
+                os.makedirs(folder, exist_ok=True)
+                log = os.path.join(folder, "build.log")
+                command = VERILATOR_BUILD + [
+                    "--build-jobs", self.build_jobs, "-Mdir", folder,
+                    "--top-module", test.top, "-o", "sim", "-f", test.files,
+                ] + test.compile["verilator"]
+                code = run_logged(command, log, BUILD_TIMEOUT, self.root)
+                entry[1] = (code == 0, os.path.join(folder, "sim") if code == 0 else log)
+            return entry[1]
+
+    def run(self, test, sim, seed):
+        start = time.monotonic()
+        folder = os.path.join(self.out, test.name)
+        os.makedirs(folder, exist_ok=True)
+        log = os.path.join(folder, f"{sim}-seed{seed}.log")
+        missing = self.tool_missing(sim)
+        if missing:
+            with open(log, "w") as handle:
+                handle.write(missing + "\n")
+            return NO_START, missing, log, time.monotonic() - start
+
+        if not os.path.exists(os.path.join(self.root, test.files)):
+            with open(log, "w") as handle:
+                handle.write(f"file list {test.files} not found\n")
+            return NO_START, f"file list {test.files} not found", log, time.monotonic() - start
+
+        status = os.path.join(folder, f"{sim}-seed{seed}.status")
+        if sim == "verilator":
+            built, binary = self.verilator_build(test)
+            if not built:
+                return BUILD, "see " + os.path.relpath(binary), log, time.monotonic() - start
+            command = [binary, f"+verilator+seed+{seed}"] + VERILATOR_RUN + test.plusargs[sim]
+        else:
+            fill = {"files": test.files, "top": test.top, "seed": str(seed), "status": status}
+            command = [word.format(**fill) for word in self.sim_command]
+            command += test.compile[sim] + test.plusargs[sim]
+            if os.path.exists(status):
+                os.remove(status)
+
+        code = run_logged(command, log, test.timeout, self.root)
+        elapsed = time.monotonic() - start
+        if code is None:
+            return TIMEOUT, f"after {test.timeout} s", log, elapsed
+        if code == NOT_STARTED:
+            return NO_START, "see log", log, elapsed
+        if code < 0:
+            return CRASH, f"signal {-code}", log, elapsed
+        if sim == "sim" and self.sim_started and "{status}" in " ".join(self.sim_command):
+            text = open(status).read() if os.path.exists(status) else ""
+            if not re.search(self.sim_started, text, re.MULTILINE):
+                return BUILD, "the simulator did not start the run", log, elapsed
+        counts = verdict(log)
+        if code != 0:
+            return FAIL, f"exit code {code}", log, elapsed
+        if counts is None:
+            return NO_VERDICT, "no 'N passed, N failed' line", log, elapsed
+        if counts[1] != 0 or counts[0] == 0:
+            return FAIL, f"{counts[0]} passed, {counts[1]} failed", log, elapsed
+        return PASS, f"{counts[0]} checks", log, elapsed
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--list", default="dv/tests.list")
+    parser.add_argument("--known", default="dv/known_issues.list")
+    parser.add_argument("--root", default=".", help="tree to run in; paths in the lists count from it")
+    parser.add_argument("--out", default="build/test")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
+    parser.add_argument("--only", action="append", help="run only these tests")
+    parser.add_argument("--results", help="write one line per run: test, simulator, seed, outcome")
+    args = parser.parse_args()
+
+    try:
+        tests = read_list(os.path.join(args.root, args.list), args.root)
+        known = read_known(os.path.join(args.root, args.known))
+    except (OSError, ValueError) as error:
+        print(f"error: {error}")
+        print("0 passed, 1 failed")
+        return 1
+    if args.only:
+        unknown = set(args.only) - {test.name for test in tests}
+        if unknown:
+            print(f"error: not in the test list: {', '.join(sorted(unknown))}")
+            print("0 passed, 1 failed")
+            return 1
+        tests = [test for test in tests if test.name in args.only]
+    stale = sorted(set(known) - {test.name for test in tests})
+    if stale and not args.only:
+        print(f"note: known issues name tests that are not listed: {', '.join(stale)}")
+
+    runner = Runner(args)
+    runs = [(test, sim, seed) for test in tests for sim in test.sims for seed in test.seeds]
+    counts = {"passed": 0, "failed": 0, "known": 0}
+    results = []
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = {pool.submit(runner.run, *run): run for run in runs}
+        for future in concurrent.futures.as_completed(futures):
+            test, sim, seed = futures[future]
+            try:
+                outcome, detail, log, elapsed = future.result()
+            except Exception as error:  # a crash of the runner itself still counts
+                outcome, detail, log, elapsed = NO_START, f"runner error: {error}", "-", 0.0
+            reason = known.get(test.name)
+            if outcome == PASS:
+                counts["passed"] += 1
+                label = "PASS" if reason is None else "PASS (listed as a known issue)"
+            elif reason is not None:
+                counts["known"] += 1
+                label = f"KNOWN {outcome}"
+                detail = f"{detail}; known issue: {reason}"
+            else:
+                counts["failed"] += 1
+                label = outcome
+            results.append((test.name, sim, seed, outcome))
+            log_name = os.path.relpath(log) if log != "-" else log
+            print(f"{label:<14} {test.name} {sim} seed {seed} ({elapsed:.1f} s) {detail} [{log_name}]",
+                  flush=True)
+
+    if args.results:
+        with open(args.results, "w") as handle:
+            for name, sim, seed, outcome in sorted(results):
+                handle.write(f"{name}\t{sim}\t{seed}\t{outcome}\n")
+
+    if not runs:
+        print("error: the test list holds no test run")
+    print(f"{counts['known']} known failing")
+    print(f"{counts['passed']} passed, {counts['failed']} failed")
+    return 0 if runs and counts["failed"] == 0 else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())

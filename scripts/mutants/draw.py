@@ -1,0 +1,303 @@
+#!/usr/bin/env python3
+"""Draw RTL lines with shuf and add one mutant per line to the mutant table."""
+
+import argparse
+import glob
+import hashlib
+import os
+import re
+import subprocess
+import sys
+
+HEADER = ["id", "file", "line", "old", "new", "test"]
+CONTROL_NAME = re.compile(
+    r"(state|valid|ready|_en\b|^en\b|enable|busy|done|grant|push|pop|full|empty|write|stall|hold|"
+    r"_q\b|count|ptr|slot)", re.IGNORECASE)
+ENABLE_NAME = re.compile(r"(valid|ready|_en\b|^en\b|enable|push|pop|write|grant|_we\b|_ce\b)",
+                         re.IGNORECASE)
+ASSIGN = re.compile(r"^(\s*(?:assign\s+)?)([A-Za-z_][\w.\[\]:+\-' ]*?)(\s*(?:<=|=)(?!=)\s*)(.+?)(;\s*)$")
+IF = re.compile(r"^(\s*(?:end\s+)?(?:else\s+)?if\s*)\(")
+SKIP = re.compile(r"^\s*(//|`|module\b|endmodule|import\b|input\b|output\b|inout\b|parameter\b|"
+                  r"localparam\b|typedef\b|for\s*\(|function\b|endfunction|return\b|end\b|begin\b|"
+                  r"case\b|unique\b|priority\b|default\b|else\b|\)|#\(|"
+                  r"(logic|wire|reg|bit|int|integer|genvar|automatic)\b|[A-Za-z_]\w*_[te]\s+[A-Za-z_]|"
+                  r"[A-Z][A-Z0-9_]*\s*(=|:))")
+# Reset branches, generate conditions and constant functions are not drawn.
+NOT_DRAWN = re.compile(r"^\s*if\s*\(\s*!\s*rst_\w*\s*\)|\breturn\b|:\s*g_\w+")
+
+
+def matching_paren(text, start):
+    depth = 0
+    for index in range(start, len(text)):
+        if text[index] == "(":
+            depth += 1
+        elif text[index] == ")":
+            depth -= 1
+            if depth == 0:
+                return index
+    return -1
+
+
+def region(code):
+    """Span of the expression that a fault may touch: a condition or a right-hand side."""
+    match = IF.match(code)
+    if match:
+        start = match.end() - 1
+        end = matching_paren(code, start)
+        return (start + 1, end) if end > 0 else None
+    match = ASSIGN.match(code)
+    if match:
+        return match.start(4), match.end(4)
+    return 0, len(code)
+
+
+def masked(text):
+    """Blank out selects, indexes and cast widths so that no fault lands in a width."""
+    text = re.sub(r"\(([^()]*)\)'", lambda found: "(" + " " * len(found.group(1)) + ")'", text)
+    result, depth = [], 0
+    for char in text:
+        depth += char == "["
+        result.append(char if depth == 0 else " ")
+        depth -= char == "]" and depth > 0
+    return "".join(result)
+
+
+def substitute(code, span, pattern, replacement):
+    start, end = span
+    found = re.search(pattern, masked(code[start:end]))
+    if not found:
+        return None
+    part = code[start:end]
+    return code[:start] + part[:found.start()] + found.expand(replacement) + part[found.end():] + code[end:]
+
+
+def off_by_one(code, span):
+    start, end = span
+    found = re.search(r"(\d+)'([dh])([0-9a-fA-F_]+)\b", code[start:end])
+    if not found:
+        return None
+    width, base, digits = int(found.group(1)), found.group(2), found.group(3).replace("_", "")
+    value = int(digits, 10 if base == "d" else 16)
+    value = value + 1 if value + 1 < (1 << width) else value - 1
+    text = f"{width}'{base}{value if base == 'd' else format(value, 'x')}"
+    begin = start + found.start()
+    return code[:begin] + text + code[start + found.end():]
+
+
+def swap_ternary(code, span):
+    start, end = span
+    part = code[start:end]
+    if part.count("?") != 1 or part.count(":") != 1:
+        return None
+    question, colon = part.index("?"), part.index(":")
+    if colon < question:
+        return None
+    depth, stop = 0, len(part)
+    for index in range(colon + 1, len(part)):
+        depth += (part[index] == "(") - (part[index] == ")")
+        if depth < 0 or depth == 0 and part[index] == ",":
+            stop = index
+            break
+    first, second = part[question + 1:colon].strip(), part[colon + 1:stop].strip()
+    if not first or not second or first.count("(") != first.count(")"):
+        return None
+    new = part[:question] + f"? {second} : {first}" + (" " if stop < len(part) and part[stop - 1] == " " else "")
+    return code[:start] + new + part[stop:] + code[end:]
+
+
+def invert_condition(code, span):
+    if not IF.match(code):
+        return None
+    start, end = span
+    return code[:start] + f"!({code[start:end]})" + code[end:]
+
+
+def stuck_enable(code, span):
+    match = ASSIGN.match(code)
+    if not match or not ENABLE_NAME.search(match.group(2).split("[")[0].split(".")[-1]):
+        return None
+    if re.fullmatch(r"'0|(\d*'[bdh])?0+", match.group(4).strip()):
+        return None
+    return code[:match.start(4)] + "'0" + code[match.end(4):]
+
+
+# The fixed list of faults, in the order in which they are offered.
+OPERATORS = [
+    ("== to !=", lambda c, s: substitute(c, s, r"==", "!=")),
+    ("!= to ==", lambda c, s: substitute(c, s, r"!=", "==")),
+    ("< to <=", lambda c, s: substitute(c, s, r"(?<![<=!])<(?![<=])", "<=")),
+    ("<= to <", lambda c, s: substitute(c, s, r"<=", "<")),
+    ("> to >=", lambda c, s: substitute(c, s, r"(?<![->=])>(?![>=])", ">=")),
+    (">= to >", lambda c, s: substitute(c, s, r">=", ">")),
+    ("&& to ||", lambda c, s: substitute(c, s, r"&&", "||")),
+    ("|| to &&", lambda c, s: substitute(c, s, r"\|\|", "&&")),
+    ("& to |", lambda c, s: substitute(c, s, r"(?<=\s)&(?=\s)", "|")),
+    ("| to &", lambda c, s: substitute(c, s, r"(?<=\s)\|(?=\s)", "&")),
+    ("+ 1 to - 1", lambda c, s: substitute(c, s, r"\+\s*(1'b1|1'd1|'d1|1)\b", r"- \1")),
+    ("- 1 to + 1", lambda c, s: substitute(c, s, r"-\s*(1'b1|1'd1|'d1|1)\b", r"+ \1")),
+    ("swap ternary arms", swap_ternary),
+    ("invert condition", invert_condition),
+    ("constant off by one", off_by_one),
+    ("stuck enable", stuck_enable),
+]
+
+
+def split_comment(line):
+    index = line.find("//")
+    return (line, "") if index < 0 else (line[:index].rstrip(), line[index:])
+
+
+def candidates(path):
+    """Yield (line number, text, is_control) for each line that some fault applies to."""
+    in_assertions = 0
+    in_block_comment = False
+    always_depth = None
+    with open(path) as handle:
+        lines = handle.read().split("\n")
+    for number, line in enumerate(lines, 1):
+        code, _ = split_comment(line)
+        if in_block_comment:
+            if "*/" in code:
+                in_block_comment = False
+            continue
+        if "/*" in code:
+            in_block_comment = "*/" not in code
+            continue
+        stripped = code.strip()
+        if re.match(r"`ifndef\s+SYNTHESIS", stripped):
+            in_assertions += 1
+            continue
+        if in_assertions:
+            if re.match(r"`if", stripped):
+                in_assertions += 1
+            elif re.match(r"`endif", stripped):
+                in_assertions -= 1
+            continue
+
+        starts_always = re.search(r"\balways_(ff|comb)\b", stripped) is not None
+        if starts_always:
+            always_depth = 0
+        inside = always_depth is not None
+        if inside:
+            always_depth += len(re.findall(r"\bbegin\b", stripped))
+            always_depth -= len(re.findall(r"\bend\b", stripped))
+            if always_depth <= 0 and not starts_always:
+                always_depth = None
+            elif starts_always and always_depth == 0 and stripped.endswith(";"):
+                always_depth = None
+
+        if not stripped or starts_always or SKIP.match(stripped) and not IF.match(stripped):
+            continue
+        if NOT_DRAWN.search(stripped):
+            continue
+        span = region(code)
+        if span is None or not any(operator(code, span) for _, operator in OPERATORS):
+            continue
+        control = False
+        if inside:
+            target = ASSIGN.match(code)
+            name = target.group(2) if target else ""
+            control = bool(IF.match(code) or re.search(r"==|!=|<(?!=)|>", code[span[0]:span[1]])
+                           or CONTROL_NAME.search(name))
+        yield number, line, control
+
+
+def random_source(path, seed):
+    with open(path, "wb") as handle:
+        for block in range(1 << 14):
+            handle.write(hashlib.sha256(f"{seed}:{block}".encode()).digest())
+
+
+def shuf(items, count, source):
+    if count <= 0 or not items:
+        return []
+    result = subprocess.run(["shuf", "-n", str(count), f"--random-source={source}"],
+                            input="\n".join(items) + "\n", capture_output=True, text=True, check=True)
+    return result.stdout.split("\n")[:-1]
+
+
+def unit_tests(test_list):
+    names = set()
+    with open(test_list) as handle:
+        for line in handle:
+            fields = line.split("#", 1)[0].split()
+            if fields:
+                names.add(fields[0])
+    return names
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--root", default=".")
+    parser.add_argument("--table", default="scripts/mutants/mutants.tsv")
+    parser.add_argument("--tests", default="dv/tests.list")
+    parser.add_argument("--count", type=int, default=30)
+    parser.add_argument("--seed", default="hematite-lpm", help="text from which the random bytes are made")
+    parser.add_argument("--work", default="build/mutants/draw")
+    args = parser.parse_args()
+
+    os.chdir(args.root)
+    files = sorted(path for path in glob.glob("rtl/**/*.sv", recursive=True)
+                   if not path.startswith("rtl/pkg/"))
+    if not files:
+        sys.exit("no RTL files found under rtl/")
+    tests = unit_tests(args.tests)
+    if "top" not in tests:
+        print("note: the test list has no test named top; units without a test of their own get none")
+
+    rows = []
+    if os.path.exists(args.table):
+        with open(args.table) as handle:
+            rows = [line.rstrip("\n").split("\t") for line in handle if line.strip()]
+        if rows[0][:len(HEADER)] != HEADER:
+            sys.exit(f"{args.table}: first line is not the header")
+        rows = rows[1:]
+    taken = {(row[1], row[2]) for row in rows}
+
+    # Half control logic, half the rest. Lines already in the table are not
+    # drawn again, and rows already there stay as they are.
+    pools = {True: [], False: []}
+    texts = {}
+    for path in files:
+        for number, text, control in candidates(path):
+            if (path, str(number)) not in taken:
+                pools[control].append(f"{path}:{number}")
+                texts[f"{path}:{number}"] = text
+
+    os.makedirs(args.work, exist_ok=True)
+    source = os.path.join(args.work, "random.bin")
+    random_source(source, args.seed)
+    control_count = args.count // 2
+    drawn = shuf(pools[True], control_count, source) + \
+        shuf(pools[False], args.count - control_count, source)
+    if len(drawn) < args.count:
+        print(f"note: only {len(drawn)} lines could be drawn "
+              f"({len(pools[True])} control, {len(pools[False])} other)")
+
+    next_id = 1 + max((int(row[0][1:]) for row in rows), default=0)
+    new_rows = []
+    for key in drawn:
+        path, number = key.rsplit(":", 1)
+        text = texts[key]
+        code, comment = split_comment(text)
+        span = region(code)
+        faults = [(name, result) for name, operator in OPERATORS
+                  if (result := operator(code, span)) is not None and result != code]
+        pick = int(hashlib.sha256(f"{args.seed}:{key}".encode()).hexdigest(), 16) % len(faults)
+        new_code = faults[pick][1]
+        new_text = new_code + (" " + comment if comment else "")
+        unit = os.path.basename(path)[:-len(".sv")].removeprefix("hem_")
+        folder = os.path.basename(os.path.dirname(path))
+        test = next((name for name in (unit, folder, "top") if name in tests), "-")
+        new_rows.append([f"m{next_id:02d}", path, number, text.strip(), new_text.strip(), test])
+        next_id += 1
+
+    with open(args.table, "w") as handle:
+        handle.write("\t".join(HEADER) + "\n")
+        for row in rows + new_rows:
+            handle.write("\t".join(row) + "\n")
+    print(f"{len(new_rows)} rows added to {args.table}")
+
+
+if __name__ == "__main__":
+    main()
