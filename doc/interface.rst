@@ -246,7 +246,8 @@ Rings
 ~~~~~
 
 A ring holds 2\ :sup:`n` entries for ``n`` from 1 to 15, at a base address
-aligned to the ring's size in bytes. Indices run from 0 to 2\ :sup:`n` - 1
+aligned to the ring's size in bytes. A size of 0 gives a ring that never
+holds an entry. Indices run from 0 to 2\ :sup:`n` - 1
 and wrap.
 
 - The command ring is empty when ``CMD_CONS`` equals ``CMD_PROD``. Software
@@ -257,7 +258,9 @@ and wrap.
 - The block advances ``CMD_CONS`` past a command once it has been read.
   ``CMD_CONS`` only tells software that the entry may be reused. It says
   nothing about completion.
-- The block writes completions at ``CPL_PROD`` and advances it. It keeps one
+- The block writes completions at ``CPL_PROD`` and advances it when the
+  write response returns OKAY, so a completion can be seen in memory a few
+  cycles before ``CPL_PROD`` and ``IRQ_STATUS.CPL`` move. It keeps one
   entry free and writes only while ``CPL_PROD`` + 1 differs from
   ``CPL_CONS``. Software reads completions and writes the index of the next
   one it will read to ``CPL_CONS``.
@@ -283,9 +286,12 @@ ring was being accessed. Other partitions continue.
 
 - On a read error, fetching stops. The command whose read failed is not
   consumed, so ``CMD_CONS`` points at it. Commands fetched before the error
-  run to their end.
-- On a write error, the completion is kept and every later completion of
-  that partition waits behind it, in order.
+  run to their end and their completions are still written.
+- On a write error, fetching stops too. The completion is kept and every
+  later completion of that partition waits behind it, in order.
+- ``ERROR_RESP`` holds the code of the latest error. A RESTART written in
+  the same cycle as a new error is lost, so software reads ``STATUS`` after
+  a restart.
 - The partition's ``STATUS.STOPPED`` is set with the response code in
   ``STATUS.ERROR_RESP``, and ``IRQ_STATUS.RING_ERROR`` is set.
 - Software restarts the partition by writing 1 to ``CTRL.RESTART``. Fetching
@@ -403,7 +409,7 @@ The software view is ``include/hem_regs.h``.
      - ``MAX_WEIGHT``
      - RW
      - 1
-     - bits 7:0, the largest partition weight in use
+     - bits 7:0, the largest partition weight in use. 0 is taken as 1
    * - 0x01C
      - ``SCRUB_PERIOD``
      - RW
@@ -505,7 +511,7 @@ Each partition ``p`` has a block of registers at 0x100 + 0x40 * ``p``.
    * - 0x30
      - ``STATUS``
      - RO
-     - 0
+     - 0x8
      - bit 0 ``STOPPED``, bits 2:1 ``ERROR_RESP``, bit 3 ``PHASE`` (the phase
        of the next completion)
 

@@ -1,12 +1,16 @@
 rtl/pkg/hem_pkg.sv
 rtl/common/hem_reset_sync.sv
 rtl/common/hem_ram_sp.sv
+rtl/common/hem_fifo.sv
 rtl/lookup/hem_frame.sv
 rtl/lookup/hem_level_mem.sv
 rtl/lookup/hem_level_stage.sv
 rtl/lookup/hem_lane.sv
 rtl/lookup/hem_ovf_table.sv
 rtl/update/hem_maint_seq.sv
+rtl/host/hem_rr_arb.sv
+rtl/host/hem_ring_fetch.sv
+rtl/host/hem_cpl_writer.sv
 rtl/host/hem_host_regs.sv
 rtl/host/hem_ring_engine.sv
 rtl/host/hem_cmd_queue.sv

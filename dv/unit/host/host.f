@@ -1,0 +1,9 @@
+rtl/pkg/hem_pkg.sv
+rtl/common/hem_fifo.sv
+rtl/host/hem_rr_arb.sv
+rtl/host/hem_ring_fetch.sv
+rtl/host/hem_cpl_writer.sv
+rtl/host/hem_ring_engine.sv
+rtl/host/hem_host_regs.sv
+rtl/host/hem_cmd_queue.sv
+dv/unit/host/tb.sv

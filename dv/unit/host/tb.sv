@@ -1,0 +1,1388 @@
+// Unit testbench of the register file, ring engine and command queues.
+module tb;
+  import hem_pkg::*;
+
+  localparam hem_cfg_t CFG = HEM_CFG_REDUCED;
+  localparam int unsigned P = CFG.partitions;
+  localparam int unsigned ID_W = 4;
+  localparam int unsigned AXIL_ADDR_W = 16;
+  localparam int unsigned CLK_HALF = 5;
+  localparam int unsigned TIMEOUT_CYCLES = 400000;
+
+  // REGISTER MAP
+  localparam logic [15:0] R_ID = 16'h000;
+  localparam logic [15:0] R_VRFS = 16'h004;
+  localparam logic [15:0] R_PARTITIONS = 16'h008;
+  localparam logic [15:0] R_STATUS = 16'h00C;
+  localparam logic [15:0] R_IRQ_STATUS = 16'h010;
+  localparam logic [15:0] R_IRQ_ENABLE = 16'h014;
+  localparam logic [15:0] R_MAX_WEIGHT = 16'h018;
+  localparam logic [15:0] R_SCRUB_PERIOD = 16'h01C;
+  localparam logic [15:0] R_MAP_VRF = 16'h020;
+  localparam logic [15:0] R_MAP_PARTITION = 16'h024;
+  localparam logic [15:0] R_MAP_STATUS = 16'h028;
+  localparam logic [15:0] R_RING_STOPPED = 16'h02C;
+
+  localparam logic [15:0] R_CMD_BASE_LO = 16'h00;
+  localparam logic [15:0] R_CMD_BASE_HI = 16'h04;
+  localparam logic [15:0] R_CMD_SIZE = 16'h08;
+  localparam logic [15:0] R_CMD_PROD = 16'h0C;
+  localparam logic [15:0] R_CMD_CONS = 16'h10;
+  localparam logic [15:0] R_CPL_BASE_LO = 16'h14;
+  localparam logic [15:0] R_CPL_BASE_HI = 16'h18;
+  localparam logic [15:0] R_CPL_SIZE = 16'h1C;
+  localparam logic [15:0] R_CPL_PROD = 16'h20;
+  localparam logic [15:0] R_CPL_CONS = 16'h24;
+  localparam logic [15:0] R_WEIGHT = 16'h28;
+  localparam logic [15:0] R_CTRL = 16'h2C;
+  localparam logic [15:0] R_PSTATUS = 16'h30;
+
+  localparam logic [31:0] IRQ_CPL = 32'h1;
+  localparam logic [31:0] IRQ_RING_ERROR = 32'h2;
+  localparam logic [31:0] IRQ_MAP_REFUSED = 32'h4;
+
+  localparam logic [1:0] RESP_SLVERR = 2'b10;
+  localparam logic [1:0] RESP_DECERR = 2'b11;
+
+  function automatic logic [15:0] preg(int unsigned p, logic [15:0] offset);
+    return 16'h100 + 16'(p) * 16'h40 + offset;
+  endfunction
+
+  function automatic logic [63:0] cmd_base(int unsigned p);
+    return 64'h0000_0001_0000_0000 + 64'(p) * 64'h0010_0000;
+  endfunction
+
+  function automatic logic [63:0] cpl_base(int unsigned p);
+    return 64'h0000_0002_0000_0000 + 64'(p) * 64'h0010_0000;
+  endfunction
+
+  // CLOCK AND RESET
+  logic clk;
+  logic rst_n;
+  logic init_done;
+
+  initial begin
+    clk = 1'b0;
+    forever #(CLK_HALF) clk = !clk;
+  end
+
+  // RESULTS
+  int unsigned     passed;
+  int unsigned     failed;
+  longint unsigned bresp_time;
+  int unsigned     held_violations;
+
+  task automatic check(input bit condition, input string what);
+    if (condition) begin
+      passed++;
+    end else begin
+      failed++;
+      $display("FAIL at %0t: %s", $time, what);
+    end
+  endtask
+
+  // DUT SIGNALS
+  logic                                                    s_axil_awvalid;
+  logic                                                    s_axil_awready;
+  logic             [AXIL_ADDR_W-1:0]                      s_axil_awaddr;
+  logic                                                    s_axil_wvalid;
+  logic                                                    s_axil_wready;
+  logic             [           31:0]                      s_axil_wdata;
+  logic             [            3:0]                      s_axil_wstrb;
+  logic                                                    s_axil_bvalid;
+  logic                                                    s_axil_bready;
+  logic             [            1:0]                      s_axil_bresp;
+  logic                                                    s_axil_arvalid;
+  logic                                                    s_axil_arready;
+  logic             [AXIL_ADDR_W-1:0]                      s_axil_araddr;
+  logic                                                    s_axil_rvalid;
+  logic                                                    s_axil_rready;
+  logic             [           31:0]                      s_axil_rdata;
+  logic             [            1:0]                      s_axil_rresp;
+
+  logic                                                    m_axi_awvalid;
+  logic                                                    m_axi_awready;
+  logic             [       ID_W-1:0]                      m_axi_awid;
+  logic             [           63:0]                      m_axi_awaddr;
+  logic             [            7:0]                      m_axi_awlen;
+  logic             [            2:0]                      m_axi_awsize;
+  logic             [            1:0]                      m_axi_awburst;
+  logic             [            3:0]                      m_axi_awcache;
+  logic             [            2:0]                      m_axi_awprot;
+  logic                                                    m_axi_wvalid;
+  logic                                                    m_axi_wready;
+  logic             [          127:0]                      m_axi_wdata;
+  logic             [           15:0]                      m_axi_wstrb;
+  logic                                                    m_axi_wlast;
+  logic                                                    m_axi_bvalid;
+  logic                                                    m_axi_bready;
+  logic             [       ID_W-1:0]                      m_axi_bid;
+  logic             [            1:0]                      m_axi_bresp;
+  logic                                                    m_axi_arvalid;
+  logic                                                    m_axi_arready;
+  logic             [       ID_W-1:0]                      m_axi_arid;
+  logic             [           63:0]                      m_axi_araddr;
+  logic             [            7:0]                      m_axi_arlen;
+  logic             [            2:0]                      m_axi_arsize;
+  logic             [            1:0]                      m_axi_arburst;
+  logic             [            3:0]                      m_axi_arcache;
+  logic             [            2:0]                      m_axi_arprot;
+  logic                                                    m_axi_rvalid;
+  logic                                                    m_axi_rready;
+  logic             [       ID_W-1:0]                      m_axi_rid;
+  logic             [          127:0]                      m_axi_rdata;
+  logic             [            1:0]                      m_axi_rresp;
+  logic                                                    m_axi_rlast;
+  logic                                                    irq;
+
+  hem_ring_cfg_t    [          P-1:0]                      ring_cfg;
+  logic             [          P-1:0]                      ring_restart;
+  hem_ring_status_t [          P-1:0]                      ring_status;
+  logic             [          P-1:0][       WEIGHT_W-1:0] weight;
+  logic             [   WEIGHT_W-1:0]                      max_weight;
+  hem_map_req_t                                            map_wr;
+  hem_map_rsp_t                                            map_wr_rsp;
+  hem_map_req_t                                            map_rd;
+  hem_map_rsp_t                                            map_rd_rsp;
+  logic             [          P-1:0]                      queue_push;
+  hem_cmd_t                                                queue_push_cmd;
+  logic             [          P-1:0]                      queue_room;
+  logic             [          P-1:0]                      queue_valid;
+  hem_cmd_t         [          P-1:0]                      queue_head;
+  logic             [          P-1:0]                      queue_pop;
+  hem_vrf_use_t     [          P-1:0][CFG.queue_depth-1:0] queue_vrf;
+  logic                                                    cpl_valid;
+  logic                                                    cpl_ready;
+  hem_cpl_req_t                                            cpl;
+  logic             [          P-1:0][     RING_IDX_W-1:0] cpl_free;
+
+  // DUT
+  hem_host_regs #(
+      .CFG   (CFG),
+      .ADDR_W(AXIL_ADDR_W)
+  ) u_host_regs (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .s_axil_awvalid(s_axil_awvalid),
+      .s_axil_awready(s_axil_awready),
+      .s_axil_awaddr (s_axil_awaddr),
+      .s_axil_awprot (3'b000),
+      .s_axil_wvalid (s_axil_wvalid),
+      .s_axil_wready (s_axil_wready),
+      .s_axil_wdata  (s_axil_wdata),
+      .s_axil_wstrb  (s_axil_wstrb),
+      .s_axil_bvalid (s_axil_bvalid),
+      .s_axil_bready (s_axil_bready),
+      .s_axil_bresp  (s_axil_bresp),
+      .s_axil_arvalid(s_axil_arvalid),
+      .s_axil_arready(s_axil_arready),
+      .s_axil_araddr (s_axil_araddr),
+      .s_axil_arprot (3'b000),
+      .s_axil_rvalid (s_axil_rvalid),
+      .s_axil_rready (s_axil_rready),
+      .s_axil_rdata  (s_axil_rdata),
+      .s_axil_rresp  (s_axil_rresp),
+      .init_done_i   (init_done),
+      .ring_cfg_o    (ring_cfg),
+      .ring_restart_o(ring_restart),
+      .ring_status_i (ring_status),
+      .weight_o      (weight),
+      .max_weight_o  (max_weight),
+      .map_wr_o      (map_wr),
+      .map_wr_i      (map_wr_rsp),
+      .map_rd_o      (map_rd),
+      .map_rd_i      (map_rd_rsp),
+      .irq_o         (irq)
+  );
+
+  hem_ring_engine #(
+      .CFG (CFG),
+      .ID_W(ID_W)
+  ) u_ring_engine (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .m_axi_awvalid (m_axi_awvalid),
+      .m_axi_awready (m_axi_awready),
+      .m_axi_awid    (m_axi_awid),
+      .m_axi_awaddr  (m_axi_awaddr),
+      .m_axi_awlen   (m_axi_awlen),
+      .m_axi_awsize  (m_axi_awsize),
+      .m_axi_awburst (m_axi_awburst),
+      .m_axi_awcache (m_axi_awcache),
+      .m_axi_awprot  (m_axi_awprot),
+      .m_axi_wvalid  (m_axi_wvalid),
+      .m_axi_wready  (m_axi_wready),
+      .m_axi_wdata   (m_axi_wdata),
+      .m_axi_wstrb   (m_axi_wstrb),
+      .m_axi_wlast   (m_axi_wlast),
+      .m_axi_bvalid  (m_axi_bvalid),
+      .m_axi_bready  (m_axi_bready),
+      .m_axi_bid     (m_axi_bid),
+      .m_axi_bresp   (m_axi_bresp),
+      .m_axi_arvalid (m_axi_arvalid),
+      .m_axi_arready (m_axi_arready),
+      .m_axi_arid    (m_axi_arid),
+      .m_axi_araddr  (m_axi_araddr),
+      .m_axi_arlen   (m_axi_arlen),
+      .m_axi_arsize  (m_axi_arsize),
+      .m_axi_arburst (m_axi_arburst),
+      .m_axi_arcache (m_axi_arcache),
+      .m_axi_arprot  (m_axi_arprot),
+      .m_axi_rvalid  (m_axi_rvalid),
+      .m_axi_rready  (m_axi_rready),
+      .m_axi_rid     (m_axi_rid),
+      .m_axi_rdata   (m_axi_rdata),
+      .m_axi_rresp   (m_axi_rresp),
+      .m_axi_rlast   (m_axi_rlast),
+      .init_done_i   (init_done),
+      .ring_cfg_i    (ring_cfg),
+      .ring_restart_i(ring_restart),
+      .ring_status_o (ring_status),
+      .queue_push_o  (queue_push),
+      .queue_cmd_o   (queue_push_cmd),
+      .queue_room_i  (queue_room),
+      .cpl_valid_i   (cpl_valid),
+      .cpl_ready_o   (cpl_ready),
+      .cpl_i         (cpl),
+      .cpl_free_o    (cpl_free)
+  );
+
+  hem_cmd_queue #(
+      .CFG(CFG)
+  ) u_cmd_queue (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_i    (queue_push),
+      .push_cmd_i(queue_push_cmd),
+      .room_o    (queue_room),
+      .valid_o   (queue_valid),
+      .head_o    (queue_head),
+      .pop_i     (queue_pop),
+      .vrf_use_o (queue_vrf)
+  );
+
+  // SOFTWARE VIEW
+  // Per partition: what software submitted, what the scheduler model popped
+  // and what completions software still expects.
+  logic            [RING_LOG2_W-1:0] sw_cmd_size      [       P];
+  logic            [RING_LOG2_W-1:0] sw_cpl_size      [       P];
+  int unsigned                       sw_cmd_prod      [       P];
+  int unsigned                       sw_cmd_cons      [       P];
+  int unsigned                       sw_cpl_cons      [       P];
+  bit                                sw_phase         [       P];
+  int unsigned                       sw_seq           [       P];
+  hem_cmd_t                          exp_cmd          [       P] [$];
+  hem_cpl_req_t                      exp_cpl          [       P] [$];
+  int unsigned                       fetched          [       P];
+  int unsigned                       completed        [       P];
+  int unsigned                       accepted         [       P];
+  int unsigned                       written          [       P];
+  int unsigned                       consumed         [       P];
+  int unsigned                       aw_to            [       P];
+  int unsigned                       claim_violations;
+  int                                write_parts      [       $];
+
+  // SCHEDULER STATE
+  // Pops a queue only while the partition has completion credit, holds each
+  // command for a random time and returns completions in partition order.
+  int unsigned                       started          [       P];
+  hem_cpl_req_t                      running          [       P] [$];
+  longint unsigned                   running_until    [       P] [$];
+  int unsigned                       pop_percent;
+  int unsigned                       max_exec;
+  int unsigned                       cpl_refused;
+  int unsigned                       cpl_pick;
+
+  // MAP MODEL
+  // Answers map accesses after a random delay. A VRF marked busy refuses.
+  logic            [     PART_W-1:0] map_model        [CFG.vrfs];
+  bit                                map_busy         [CFG.vrfs];
+  int unsigned                       map_wr_delay;
+  int unsigned                       map_rd_delay;
+  longint unsigned                   map_answer_time;
+  int unsigned                       map_answers;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      map_wr_rsp   <= '0;
+      map_rd_rsp   <= '0;
+      map_wr_delay <= 0;
+      map_rd_delay <= 0;
+    end else begin
+      map_wr_rsp <= '0;
+      if (map_wr.valid && !map_wr_rsp.valid) begin
+        if (map_wr_delay == 0) begin
+          map_wr_rsp.valid <= 1'b1;
+          map_wr_rsp.ok    <= !map_busy[int'(map_wr.vrf)];
+          if (!map_busy[int'(map_wr.vrf)]) map_model[int'(map_wr.vrf)] <= map_wr.partition;
+          map_wr_delay    <= $urandom_range(0, 12);
+          map_answer_time <= $time;
+          map_answers     <= map_answers + 1;
+        end else begin
+          map_wr_delay <= map_wr_delay - 1;
+        end
+      end
+
+      map_rd_rsp <= '0;
+      if (map_rd.valid && !map_rd_rsp.valid) begin
+        if (map_rd_delay == 0) begin
+          map_rd_rsp.valid     <= 1'b1;
+          map_rd_rsp.ok        <= 1'b1;
+          map_rd_rsp.partition <= map_model[int'(map_rd.vrf)];
+          map_rd_delay         <= $urandom_range(0, 8);
+        end else begin
+          map_rd_delay <= map_rd_delay - 1;
+        end
+      end
+    end
+  end
+
+  // AXI4 MEMORY
+  // Sparse 16-byte words. Reads and writes are served in order with random
+  // ready, latency and gaps. Error responses are injected per word address.
+  typedef struct {
+    logic [63:0] addr;
+    int unsigned beats;
+  } read_req_t;
+
+  logic        [127:0] mem                 [logic [63:0]];
+  logic        [  1:0] read_error_at       [logic [63:0]];
+  logic        [  1:0] write_error_at      [logic [63:0]];
+  read_req_t           read_reqs           [$];
+  logic        [ 63:0] write_addrs         [$];
+  logic        [127:0] write_datas         [$];
+  logic        [  1:0] write_resps         [$];
+  int                  read_wait;
+  int                  write_wait;
+  int unsigned         read_beat;
+  int unsigned         ready_percent;
+  int unsigned         max_latency;
+  int unsigned         write_ready_percent;
+  int unsigned         max_write_latency;
+  int unsigned         ar_count;
+  int unsigned         aw_count;
+  int unsigned         protocol_errors;
+  logic        [ 63:0] watch_read_addr;
+  logic        [ 63:0] watch_write_addr;
+  int unsigned         watch_writes;
+  int unsigned         watch_reads;
+
+  function automatic logic [127:0] mem_read(logic [63:0] key);
+    if (mem.exists(key)) return mem[key];
+    return '0;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      m_axi_arready <= 1'b0;
+      m_axi_rvalid  <= 1'b0;
+      m_axi_rdata   <= '0;
+      m_axi_rresp   <= '0;
+      m_axi_rlast   <= 1'b0;
+      m_axi_rid     <= '0;
+      m_axi_awready <= 1'b0;
+      m_axi_wready  <= 1'b0;
+      m_axi_bvalid  <= 1'b0;
+      m_axi_bresp   <= '0;
+      m_axi_bid     <= '0;
+      read_reqs.delete();
+      write_addrs.delete();
+      write_datas.delete();
+      write_resps.delete();
+      write_parts.delete();
+      read_wait  = -1;
+      write_wait = -1;
+      read_beat  = 0;
+    end else begin
+      // Read requests
+      if (m_axi_arvalid && m_axi_arready) begin
+        read_req_t request;
+        request.addr  = m_axi_araddr;
+        request.beats = int'(m_axi_arlen) + 1;
+        read_reqs.push_back(request);
+        ar_count++;
+        if (watch_read_addr == m_axi_araddr) watch_reads++;
+        if (m_axi_arlen != 8'd1 || m_axi_arsize != 3'd4 || m_axi_arburst != 2'b01
+            || m_axi_arcache != 4'd0 || m_axi_arprot != 3'd0 || m_axi_araddr[4:0] != 5'd0) begin
+          protocol_errors++;
+          $display("FAIL at %0t: bad AR attributes addr %h len %0d", $time, m_axi_araddr,
+                   m_axi_arlen);
+        end
+      end
+      m_axi_arready <= ($urandom_range(0, 99) < ready_percent);
+
+      // Read data
+      if (m_axi_rvalid && m_axi_rready) begin
+        m_axi_rvalid <= 1'b0;
+        read_beat++;
+        if (read_beat == read_reqs[0].beats) begin
+          void'(read_reqs.pop_front());
+          read_beat = 0;
+          read_wait = -1;
+        end
+      end
+      if (!(m_axi_rvalid && !m_axi_rready) && read_reqs.size() > 0) begin
+        if (read_wait < 0) begin
+          read_wait = $urandom_range(0, max_latency);
+        end
+        if (read_wait > 0) begin
+          read_wait--;
+        end else if ($urandom_range(0, 99) < ready_percent) begin
+          logic [63:0] key;
+          key = (read_reqs[0].addr >> 4) + 64'(read_beat);
+          m_axi_rvalid <= 1'b1;
+          m_axi_rdata  <= mem_read(key);
+          m_axi_rresp  <= read_error_at.exists(key) ? read_error_at[key] : 2'b00;
+          m_axi_rlast  <= (read_beat + 1 == read_reqs[0].beats);
+        end
+      end
+
+      // Write address and data
+      if (m_axi_awvalid && m_axi_awready) begin
+        write_addrs.push_back(m_axi_awaddr);
+        if (watch_write_addr == m_axi_awaddr) watch_writes++;
+        write_parts.push_back(cpl_partition_of(m_axi_awaddr));
+        if (cpl_partition_of(m_axi_awaddr) >= 0) aw_to[cpl_partition_of(m_axi_awaddr)]++;
+        aw_count++;
+        if (m_axi_awlen != 8'd0 || m_axi_awsize != 3'd4 || m_axi_awburst != 2'b01
+            || m_axi_awcache != 4'd0 || m_axi_awprot != 3'd0 || m_axi_awaddr[3:0] != 4'd0) begin
+          protocol_errors++;
+          $display("FAIL at %0t: bad AW attributes addr %h", $time, m_axi_awaddr);
+        end
+        check_completion_slot(m_axi_awaddr);
+      end
+      if (m_axi_wvalid && m_axi_wready) begin
+        write_datas.push_back(m_axi_wdata);
+        if (m_axi_wstrb != '1 || !m_axi_wlast) begin
+          protocol_errors++;
+          $display("FAIL at %0t: bad W strobes or last", $time);
+        end
+      end
+      m_axi_awready <= ($urandom_range(0, 99) < write_ready_percent);
+      m_axi_wready  <= ($urandom_range(0, 99) < write_ready_percent);
+
+      if (write_addrs.size() > 0 && write_datas.size() > 0) begin
+        logic [63:0] key;
+        key = write_addrs.pop_front() >> 4;
+        if (!write_error_at.exists(key)) begin
+          mem[key] = write_datas[0];
+        end
+        write_resps.push_back(write_error_at.exists(key) ? write_error_at[key] : 2'b00);
+        void'(write_datas.pop_front());
+      end
+
+      // Write responses
+      if (m_axi_bvalid && m_axi_bready) begin
+        int part;
+        part = write_parts.pop_front();
+        if (part >= 0 && m_axi_bresp == 2'b00) written[part]++;
+        m_axi_bvalid <= 1'b0;
+        void'(write_resps.pop_front());
+        write_wait = -1;
+      end
+      if (!(m_axi_bvalid && !m_axi_bready) && write_resps.size() > 0) begin
+        if (write_wait < 0) begin
+          write_wait = $urandom_range(0, max_write_latency);
+        end
+        if (write_wait > 0) begin
+          write_wait--;
+        end else begin
+          m_axi_bvalid <= 1'b1;
+          m_axi_bresp  <= write_resps[0];
+        end
+      end
+    end
+  end
+
+  // COMPLETION SLOT CHECK
+  function automatic int cpl_partition_of(logic [63:0] addr);
+    for (int unsigned p = 0; p < P; p++) begin
+      if (addr >= cpl_base(p) && addr < cpl_base(p) + 64'h10_0000) return int'(p);
+    end
+    return -1;
+  endfunction
+
+  // Completions taken from the scheduler and not yet written must fit in the
+  // free places of their ring.
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (cpl_valid && cpl_ready) accepted[int'(cpl.partition)]++;
+      for (int unsigned p = 0; p < P; p++) begin
+        int unsigned size;
+        size = 1 << sw_cpl_size[p];
+        if (accepted[p] - written[p] + written[p] - consumed[p] > size - 1) begin
+          claim_violations++;
+          if (claim_violations < 5) begin
+            $display("FAIL at %0t: partition %0d holds %0d completions for %0d free places", $time,
+                     p, accepted[p] - written[p], size - 1 - (written[p] - consumed[p]));
+          end
+        end
+      end
+    end
+  end
+
+  // A completion slot written by the block must be free in software's view.
+  function automatic void check_completion_slot(logic [63:0] addr);
+    for (int unsigned p = 0; p < P; p++) begin
+      int unsigned size;
+      size = 1 << sw_cpl_size[p];
+      if (addr >= cpl_base(p) && addr < cpl_base(p) + 64'(size * 16)) begin
+        int unsigned index;
+        int unsigned ahead;
+        index = int'((addr - cpl_base(p)) >> 4);
+        ahead = (index + size - sw_cpl_cons[p]) % size;
+        if (ahead >= size - 1) begin
+          protocol_errors++;
+          $display("FAIL at %0t: partition %0d completion written over unread slot %0d", $time, p,
+                   index);
+        end
+      end
+    end
+  endfunction
+
+  function automatic hem_cmd_t make_cmd(int unsigned p);
+    hem_cmd_t command;
+    command          = '0;
+    command.prefix   = {$urandom, $urandom, $urandom, $urandom};
+    command.next_hop = NH_W'($urandom);
+    command.vrf      = VRF_W'($urandom_range(0, CFG.vrfs - 1));
+    command.len      = LEN_W'($urandom_range(0, 32));
+    command.family   = 1'($urandom);
+    command.opcode   = ($urandom_range(0, 1) != 0) ? OP_INSERT : OP_DELETE;
+    command.cookie   = {8'(p), 24'(sw_seq[p]), $urandom};
+    sw_seq[p]++;
+    return command;
+  endfunction
+
+  // SCHEDULER MODEL
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      queue_pop <= '0;
+      cpl_valid <= 1'b0;
+      cpl       <= '0;
+      for (int unsigned p = 0; p < P; p++) begin
+        started[p] = 0;
+        running[p].delete();
+        running_until[p].delete();
+      end
+    end else begin
+      // Pop decisions use this cycle's credit and count before any update.
+      for (int unsigned p = 0; p < P; p++) begin
+        if (queue_pop[p]) begin
+          hem_cpl_req_t request;
+          fetched[p]++;
+          if (exp_cmd[p].size() == 0) begin
+            protocol_errors++;
+            $display("FAIL at %0t: partition %0d popped a command never submitted", $time, p);
+          end else begin
+            hem_cmd_t expected;
+            expected = exp_cmd[p].pop_front();
+            if (queue_head[p] != expected) begin
+              protocol_errors++;
+              $display("FAIL at %0t: partition %0d command %h, expected %h", $time, p,
+                       queue_head[p].cookie, expected.cookie);
+            end
+          end
+          request.partition = PART_W'(p);
+          request.cookie    = queue_head[p].cookie;
+          request.status    = hem_status_e'(32'(queue_head[p].cookie[3:0]) % 10);
+          running[p].push_back(request);
+          running_until[p].push_back($time + 64'(CLK_HALF * 2 * $urandom_range(0, max_exec)));
+        end
+      end
+
+      for (int unsigned p = 0; p < P; p++) begin
+        bit pop_now;
+        pop_now = !queue_pop[p] && queue_valid[p] && started[p] < 32'(cpl_free[p])
+            && $urandom_range(0, 99) < pop_percent;
+        queue_pop[p] <= pop_now;
+        if (pop_now) started[p]++;
+      end
+
+      if (cpl_valid && !cpl_ready) begin
+        cpl_refused++;
+      end
+      if (cpl_valid && cpl_ready) begin
+        started[int'(cpl.partition)]--;
+        void'(running[int'(cpl.partition)].pop_front());
+        void'(running_until[int'(cpl.partition)].pop_front());
+        cpl_valid <= 1'b0;
+      end
+      if (!cpl_valid || cpl_ready) begin
+        bit found;
+        found = 1'b0;
+        for (int unsigned step = 0; step < P && !found; step++) begin
+          int unsigned p;
+          p = (cpl_pick + step) % P;
+          if (running[p].size() > 0 && running_until[p][0] <= $time) begin
+            found = 1'b1;
+            cpl_valid <= 1'b1;
+            cpl       <= running[p][0];
+            cpl_pick = p + 1;
+          end
+        end
+      end
+    end
+  end
+
+  // AXI4-LITE MASTER
+  // Driven on the falling edge, so every handshake is seen on the next rising
+  // edge without a race against the block.
+  logic axil_busy;
+
+  task automatic axil_write(input logic [15:0] addr, input logic [31:0] data,
+                            input logic [3:0] strb = 4'hF, input int order = -1);
+    int aw_delay;
+    int w_delay;
+    if (order < 0) order = $urandom_range(0, 2);
+    aw_delay = (order == 1) ? $urandom_range(1, 4) : 0;
+    w_delay  = (order == 2) ? $urandom_range(1, 4) : 0;
+    while (axil_busy) @(negedge clk);
+    axil_busy = 1'b1;
+    fork
+      begin
+        repeat (aw_delay) @(negedge clk);
+        s_axil_awvalid = 1'b1;
+        s_axil_awaddr  = addr;
+        #1;
+        while (!s_axil_awready) begin
+          @(negedge clk);
+          #1;
+        end
+        @(negedge clk);
+        s_axil_awvalid = 1'b0;
+      end
+      begin
+        repeat (w_delay) @(negedge clk);
+        s_axil_wvalid = 1'b1;
+        s_axil_wdata  = data;
+        s_axil_wstrb  = strb;
+        #1;
+        while (!s_axil_wready) begin
+          @(negedge clk);
+          #1;
+        end
+        @(negedge clk);
+        s_axil_wvalid = 1'b0;
+      end
+    join
+    s_axil_bready = ($urandom_range(0, 1) != 0);
+    while (!(s_axil_bvalid && s_axil_bready)) begin
+      @(negedge clk);
+      s_axil_bready = ($urandom_range(0, 2) != 0);
+    end
+    check(s_axil_bresp == 2'b00, $sformatf("write %h response OKAY", addr));
+    @(negedge clk);
+    s_axil_bready = 1'b0;
+    axil_busy = 1'b0;
+  endtask
+
+  task automatic axil_read(input logic [15:0] addr, output logic [31:0] data);
+    while (axil_busy) @(negedge clk);
+    axil_busy = 1'b1;
+    s_axil_arvalid = 1'b1;
+    s_axil_araddr = addr;
+    #1;
+    while (!s_axil_arready) begin
+      @(negedge clk);
+      #1;
+    end
+    @(negedge clk);
+    s_axil_arvalid = 1'b0;
+    s_axil_rready  = ($urandom_range(0, 1) != 0);
+    while (!(s_axil_rvalid && s_axil_rready)) begin
+      @(negedge clk);
+      s_axil_rready = ($urandom_range(0, 2) != 0);
+    end
+    data = s_axil_rdata;
+    check(s_axil_rresp == 2'b00, $sformatf("read %h response OKAY", addr));
+    @(negedge clk);
+    s_axil_rready = 1'b0;
+    axil_busy = 1'b0;
+  endtask
+
+  task automatic expect_reg(input logic [15:0] addr, input logic [31:0] expected,
+                            input string name);
+    logic [31:0] value;
+    axil_read(addr, value);
+    check(value == expected, $sformatf("%s reads %h, expected %h", name, value, expected));
+  endtask
+
+  task automatic wait_cycles(input int unsigned cycles);
+    repeat (cycles) @(negedge clk);
+  endtask
+
+  // RING SOFTWARE
+  task automatic ring_setup(input int unsigned p, input int unsigned cmd_log2,
+                            input int unsigned cpl_log2);
+    sw_cmd_size[p] = RING_LOG2_W'(cmd_log2);
+    sw_cpl_size[p] = RING_LOG2_W'(cpl_log2);
+    for (int unsigned i = 0; i < (1 << cpl_log2); i++) begin
+      mem[(cpl_base(p)>>4)+64'(i)] = '0;
+    end
+    axil_write(preg(p, R_CMD_BASE_LO), cmd_base(p) [31:0]);
+    axil_write(preg(p, R_CMD_BASE_HI), cmd_base(p) [63:32]);
+    axil_write(preg(p, R_CMD_SIZE), 32'(cmd_log2));
+    axil_write(preg(p, R_CPL_BASE_LO), cpl_base(p) [31:0]);
+    axil_write(preg(p, R_CPL_BASE_HI), cpl_base(p) [63:32]);
+    axil_write(preg(p, R_CPL_SIZE), 32'(cpl_log2));
+    axil_write(preg(p, R_CPL_CONS), 32'd0);
+    axil_write(preg(p, R_CMD_PROD), 32'd0);
+    sw_cmd_prod[p] = 0;
+    sw_cmd_cons[p] = 0;
+    sw_cpl_cons[p] = 0;
+    sw_phase[p]    = 1'b1;
+    accepted[p]    = 0;
+    written[p]     = 0;
+    consumed[p]    = 0;
+    axil_write(preg(p, R_CTRL), 32'd1);
+  endtask
+
+  // Writes up to the wanted number of commands that fit, then rings the
+  // doorbell once.
+  task automatic submit(input int unsigned p, input int unsigned wanted,
+                        output int unsigned written_count);
+    int unsigned size;
+    logic [31:0] value;
+    size = 1 << sw_cmd_size[p];
+    written_count = 0;
+    if ((sw_cmd_prod[p] + 1) % size == sw_cmd_cons[p]) begin
+      axil_read(preg(p, R_CMD_CONS), value);
+      sw_cmd_cons[p] = int'(value);
+    end
+    while (written_count < wanted && (sw_cmd_prod[p] + 1) % size != sw_cmd_cons[p]) begin
+      hem_cmd_t    command;
+      logic [63:0] key;
+      command = make_cmd(p);
+      key = (cmd_base(p) >> 4) + 64'(sw_cmd_prod[p] * 2);
+      mem[key] = command[127:0];
+      mem[key+1] = command[255:128];
+      exp_cmd[p].push_back(command);
+      sw_cmd_prod[p] = (sw_cmd_prod[p] + 1) % size;
+      written_count++;
+    end
+    if (written_count > 0) axil_write(preg(p, R_CMD_PROD), 32'(sw_cmd_prod[p]));
+  endtask
+
+  // Reads every new completion and hands the slots back.
+  task automatic consume(input int unsigned p);
+    int unsigned size;
+    bit          moved;
+    size  = 1 << sw_cpl_size[p];
+    moved = 1'b0;
+    forever begin
+      hem_cpl_t entry;
+      entry = hem_cpl_t'(mem_read((cpl_base(p) >> 4) + 64'(sw_cpl_cons[p])));
+      if (entry.phase != sw_phase[p]) break;
+      if (exp_cpl[p].size() == 0) begin
+        check(1'b0, $sformatf("partition %0d completion %h not expected", p, entry.cookie));
+      end else begin
+        hem_cpl_req_t expected;
+        expected = exp_cpl[p].pop_front();
+        check(
+            entry.cookie == expected.cookie && entry.status == expected.status
+              && entry.partition == 8'(p) && entry.rsvd == '0,
+            $sformatf(
+            "partition %0d completion %h status %0d, expected %h status %0d",
+            p,
+            entry.cookie,
+            entry.status,
+            expected.cookie,
+            expected.status
+            ));
+      end
+      completed[p]++;
+      consumed[p]++;
+      sw_cpl_cons[p] = (sw_cpl_cons[p] + 1) % size;
+      if (sw_cpl_cons[p] == 0) sw_phase[p] = !sw_phase[p];
+      moved = 1'b1;
+    end
+    if (moved) axil_write(preg(p, R_CPL_CONS), 32'(sw_cpl_cons[p]));
+  endtask
+
+  // The expected completions follow the commands the scheduler popped.
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int unsigned p = 0; p < P; p++) begin
+        if (queue_pop[p]) begin
+          hem_cpl_req_t request;
+          request.partition = PART_W'(p);
+          request.cookie    = queue_head[p].cookie;
+          request.status    = hem_status_e'(32'(queue_head[p].cookie[3:0]) % 10);
+          exp_cpl[p].push_back(request);
+        end
+      end
+    end
+  end
+
+  // Submits and consumes on the partitions in the masks until every command
+  // has completed or the cycle budget runs out.
+  task automatic run_traffic(input logic [P-1:0] submit_mask, input logic [P-1:0] consume_mask,
+                             input int unsigned per_partition, input int unsigned budget,
+                             input bit must_finish = 1'b1);
+    int unsigned     left     [P];
+    longint unsigned deadline;
+    bit              busy;
+    deadline = $time + 64'(budget) * CLK_HALF * 2;
+    for (int unsigned p = 0; p < P; p++) left[p] = submit_mask[p] ? per_partition : 0;
+    do begin
+      busy = 1'b0;
+      for (int unsigned p = 0; p < P; p++) begin
+        if (left[p] > 0) begin
+          int unsigned count;
+          submit(p, $urandom_range(1, left[p]), count);
+          left[p] -= count;
+          busy = 1'b1;
+        end
+        if (consume_mask[p]) begin
+          consume(p);
+          if (exp_cmd[p].size() > 0 || exp_cpl[p].size() > 0) busy = 1'b1;
+        end
+      end
+      wait_cycles($urandom_range(0, 6));
+    end while (busy && $time < deadline);
+    if (must_finish) begin
+      check(!busy, $sformatf("traffic on %b finished within %0d cycles", submit_mask, budget));
+    end
+  endtask
+
+  // Memory can show a completion before its write response has advanced
+  // CPL_PROD, so the indices are read once the write channel has settled.
+  task automatic expect_idle_indices(input int unsigned p);
+    wait_cycles(3 * max_write_latency + 20);
+    expect_reg(preg(p, R_CMD_CONS), 32'(sw_cmd_prod[p]), $sformatf("CMD_CONS of %0d", p));
+    expect_reg(preg(p, R_CPL_PROD), 32'(sw_cpl_cons[p]), $sformatf("CPL_PROD of %0d", p));
+    expect_reg(preg(p, R_PSTATUS), {28'd0, sw_phase[p], 3'd0}, $sformatf("STATUS of %0d", p));
+  endtask
+
+  // TESTS
+  task automatic test_reset_values();
+    expect_reg(R_ID, 32'h48454D01, "ID");
+    expect_reg(R_VRFS, 32'(CFG.vrfs), "VRFS");
+    expect_reg(R_PARTITIONS, 32'(CFG.partitions), "PARTITIONS");
+    expect_reg(R_STATUS, 32'd0, "STATUS before init done");
+    expect_reg(R_IRQ_STATUS, 32'd0, "IRQ_STATUS");
+    expect_reg(R_IRQ_ENABLE, 32'd0, "IRQ_ENABLE");
+    expect_reg(R_MAX_WEIGHT, 32'd1, "MAX_WEIGHT");
+    expect_reg(R_SCRUB_PERIOD, 32'd16, "SCRUB_PERIOD");
+    expect_reg(R_MAP_VRF, 32'd0, "MAP_VRF");
+    expect_reg(R_MAP_STATUS, 32'd0, "MAP_STATUS");
+    expect_reg(R_RING_STOPPED, 32'd0, "RING_STOPPED");
+    for (int unsigned p = 0; p < P; p++) begin
+      expect_reg(preg(p, R_CMD_BASE_LO), 32'd0, "CMD_BASE_LO");
+      expect_reg(preg(p, R_CMD_BASE_HI), 32'd0, "CMD_BASE_HI");
+      expect_reg(preg(p, R_CMD_SIZE), 32'd1, "CMD_SIZE");
+      expect_reg(preg(p, R_CMD_PROD), 32'd0, "CMD_PROD");
+      expect_reg(preg(p, R_CMD_CONS), 32'd0, "CMD_CONS");
+      expect_reg(preg(p, R_CPL_BASE_LO), 32'd0, "CPL_BASE_LO");
+      expect_reg(preg(p, R_CPL_BASE_HI), 32'd0, "CPL_BASE_HI");
+      expect_reg(preg(p, R_CPL_SIZE), 32'd1, "CPL_SIZE");
+      expect_reg(preg(p, R_CPL_PROD), 32'd0, "CPL_PROD");
+      expect_reg(preg(p, R_CPL_CONS), 32'd0, "CPL_CONS");
+      expect_reg(preg(p, R_WEIGHT), 32'd1, "WEIGHT");
+      expect_reg(preg(p, R_CTRL), 32'd0, "CTRL");
+      // The first pass over a completion ring carries phase 1.
+      expect_reg(preg(p, R_PSTATUS), 32'h8, "partition STATUS");
+    end
+    check(irq == 1'b0, "irq low after reset");
+    check(max_weight == 8'd1 && weight[0] == 8'd1, "weight outputs after reset");
+  endtask
+
+  task automatic test_register_access();
+    logic [31:0] pattern;
+    logic [31:0] value;
+
+    // Global read-write registers with strobes
+    axil_write(R_MAX_WEIGHT, 32'hFFFF_FF5A);
+    expect_reg(R_MAX_WEIGHT, 32'h5A, "MAX_WEIGHT masked");
+    check(max_weight == 8'h5A, "max_weight output");
+    axil_write(R_SCRUB_PERIOD, 32'h0000_0033, 4'b0010);
+    expect_reg(R_SCRUB_PERIOD, 32'd16, "SCRUB_PERIOD unchanged by strobe 1");
+    axil_write(R_SCRUB_PERIOD, 32'h0000_0033, 4'b0001);
+    expect_reg(R_SCRUB_PERIOD, 32'h33, "SCRUB_PERIOD");
+    axil_write(R_MAP_VRF, 32'hFFFF_FFFF, 4'b0001);
+    expect_reg(R_MAP_VRF, 32'h0FF, "MAP_VRF low byte");
+    axil_write(R_MAP_VRF, 32'h0000_0A00, 4'b0010);
+    expect_reg(R_MAP_VRF, 32'hAFF, "MAP_VRF high byte");
+    axil_write(R_IRQ_ENABLE, 32'hFFFF_FFFF);
+    expect_reg(R_IRQ_ENABLE, 32'h1F, "IRQ_ENABLE");
+    axil_write(R_IRQ_ENABLE, 32'h0);
+
+    // Read-only and unmapped addresses
+    axil_write(R_ID, 32'h1234_5678);
+    expect_reg(R_ID, 32'h48454D01, "ID after write");
+    expect_reg(16'h030, 32'd0, "unmapped 0x030");
+    expect_reg(16'h0FC, 32'd0, "unmapped 0x0FC");
+    expect_reg(preg(P, R_CMD_BASE_LO), 32'd0, "partition block past the last");
+    expect_reg(preg(0, 16'h34), 32'd0, "unmapped partition offset 0x34");
+    expect_reg(16'hFFFC, 32'd0, "unmapped 0xFFFC");
+    axil_write(preg(P, R_CMD_BASE_LO), 32'hFFFF_FFFF);
+    axil_write(16'h0FC, 32'hFFFF_FFFF);
+    expect_reg(preg(0, R_CMD_BASE_LO), 32'd0, "unmapped write leaves partition 0");
+
+    // Partition read-write registers
+    for (int unsigned p = 0; p < P; p++) begin
+      pattern = $urandom;
+      axil_write(preg(p, R_CMD_BASE_LO), pattern);
+      expect_reg(preg(p, R_CMD_BASE_LO), pattern & 32'hFFFF_FFE0, "CMD_BASE_LO");
+      pattern = $urandom;
+      axil_write(preg(p, R_CMD_BASE_HI), pattern);
+      expect_reg(preg(p, R_CMD_BASE_HI), pattern, "CMD_BASE_HI");
+      axil_write(preg(p, R_CMD_SIZE), 32'hFFFF_FFF7);
+      expect_reg(preg(p, R_CMD_SIZE), 32'h7, "CMD_SIZE");
+      pattern = $urandom;
+      axil_write(preg(p, R_CMD_PROD), pattern, 4'b0001);
+      expect_reg(preg(p, R_CMD_PROD), pattern & 32'hFF, "CMD_PROD low byte");
+      pattern = $urandom;
+      axil_write(preg(p, R_CPL_BASE_LO), pattern);
+      expect_reg(preg(p, R_CPL_BASE_LO), pattern & 32'hFFFF_FFF0, "CPL_BASE_LO");
+      pattern = $urandom;
+      axil_write(preg(p, R_CPL_BASE_HI), pattern);
+      expect_reg(preg(p, R_CPL_BASE_HI), pattern, "CPL_BASE_HI");
+      axil_write(preg(p, R_CPL_SIZE), 32'h0000_000F);
+      expect_reg(preg(p, R_CPL_SIZE), 32'hF, "CPL_SIZE");
+      pattern = $urandom;
+      axil_write(preg(p, R_CPL_CONS), pattern);
+      expect_reg(preg(p, R_CPL_CONS), pattern & 32'hFFFF, "CPL_CONS");
+      axil_write(preg(p, R_WEIGHT), 32'h0000_0000);
+      expect_reg(preg(p, R_WEIGHT), 32'h0, "WEIGHT 0");
+      check(weight[p] == 8'd1, "WEIGHT 0 is taken as 1");
+      axil_write(preg(p, R_WEIGHT), 32'h0000_00C8);
+      check(weight[p] == 8'hC8, "weight output");
+      axil_write(preg(p, R_CMD_CONS), 32'hFFFF);
+      expect_reg(preg(p, R_CMD_CONS), 32'h0, "CMD_CONS is read-only");
+      axil_write(preg(p, R_CTRL), 32'h0000_0002);
+      expect_reg(preg(p, R_CTRL), 32'h0, "RESTART reads 0");
+    end
+
+    // Ring geometry is frozen while enabled
+    axil_write(preg(1, R_CMD_BASE_LO), 32'h0000_1000);
+    axil_write(preg(1, R_CMD_BASE_HI), 32'h0000_0011);
+    axil_write(preg(1, R_CTRL), 32'h1);
+    axil_write(preg(1, R_CMD_BASE_LO), 32'h0000_2000);
+    axil_write(preg(1, R_CMD_BASE_HI), 32'h0000_0077);
+    axil_write(preg(1, R_CMD_SIZE), 32'h3);
+    axil_write(preg(1, R_CPL_BASE_LO), 32'h0000_3000);
+    axil_write(preg(1, R_CPL_SIZE), 32'h2);
+    axil_write(preg(1, R_CMD_PROD), 32'h5);
+    axil_read(preg(1, R_CMD_BASE_LO), value);
+    check(value == 32'h1000, "CMD_BASE_LO ignored while enabled");
+    axil_read(preg(1, R_CMD_BASE_HI), value);
+    check(value == 32'h11, "CMD_BASE_HI ignored while enabled");
+    expect_reg(preg(1, R_CMD_SIZE), 32'h7, "CMD_SIZE ignored while enabled");
+    expect_reg(preg(1, R_CPL_SIZE), 32'hF, "CPL_SIZE ignored while enabled");
+    expect_reg(preg(1, R_CMD_PROD), 32'h5, "CMD_PROD taken while enabled");
+    axil_write(preg(1, R_CTRL), 32'h0);
+    axil_write(preg(1, R_CMD_PROD), 32'h0);
+    axil_write(R_MAX_WEIGHT, 32'h1);
+  endtask
+
+  // AW before W, W before AW and both together, with random back-pressure.
+  task automatic test_write_order();
+    for (int order = 0; order < 3; order++) begin
+      for (int unsigned i = 0; i < 4; i++) begin
+        logic [31:0] pattern;
+        pattern = $urandom;
+        axil_write(preg(i % P, R_CPL_BASE_HI), pattern, 4'hF, order);
+        expect_reg(preg(i % P, R_CPL_BASE_HI), pattern, $sformatf("write order %0d", order));
+      end
+    end
+  endtask
+
+  task automatic test_map();
+    longint unsigned        start;
+    logic            [31:0] value;
+    int unsigned            answers;
+
+    // Taken
+    axil_write(R_MAP_VRF, 32'd17);
+    answers = map_answers;
+    start   = $time;
+    axil_write(R_MAP_PARTITION, 32'd3);
+    check(map_answers == answers + 1, "map write asked the map once");
+    check(map_model[17] == 4'd3, "map write taken");
+    expect_reg(R_MAP_STATUS, 32'd0, "MAP_STATUS after a taken write");
+    expect_reg(R_MAP_PARTITION, 32'd3, "MAP_PARTITION read");
+
+    // Refused
+    map_busy[18] = 1'b1;
+    axil_write(R_MAP_VRF, 32'd18);
+    axil_write(R_MAP_PARTITION, 32'd2);
+    check(map_model[18] == 4'd0, "map write refused leaves the map");
+    expect_reg(R_MAP_STATUS, 32'h2, "MAP_STATUS.REFUSED");
+    axil_read(R_IRQ_STATUS, value);
+    check((value & IRQ_MAP_REFUSED) != 0, "IRQ_STATUS.MAP_REFUSED");
+    expect_reg(R_MAP_PARTITION, 32'd0, "MAP_PARTITION after refusal");
+
+    // Interrupt enable and RW1C
+    check(irq == 1'b0, "irq low while disabled");
+    axil_write(R_IRQ_ENABLE, IRQ_MAP_REFUSED);
+    wait_cycles(1);
+    check(irq == 1'b1, "irq high when enabled");
+    axil_write(R_IRQ_STATUS, ~IRQ_MAP_REFUSED);
+    axil_read(R_IRQ_STATUS, value);
+    check((value & IRQ_MAP_REFUSED) != 0, "RW1C ignores zeros");
+    axil_write(R_IRQ_STATUS, IRQ_MAP_REFUSED);
+    axil_read(R_IRQ_STATUS, value);
+    check((value & IRQ_MAP_REFUSED) == 0, "RW1C clears ones");
+    wait_cycles(1);
+    check(irq == 1'b0, "irq low after clear");
+    axil_write(R_IRQ_ENABLE, 32'h0);
+
+    // A taken write clears REFUSED
+    map_busy[18] = 1'b0;
+    axil_write(R_MAP_PARTITION, 32'd1);
+    expect_reg(R_MAP_STATUS, 32'd0, "MAP_STATUS cleared by a taken write");
+    expect_reg(R_MAP_PARTITION, 32'd1, "MAP_PARTITION after taken write");
+
+    // Held response: the B handshake comes after the map answer
+    for (int unsigned i = 0; i < 6; i++) begin
+      axil_write(R_MAP_VRF, 32'(i + 40));
+      map_busy[i+40] = (i % 2) == 1;
+      axil_write(R_MAP_PARTITION, 32'(i % P));
+      check(bresp_time > map_answer_time, "map write response after the answer");
+      expect_reg(R_MAP_PARTITION, (i % 2) == 1 ? 32'd0 : 32'(i % P), "map read back");
+    end
+    axil_write(R_IRQ_STATUS, 32'h1F);
+  endtask
+
+  // HELD RESPONSE MONITOR
+  always @(posedge clk) begin
+    if (s_axil_bvalid && s_axil_bready) bresp_time <= $time;
+    if (rst_n && s_axil_bvalid && map_wr.valid) held_violations++;
+  end
+
+  // Fetch waits for init; then two partitions run with wrapping rings.
+  task automatic test_init_and_wrap();
+    int unsigned count;
+    int unsigned ar_before;
+    logic [31:0] value;
+    ring_setup(0, 2, 2);
+    ring_setup(1, 3, 2);
+    submit(0, 1, count);
+    submit(1, 1, count);
+    ar_before = ar_count;
+    wait_cycles(200);
+    check(ar_count == ar_before && queue_valid == '0, "no fetch before init done");
+    init_done = 1'b1;
+    expect_reg(R_STATUS, 32'd1, "STATUS.INIT_DONE");
+    run_traffic(4'b0011, 4'b0011, 23, 40000);
+    for (int unsigned p = 0; p < 2; p++) begin
+      expect_idle_indices(p);
+    end
+    check(fetched[0] == 24 && fetched[1] == 24, "every command fetched once");
+    axil_read(R_IRQ_STATUS, value);
+    check(value == IRQ_CPL, $sformatf("IRQ_STATUS %h after completions", value));
+    axil_write(R_IRQ_ENABLE, IRQ_CPL | IRQ_RING_ERROR);
+    wait_cycles(1);
+    check(irq == 1'b1, "irq from CPL");
+    axil_write(R_IRQ_STATUS, IRQ_CPL);
+    expect_reg(R_IRQ_STATUS, 32'd0, "CPL cleared");
+    wait_cycles(1);
+    check(irq == 1'b0, "irq low after CPL clear");
+    axil_write(R_IRQ_ENABLE, 32'd0);
+  endtask
+
+  // The completion ring of partition 0 fills while partition 1 runs.
+  task automatic test_full_cpl_ring();
+    int unsigned done_before;
+    logic [31:0] value;
+    done_before = completed[0];
+    run_traffic(4'b0011, 4'b0010, 9, 40000);
+    wait_cycles(400);
+    axil_read(preg(0, R_CPL_PROD), value);
+    check(int'(value) == (sw_cpl_cons[0] + 3) % 4, "full completion ring holds size - 1");
+    check(cpl_free[0] == '0, "no credit on a full completion ring");
+    check(exp_cmd[1].size() == 0 && exp_cpl[1].size() == 0, "partition 1 ran past the full ring");
+    run_traffic(4'b0000, 4'b0011, 0, 40000);
+    check(completed[0] == done_before + 9, "partition 0 completes after draining");
+    expect_idle_indices(0);
+    expect_idle_indices(1);
+  endtask
+
+  task automatic test_read_error();
+    logic [31:0] value;
+    int unsigned ar_before;
+    int unsigned bad_index;
+    logic [63:0] key;
+    axil_write(R_IRQ_STATUS, 32'h1F);
+    axil_write(R_IRQ_ENABLE, IRQ_RING_ERROR);
+    bad_index = (sw_cmd_prod[1] + 2) % 8;
+    key = (cmd_base(1) >> 4) + 64'(bad_index * 2 + 1);
+    read_error_at[key] = RESP_SLVERR;
+    watch_read_addr = cmd_base(1) + 64'(bad_index * 32);
+    watch_reads = 0;
+    run_traffic(4'b0011, 4'b0011, 6, 6000, 1'b0);
+    axil_read(preg(1, R_PSTATUS), value);
+    check(value[0] == 1'b1 && value[2:1] == RESP_SLVERR, "read error stops partition 1");
+    expect_reg(R_RING_STOPPED, 32'h2, "RING_STOPPED");
+    expect_reg(preg(1, R_CMD_CONS), 32'(bad_index), "CMD_CONS points at the failed command");
+    axil_read(R_IRQ_STATUS, value);
+    check((value & IRQ_RING_ERROR) != 0 && irq, "RING_ERROR interrupt");
+    check(exp_cmd[0].size() == 0 && exp_cpl[0].size() == 0, "partition 0 continued");
+    check(exp_cmd[1].size() == 4, "partition 1 keeps the failed command and later ones");
+    read_error_at.delete(key);
+    ar_before = ar_count;
+    wait_cycles(300);
+    check(ar_count == ar_before, "a stopped partition fetches nothing");
+    check(watch_reads == 1, $sformatf("failed command read %0d times before RESTART", watch_reads));
+    expect_reg(preg(1, R_CMD_CONS), 32'(bad_index), "CMD_CONS held until RESTART");
+    axil_write(preg(1, R_CTRL), 32'h3);
+    expect_reg(R_RING_STOPPED, 32'h0, "RESTART clears STOPPED");
+    run_traffic(4'b0000, 4'b0011, 0, 20000);
+    check(watch_reads == 2, "fetching resumes at the failed command");
+    watch_read_addr = '1;
+    expect_idle_indices(1);
+    axil_write(R_IRQ_STATUS, 32'h1F);
+    axil_write(R_IRQ_ENABLE, 32'h0);
+  endtask
+
+  task automatic test_write_error();
+    logic [31:0] value;
+    int unsigned aw_before;
+    int unsigned pending;
+    int unsigned bad_index;
+    logic [63:0] key;
+    bad_index = (sw_cpl_cons[1] + 1) % 4;
+    key = (cpl_base(1) >> 4) + 64'(bad_index);
+    write_error_at[key] = RESP_DECERR;
+    watch_write_addr = cpl_base(1) + 64'(bad_index * 16);
+    watch_writes = 0;
+    run_traffic(4'b0011, 4'b0011, 5, 6000, 1'b0);
+    axil_read(preg(1, R_PSTATUS), value);
+    check(value[0] == 1'b1 && value[2:1] == RESP_DECERR, "write error stops partition 1");
+    expect_reg(preg(1, R_CPL_PROD), 32'(bad_index), "CPL_PROD stays at the failed slot");
+    check(exp_cmd[0].size() == 0 && exp_cpl[0].size() == 0, "partition 0 continued");
+    check(exp_cpl[1].size() >= 1, "partition 1 keeps its completions");
+    write_error_at.delete(key);
+    aw_before = aw_to[1];
+    pending   = exp_cpl[1].size();
+    wait_cycles(300);
+    check(aw_to[1] == aw_before, "a stopped partition writes no completion");
+    check(watch_writes == 1, $sformatf(
+          "failed completion written %0d times before RESTART", watch_writes));
+    check(exp_cpl[1].size() == pending, "kept completions wait for RESTART");
+    expect_reg(preg(1, R_CPL_PROD), 32'(bad_index), "CPL_PROD held until RESTART");
+    axil_write(preg(1, R_CTRL), 32'h3);
+    run_traffic(4'b0000, 4'b0011, 0, 20000);
+    check(watch_writes == 2, "the kept completion is written again after RESTART");
+    watch_write_addr = '1;
+    expect_idle_indices(1);
+    axil_write(R_IRQ_STATUS, 32'h1F);
+  endtask
+
+  task automatic test_enable_reset();
+    run_traffic(4'b0011, 4'b0011, 3, 20000);
+    axil_write(preg(0, R_CTRL), 32'h0);
+    axil_write(preg(1, R_CTRL), 32'h0);
+    expect_reg(preg(0, R_CMD_CONS), 32'(sw_cmd_prod[0]), "CMD_CONS kept while disabled");
+    ring_setup(0, 3, 3);
+    ring_setup(1, 2, 3);
+    for (int unsigned p = 0; p < 2; p++) begin
+      expect_reg(preg(p, R_CMD_CONS), 32'd0, "ENABLE resets CMD_CONS");
+      expect_reg(preg(p, R_CPL_PROD), 32'd0, "ENABLE resets CPL_PROD");
+      expect_reg(preg(p, R_PSTATUS), 32'h8, "ENABLE resets the phase");
+    end
+    run_traffic(4'b0011, 4'b0011, 12, 40000);
+    expect_idle_indices(0);
+    expect_idle_indices(1);
+  endtask
+
+  task automatic test_random_traffic();
+    ready_percent       = 30;
+    max_latency         = 30;
+    write_ready_percent = 30;
+    max_write_latency   = 30;
+    pop_percent         = 20;
+    max_exec            = 60;
+    ring_setup(2, 1, 1);
+    ring_setup(3, 4, 5);
+    run_traffic(4'b1111, 4'b1111, 30, 200000);
+    for (int unsigned p = 0; p < P; p++) expect_idle_indices(p);
+    ready_percent       = 90;
+    max_latency         = 2;
+    write_ready_percent = 90;
+    max_write_latency   = 2;
+    pop_percent         = 90;
+    max_exec            = 3;
+    run_traffic(4'b1111, 4'b1111, 30, 100000);
+    for (int unsigned p = 0; p < P; p++) expect_idle_indices(p);
+
+    // Slow completion writes behind a fast scheduler fill the buffers.
+    ready_percent       = 100;
+    max_latency         = 0;
+    write_ready_percent = 10;
+    max_write_latency   = 60;
+    pop_percent         = 100;
+    max_exec            = 0;
+    run_traffic(4'b1000, 4'b1000, 40, 100000);
+    expect_idle_indices(3);
+    ready_percent       = 70;
+    max_latency         = 8;
+    write_ready_percent = 70;
+    max_write_latency   = 8;
+    pop_percent         = 50;
+    max_exec            = 20;
+  endtask
+
+  // Reset in mid traffic: every port closes, registers return to their
+  // reset values and an access in the first cycle after reset completes.
+  task automatic test_reset_mid_traffic();
+    logic        [31:0] value;
+    bit                 closed;
+    int unsigned        count;
+    for (int unsigned p = 0; p < 4; p++) begin
+      submit(p, 3, count);
+    end
+    wait_cycles($urandom_range(5, 40));
+    @(negedge clk);
+    rst_n  = 1'b0;
+    closed = 1'b1;
+    repeat (4) begin
+      @(negedge clk);
+      closed &= !s_axil_awready && !s_axil_wready && !s_axil_arready && !s_axil_bvalid
+          && !s_axil_rvalid && !m_axi_arvalid && !m_axi_awvalid && !m_axi_wvalid
+          && !m_axi_rready && !m_axi_bready && !irq && queue_valid == '0;
+    end
+    check(closed, "every port closed during reset");
+    for (int unsigned p = 0; p < P; p++) begin
+      exp_cmd[p].delete();
+      exp_cpl[p].delete();
+      sw_cmd_prod[p] = 0;
+      sw_cmd_cons[p] = 0;
+      sw_cpl_cons[p] = 0;
+      sw_phase[p]    = 1'b1;
+      accepted[p]    = 0;
+      written[p]     = 0;
+      consumed[p]    = 0;
+    end
+    axil_busy      = 1'b0;
+    s_axil_awvalid = 1'b0;
+    s_axil_wvalid  = 1'b0;
+    s_axil_bready  = 1'b0;
+    s_axil_rready  = 1'b0;
+    s_axil_arvalid = 1'b1;
+    s_axil_araddr  = preg(0, R_CMD_SIZE);
+    rst_n          = 1'b1;
+    axil_busy      = 1'b1;
+    #1;
+    while (!s_axil_arready) begin
+      @(negedge clk);
+      #1;
+    end
+    @(negedge clk);
+    s_axil_arvalid = 1'b0;
+    s_axil_rready  = 1'b1;
+    while (!s_axil_rvalid) @(negedge clk);
+    value = s_axil_rdata;
+    @(negedge clk);
+    s_axil_rready = 1'b0;
+    axil_busy = 1'b0;
+    check(value == 32'd1, "read in the first cycle after reset returns the reset value");
+    expect_reg(preg(1, R_CTRL), 32'd0, "CTRL after reset");
+    expect_reg(R_IRQ_STATUS, 32'd0, "IRQ_STATUS after reset");
+    ring_setup(0, 2, 2);
+    ring_setup(1, 2, 1);
+    run_traffic(4'b0011, 4'b0011, 10, 40000);
+    expect_idle_indices(0);
+    expect_idle_indices(1);
+  endtask
+
+  // MAIN
+  initial begin
+    passed              = 0;
+    failed              = 0;
+    protocol_errors     = 0;
+    held_violations     = 0;
+    cpl_refused         = 0;
+    ar_count            = 0;
+    aw_count            = 0;
+    map_answers         = 0;
+    ready_percent       = 70;
+    max_latency         = 8;
+    write_ready_percent = 70;
+    max_write_latency   = 8;
+    pop_percent         = 50;
+    max_exec            = 20;
+    cpl_pick            = 0;
+    bresp_time          = 0;
+    map_answer_time     = 0;
+    axil_busy           = 1'b0;
+    init_done           = 1'b0;
+    s_axil_awvalid      = 1'b0;
+    s_axil_awaddr       = '0;
+    s_axil_wvalid       = 1'b0;
+    s_axil_wdata        = '0;
+    s_axil_wstrb        = '0;
+    s_axil_bready       = 1'b0;
+    s_axil_arvalid      = 1'b0;
+    s_axil_araddr       = '0;
+    s_axil_rready       = 1'b0;
+    for (int unsigned v = 0; v < CFG.vrfs; v++) begin
+      map_model[v] = '0;
+      map_busy[v]  = 1'b0;
+    end
+    for (int unsigned p = 0; p < P; p++) begin
+      sw_cmd_size[p] = 1;
+      sw_cpl_size[p] = 1;
+      sw_seq[p]      = 0;
+      fetched[p]     = 0;
+      completed[p]   = 0;
+      accepted[p]    = 0;
+      written[p]     = 0;
+      consumed[p]    = 0;
+      aw_to[p]       = 0;
+    end
+    claim_violations = 0;
+    watch_read_addr  = '1;
+    watch_reads      = 0;
+    watch_write_addr = '1;
+    watch_writes     = 0;
+
+    rst_n            = 1'b0;
+    repeat (5) @(negedge clk);
+    rst_n = 1'b1;
+    @(negedge clk);
+
+    $display("%0t: test_reset_values", $time);
+    test_reset_values();
+    $display("%0t: test_register_access", $time);
+    test_register_access();
+    $display("%0t: test_write_order", $time);
+    test_write_order();
+    $display("%0t: test_map", $time);
+    test_map();
+    $display("%0t: test_init_and_wrap", $time);
+    test_init_and_wrap();
+    $display("%0t: test_full_cpl_ring", $time);
+    test_full_cpl_ring();
+    $display("%0t: test_read_error", $time);
+    test_read_error();
+    $display("%0t: test_write_error", $time);
+    test_write_error();
+    $display("%0t: test_enable_reset", $time);
+    test_enable_reset();
+    $display("%0t: test_random_traffic", $time);
+    test_random_traffic();
+    $display("%0t: test_reset_mid_traffic", $time);
+    test_reset_mid_traffic();
+
+    check(protocol_errors == 0, $sformatf("%0d memory-side protocol errors", protocol_errors));
+    check(held_violations == 0, "no write response while a map write waits");
+    check(claim_violations == 0, "completions held never exceed the free ring places");
+    check(cpl_refused == 0, $sformatf("completion refused in %0d cycles with credit", cpl_refused));
+    $display("fetched %p, completed %p, AR %0d, AW %0d", fetched, completed, ar_count, aw_count);
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $error("host unit test failed");
+    $finish;
+  end
+
+  initial begin
+    repeat (TIMEOUT_CYCLES) @(posedge clk);
+    $display("FAIL: time-out after %0d cycles", TIMEOUT_CYCLES);
+    $display("%0d passed, %0d failed", passed, failed + 1);
+    $error("host unit test timed out");
+    $finish;
+  end
+
+endmodule
