@@ -17,5 +17,9 @@ rtl/host/hem_cmd_queue.sv
 rtl/update/hem_sched.sv
 rtl/update/hem_alloc.sv
 rtl/update/hem_vrf_map.sv
+rtl/update/hem_cmd_range.sv
+rtl/update/hem_path_capture.sv
+rtl/update/hem_leaf_edit.sv
+rtl/update/hem_wave_build.sv
 rtl/update/hem_tree_engine.sv
 rtl/top/hem_top.sv

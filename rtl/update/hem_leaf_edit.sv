@@ -1,0 +1,303 @@
+// Pipelined in-place edit of one leaf word for a route insert, replace or delete.
+module hem_leaf_edit
+  import hem_pkg::*;
+#(
+    parameter hem_cfg_t CFG = HEM_CFG_FULL
+) (
+    input  logic                         clk,
+    input  logic                         rst_n,
+    input  logic                         clear_i,
+    input  logic                         start_i,
+    input  hem_node_t                    node_i,              // read at start
+    input  hem_node_t                    held_node_i,         // node_i, held from the next cycle
+    input  logic                         remove_i,
+    input  logic       [     ADDR_W-1:0] start_addr_i,
+    input  logic       [     ADDR_W-1:0] bound_addr_i,
+    input  logic                         bound_valid_i,
+    input  logic       [     CODE_W-1:0] len_i,
+    input  logic       [       NH_W-1:0] next_hop_i,
+    output logic                         done_o,
+    output logic                         found_o,
+    output logic                         bound_found_o,
+    output logic                         longer_found_o,
+    output hem_value_t                   longer_value_o,
+    output hem_value_t                   longer_under_o,
+    output logic                         bound_addr_found_o,
+    output hem_value_t                   bound_value_o,
+    output logic       [      COUNT_W:0] new_count_o,
+    output hem_entry_t [MAX_ENTRIES-1:0] entries_o,
+    output logic       [MAX_ENTRIES-1:0] start_slot_o,
+    output logic       [MAX_ENTRIES-1:0] bound_slot_o
+);
+
+  localparam int unsigned N = MAX_ENTRIES;
+  localparam int unsigned MAX_COUNT = (CFG.fanout4 > CFG.fanout6 ? CFG.fanout4 : CFG.fanout6) - 1;
+  localparam int unsigned POS_W = COUNT_W + 1;
+
+  typedef logic [POS_W-1:0] pos_t;
+
+  // PIPELINE VALIDS
+  logic compare_valid_q;
+  logic select_valid_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      compare_valid_q <= 1'b0;
+      select_valid_q  <= 1'b0;
+      done_o          <= 1'b0;
+    end else if (clear_i || start_i) begin
+      compare_valid_q <= start_i;
+      select_valid_q  <= 1'b0;
+      done_o          <= 1'b0;
+    end else begin
+      compare_valid_q <= 1'b0;
+      select_valid_q  <= compare_valid_q;
+      if (select_valid_q) begin
+        done_o <= 1'b1;
+      end
+    end
+  end
+
+  // Leaves carry no children.
+  logic unused_children;
+  assign unused_children = ^{node_i.children, held_node_i.children};
+
+  // STAGE 1: PER-ENTRY COMPARES
+  logic [N-1:0] before_start_q;  // {addr, code} below {s, L}
+  logic [N-1:0] start_match_q;  // the entry {s, L}
+  logic [N-1:0] longer_at_start_q;  // {s, l} with l above L
+  logic [N-1:0] before_bound_q;  // address below e+1
+  logic [N-1:0] at_bound_q;  // address equal to e+1
+  logic [N-1:0] bound_match_q;  // the entry {e+1, 0}
+  logic [N-1:0] value_hit_q;  // walk rewrites the value
+  logic [N-1:0] under_hit_q;  // walk rewrites the covering route
+
+  always_ff @(posedge clk) begin
+    if (start_i) begin
+      for (int unsigned i = 0; i < N; i++) begin
+        logic       used;
+        logic       below_start;
+        logic       at_start;
+        logic       below_bound;
+        logic       at_bound;
+        logic       in_range;
+        hem_entry_t entry;
+
+        entry = node_i.entries[i];
+        used = COUNT_W'(i) < node_i.count;
+        below_start = entry.addr < start_addr_i;
+        at_start = entry.addr == start_addr_i;
+        below_bound = entry.addr < bound_addr_i;
+        at_bound = entry.addr == bound_addr_i;
+        in_range = used && !below_start && (!bound_valid_i || below_bound);
+
+        before_start_q[i] <= used && (below_start || (at_start && entry.code < len_i));
+        start_match_q[i] <= used && at_start && entry.code == len_i;
+        longer_at_start_q[i] <= used && at_start && entry.code > len_i;
+        before_bound_q[i] <= used && bound_valid_i && below_bound;
+        at_bound_q[i] <= used && bound_valid_i && at_bound;
+        bound_match_q[i] <= used && bound_valid_i && at_bound && entry.code == '0;
+
+        // An insert takes over every interval held by a route of length L or
+        // shorter, and a delete hands the intervals of its own length back.
+        if (remove_i) begin
+          value_hit_q[i] <= in_range && entry.value.len == len_i;
+          under_hit_q[i] <= in_range && entry.code != '0 && entry.aux.len == len_i;
+        end else begin
+          value_hit_q[i] <= in_range && entry.value.len <= len_i;
+          under_hit_q[i] <= in_range && entry.code > len_i && entry.aux.len <= len_i;
+        end
+      end
+    end
+  end
+
+  // STAGE 2: POSITIONS, SELECTS AND WALK
+  function automatic logic [N-1:0] first_one(logic [N-1:0] bits);
+    return bits & ~(bits - 1'b1);
+  endfunction
+
+  function automatic pos_t ones(logic [N-1:0] bits);
+    pos_t sum;
+    sum = '0;
+    for (int unsigned i = 0; i < N; i++) begin
+      sum = sum + pos_t'(bits[i]);
+    end
+    return sum;
+  endfunction
+
+  logic       [N-1:0] longer_pick;
+  logic       [N-1:0] bound_pick;
+  hem_value_t         own_under;
+  hem_value_t         longer_value;
+  hem_value_t         longer_under;
+  hem_value_t         bound_value;
+  hem_value_t         bound_count;
+  hem_value_t         bound_count_next;
+  hem_value_t         walk_value;
+  logic               found;
+  logic               bound_found;
+
+  assign longer_pick = first_one(longer_at_start_q);
+  assign bound_pick  = first_one(at_bound_q);
+  assign found       = |start_match_q;
+  assign bound_found = |bound_match_q;
+
+  always_comb begin
+    own_under    = '0;
+    longer_value = '0;
+    longer_under = '0;
+    bound_value  = '0;
+    bound_count  = '0;
+    for (int unsigned i = 0; i < N; i++) begin
+      own_under |= start_match_q[i] ? held_node_i.entries[i].aux : '0;
+      longer_value |= longer_pick[i] ? held_node_i.entries[i].value : '0;
+      longer_under |= longer_pick[i] ? held_node_i.entries[i].aux : '0;
+      bound_value |= bound_pick[i] ? held_node_i.entries[i].value : '0;
+      bound_count |= bound_match_q[i] ? held_node_i.entries[i].aux : '0;
+    end
+  end
+
+  assign walk_value = remove_i ? own_under : hem_value_t'{len: len_i, next_hop: next_hop_i};
+  assign bound_count_next = remove_i ? bound_count - 1'b1 : bound_count + 1'b1;
+
+  hem_entry_t [N-1:0] walked_q;
+  logic               found_q;
+  logic               bound_found_q;
+  logic               bound_add_q;
+  logic               bound_remove_q;
+  pos_t               start_pos_q;
+  pos_t               bound_pos_q;
+  pos_t               count_q;
+
+  always_ff @(posedge clk) begin
+    if (compare_valid_q) begin
+      for (int unsigned i = 0; i < N; i++) begin
+        walked_q[i] <= held_node_i.entries[i];
+        if (value_hit_q[i]) begin
+          walked_q[i].value <= walk_value;
+        end
+        if (under_hit_q[i]) begin
+          walked_q[i].aux <= walk_value;
+        end
+        // The boundary count moves only for a new route or a removed one.
+        if (bound_match_q[i] && (remove_i || !found)) begin
+          walked_q[i].aux <= bound_count_next;
+        end
+      end
+      found_q            <= found;
+      bound_found_q      <= bound_found;
+      bound_add_q        <= !remove_i && !found && bound_valid_i && !bound_found;
+      bound_remove_q     <= remove_i && found && bound_found && bound_count == VALUE_W'(1);
+      start_pos_q        <= ones(before_start_q);
+      bound_pos_q        <= ones(before_bound_q);
+      count_q            <= pos_t'(held_node_i.count);
+      longer_found_o     <= |longer_at_start_q;
+      longer_value_o     <= longer_value;
+      longer_under_o     <= longer_under;
+      bound_addr_found_o <= |at_bound_q;
+      bound_value_o      <= bound_value;
+    end
+  end
+
+  // STAGE 3: SHIFT
+  // Source offsets: out[j] takes walked[j + offset - 2].
+  localparam int unsigned NUM_OFFSETS = 5;
+
+  logic insert_mode;
+  logic remove_mode;
+  pos_t count_next;
+
+  assign insert_mode = !remove_i && !found_q;
+  assign remove_mode = remove_i && found_q;
+
+  always_comb begin
+    count_next = count_q;
+    if (insert_mode) begin
+      count_next = count_q + 1'b1 + pos_t'(bound_add_q);
+    end else if (remove_mode) begin
+      count_next = count_q - 1'b1 - pos_t'(bound_remove_q);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (select_valid_q) begin
+      for (int unsigned j = 0; j < N; j++) begin
+        logic       [NUM_OFFSETS-1:0] offset_pick;
+        logic                         start_slot;
+        logic                         bound_slot;
+        hem_entry_t                   entry;
+        pos_t                         slot;
+
+        slot = pos_t'(j);
+        offset_pick = '0;
+        start_slot = 1'b0;
+        bound_slot = 1'b0;
+        if (insert_mode) begin
+          if (slot < start_pos_q) begin
+            offset_pick[2] = 1'b1;
+          end else if (slot == start_pos_q) begin
+            start_slot = 1'b1;
+          end else if (!bound_add_q) begin
+            offset_pick[1] = 1'b1;
+          end else if (slot <= bound_pos_q) begin
+            offset_pick[1] = 1'b1;
+          end else if (slot == bound_pos_q + 1'b1) begin
+            bound_slot = 1'b1;
+          end else begin
+            offset_pick[0] = 1'b1;
+          end
+        end else if (remove_mode) begin
+          if (slot < start_pos_q) begin
+            offset_pick[2] = 1'b1;
+          end else if (!bound_remove_q || slot + 1'b1 < bound_pos_q) begin
+            offset_pick[3] = 1'b1;
+          end else begin
+            offset_pick[4] = 1'b1;
+          end
+        end else begin
+          offset_pick[2] = 1'b1;
+        end
+
+        entry = '0;
+        for (int k = 0; k < NUM_OFFSETS; k++) begin
+          int source;
+          source = int'(j) + k - 2;
+          if (source >= 0 && source < int'(N) && offset_pick[k]) begin
+            entry |= walked_q[source];
+          end
+        end
+        if (slot >= count_next) begin
+          entry = '0;
+        end
+
+        entries_o[j]    <= entry;
+        start_slot_o[j] <= start_slot;
+        bound_slot_o[j] <= bound_slot;
+      end
+      found_o       <= found_q;
+      bound_found_o <= bound_found_q;
+      new_count_o   <= count_next;
+    end
+  end
+
+  // ASSERTIONS
+  // Lint reads the reset in disable iff as a synchronous use of rst_n.
+  // verilator lint_off SYNCASYNCNET
+`ifndef SYNTHESIS
+  assert property (@(posedge clk) disable iff (!rst_n)
+      select_valid_q |-> 32'(count_next) <= MAX_COUNT + 2)
+  else $error("hem_leaf_edit: new count %0d above %0d", count_next, MAX_COUNT + 2);
+
+  assert property (@(posedge clk) disable iff (!rst_n) compare_valid_q |-> $onehot0(
+      start_match_q
+  ) && $onehot0(
+      bound_match_q
+  ))
+  else $error("hem_leaf_edit: duplicate {addr, code} in the leaf");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      select_valid_q && remove_mode && bound_remove_q |-> bound_pos_q > start_pos_q)
+  else $error("hem_leaf_edit: boundary not after the start entry");
+`endif
+
+endmodule
