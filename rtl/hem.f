@@ -2,6 +2,7 @@ rtl/pkg/hem_pkg.sv
 rtl/common/hem_reset_sync.sv
 rtl/common/hem_ram_sp.sv
 rtl/common/hem_fifo.sv
+rtl/common/hem_ram_1r1w.sv
 rtl/lookup/hem_frame.sv
 rtl/lookup/hem_level_mem.sv
 rtl/lookup/hem_level_stage.sv

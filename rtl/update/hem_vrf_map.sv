@@ -5,17 +5,341 @@ module hem_vrf_map
     parameter hem_cfg_t CFG = HEM_CFG_FULL,
     localparam int unsigned P = CFG.partitions
 ) (
-    input  logic                                     clk,
-    input  logic                                     rst_n,
-    input  hem_map_req_t                             map_wr_i,
-    output hem_map_rsp_t                             map_wr_o,
-    input  hem_map_req_t                             map_rd_i,
-    output hem_map_rsp_t                             map_rd_o,
-    input  hem_map_req_t                             part_query_i,
-    output hem_map_rsp_t                             part_answer_o,
-    input  hem_route_delta_t                         route_delta_i,
-    input  hem_vrf_use_t [P-1:0][CFG.queue_depth-1:0] queue_vrf_i,
-    input  hem_vrf_use_t [P-1:0]                     suspended_vrf_i,
-    input  hem_vrf_use_t                             engine_vrf_i
+    input  logic                                          clk,
+    input  logic                                          rst_n,
+    input  hem_map_req_t                                  map_wr_i,
+    output hem_map_rsp_t                                  map_wr_o,
+    // The partition field of a read or a query carries nothing.
+    // verilator lint_off UNUSEDSIGNAL
+    input  hem_map_req_t                                  map_rd_i,
+    output hem_map_rsp_t                                  map_rd_o,
+    input  hem_map_req_t                                  part_query_i,
+    // verilator lint_on UNUSEDSIGNAL
+    output hem_map_rsp_t                                  part_answer_o,
+    input  hem_route_delta_t                              route_delta_i,
+    input  hem_vrf_use_t     [P-1:0][CFG.queue_depth-1:0] queue_vrf_i,
+    input  hem_vrf_use_t     [P-1:0]                      suspended_vrf_i,
+    input  hem_vrf_use_t                                  engine_vrf_i
 );
+
+  // WORD FORMAT
+  localparam int unsigned ROUTES_W = 20;
+  localparam int unsigned V = CFG.vrfs;
+  localparam int unsigned VRF_IDX_W = (V > 1) ? $clog2(V) : 1;
+  localparam int unsigned QD = CFG.queue_depth;
+  localparam int unsigned DELTA_DEPTH = 4;
+
+  typedef struct packed {
+    logic [PART_W-1:0]   partition;
+    logic [ROUTES_W-1:0] routes;
+  } map_word_t;
+
+  localparam int unsigned WORD_W = $bits(map_word_t);
+
+  typedef struct packed {
+    logic [VRF_W-1:0] vrf;
+    logic             decrement;
+  } delta_t;
+
+  // Requesters, in arbitration order.
+  typedef enum logic [1:0] {
+    SRC_QUERY = 2'd0,
+    SRC_READ  = 2'd1,
+    SRC_WRITE = 2'd2,
+    SRC_DELTA = 2'd3
+  } source_e;
+
+  localparam int unsigned NUM_SRC = 4;
+
+  // INIT WALK
+  // Every VRF starts in partition 0 with no route. Requests wait until the
+  // walk is over.
+  logic                 init_q;
+  logic [VRF_IDX_W-1:0] init_idx_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      init_q     <= 1'b1;
+      init_idx_q <= '0;
+    end else if (init_q) begin
+      if (init_idx_q == VRF_IDX_W'(V - 1)) begin
+        init_q <= 1'b0;
+      end
+      init_idx_q <= init_idx_q + 1'b1;
+    end
+  end
+
+  // REQUEST LATCHES
+  // A request is taken while no request of its kind is waiting or being
+  // answered, so a requester that holds valid until the answer is taken once.
+  logic query_pend_q;
+  logic [VRF_W-1:0] query_vrf_q;
+  logic read_pend_q;
+  logic [VRF_W-1:0] read_vrf_q;
+  logic write_pend_q;
+  logic [VRF_W-1:0] write_vrf_q;
+  logic [PART_W-1:0] write_part_q;
+  logic query_done;
+  logic read_done;
+  logic write_done;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      query_pend_q <= 1'b0;
+      query_vrf_q  <= '0;
+      read_pend_q  <= 1'b0;
+      read_vrf_q   <= '0;
+      write_pend_q <= 1'b0;
+      write_vrf_q  <= '0;
+      write_part_q <= '0;
+    end else begin
+      if (query_done) begin
+        query_pend_q <= 1'b0;
+      end else if (part_query_i.valid && !query_pend_q && !part_answer_o.valid) begin
+        query_pend_q <= 1'b1;
+        query_vrf_q  <= part_query_i.vrf;
+      end
+      if (read_done) begin
+        read_pend_q <= 1'b0;
+      end else if (map_rd_i.valid && !read_pend_q && !map_rd_o.valid) begin
+        read_pend_q <= 1'b1;
+        read_vrf_q  <= map_rd_i.vrf;
+      end
+      if (write_done) begin
+        write_pend_q <= 1'b0;
+      end else if (map_wr_i.valid && !write_pend_q && !map_wr_o.valid) begin
+        write_pend_q <= 1'b1;
+        write_vrf_q  <= map_wr_i.vrf;
+        write_part_q <= map_wr_i.partition;
+      end
+    end
+  end
+
+  // ROUTE DELTAS
+  // Deltas wait in a short queue until their write, and every waiting one
+  // counts as a use of its VRF for the map write check.
+  logic [DELTA_DEPTH-1:0] delta_slot_valid;
+  delta_t [DELTA_DEPTH-1:0] delta_slot;
+  logic delta_pop;
+  logic delta_valid;
+  delta_t delta_head;
+
+  assign delta_valid = delta_slot_valid[0];
+  assign delta_head  = delta_slot[0];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      delta_slot_valid <= '0;
+      delta_slot       <= '0;
+    end else begin
+      logic [DELTA_DEPTH-1:0] valid_next;
+      delta_t [DELTA_DEPTH-1:0] slot_next;
+      logic placed;
+      valid_next = delta_slot_valid;
+      slot_next  = delta_slot;
+      if (delta_pop) begin
+        for (int unsigned d = 0; d + 1 < DELTA_DEPTH; d++) begin
+          valid_next[d] = delta_slot_valid[d+1];
+          slot_next[d]  = delta_slot[d+1];
+        end
+        valid_next[DELTA_DEPTH-1] = 1'b0;
+        slot_next[DELTA_DEPTH-1]  = '0;
+      end
+      placed = 1'b0;
+      for (int unsigned d = 0; d < DELTA_DEPTH; d++) begin
+        if (route_delta_i.valid && !valid_next[d] && !placed) begin
+          valid_next[d] = 1'b1;
+          slot_next[d]  = '{vrf: route_delta_i.vrf, decrement: route_delta_i.decrement};
+          placed        = 1'b1;
+        end
+      end
+      delta_slot_valid <= valid_next;
+      delta_slot       <= slot_next;
+    end
+  end
+
+  // ARBITER
+  // Round robin over the four requesters. A read-modify-write keeps the port
+  // for its write in the next cycle, so every access sees the one before it.
+  logic [NUM_SRC-1:0] want;
+  logic [1:0] rr_q;
+  logic issue;
+  source_e issue_src;
+  logic [VRF_W-1:0] issue_vrf;
+  logic op_valid_q;
+  source_e op_src_q;
+  logic [VRF_W-1:0] op_vrf_q;
+  logic op_rmw;
+  logic delta_issued_q;
+
+  assign want[SRC_QUERY] = query_pend_q && !(op_valid_q && op_src_q == SRC_QUERY);
+  assign want[SRC_READ] = read_pend_q && !(op_valid_q && op_src_q == SRC_READ);
+  assign want[SRC_WRITE] = write_pend_q && !(op_valid_q && op_src_q == SRC_WRITE);
+  assign want[SRC_DELTA] = delta_valid && !delta_issued_q;
+  assign op_rmw = op_valid_q && (op_src_q == SRC_WRITE || op_src_q == SRC_DELTA);
+  assign issue = !init_q && !op_rmw && want != '0;
+
+  always_comb begin
+    issue_src = SRC_QUERY;
+    for (int unsigned i = NUM_SRC; i > 0; i--) begin
+      logic [1:0] candidate;
+      candidate = rr_q + 2'(i - 1);
+      if (want[candidate]) begin
+        issue_src = source_e'(candidate);
+      end
+    end
+    case (issue_src)
+      SRC_QUERY: issue_vrf = query_vrf_q;
+      SRC_READ:  issue_vrf = read_vrf_q;
+      SRC_WRITE: issue_vrf = write_vrf_q;
+      default:   issue_vrf = delta_head.vrf;
+    endcase
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rr_q           <= '0;
+      op_valid_q     <= 1'b0;
+      op_src_q       <= SRC_QUERY;
+      op_vrf_q       <= '0;
+      delta_issued_q <= 1'b0;
+    end else begin
+      op_valid_q <= issue;
+      if (issue) begin
+        rr_q     <= 2'(issue_src) + 2'd1;
+        op_src_q <= issue_src;
+        op_vrf_q <= issue_vrf;
+      end
+      if (issue && issue_src == SRC_DELTA) begin
+        delta_issued_q <= 1'b1;
+      end else if (delta_pop) begin
+        delta_issued_q <= 1'b0;
+      end
+    end
+  end
+
+  // MAP WRITE CHECK
+  // The VRF must hold no route and have no command queued, suspended or on
+  // the engine, and no count change waiting.
+  logic vrf_busy;
+
+  always_comb begin
+    vrf_busy = engine_vrf_i.valid && engine_vrf_i.vrf == op_vrf_q;
+    for (int unsigned p = 0; p < P; p++) begin
+      if (suspended_vrf_i[p].valid && suspended_vrf_i[p].vrf == op_vrf_q) begin
+        vrf_busy = 1'b1;
+      end
+      for (int unsigned q = 0; q < QD; q++) begin
+        if (queue_vrf_i[p][q].valid && queue_vrf_i[p][q].vrf == op_vrf_q) begin
+          vrf_busy = 1'b1;
+        end
+      end
+    end
+    for (int unsigned d = 0; d < DELTA_DEPTH; d++) begin
+      if (delta_slot_valid[d] && delta_slot[d].vrf == op_vrf_q) begin
+        vrf_busy = 1'b1;
+      end
+    end
+  end
+
+  // MEMORY
+  logic ram_en;
+  logic ram_write;
+  logic [VRF_IDX_W-1:0] ram_addr;
+  map_word_t ram_wdata;
+  map_word_t ram_rdata;
+  logic write_ok;
+
+  assign write_ok   = op_valid_q && op_src_q == SRC_WRITE && ram_rdata.routes == '0 && !vrf_busy;
+  assign delta_pop  = op_valid_q && op_src_q == SRC_DELTA;
+  assign query_done = op_valid_q && op_src_q == SRC_QUERY;
+  assign read_done  = op_valid_q && op_src_q == SRC_READ;
+  assign write_done = op_valid_q && op_src_q == SRC_WRITE;
+
+  always_comb begin
+    ram_en    = 1'b0;
+    ram_write = 1'b0;
+    ram_addr  = op_vrf_q[VRF_IDX_W-1:0];
+    ram_wdata = ram_rdata;
+    if (init_q) begin
+      ram_en    = 1'b1;
+      ram_write = 1'b1;
+      ram_addr  = init_idx_q;
+      ram_wdata = '0;
+    end else if (write_ok) begin
+      ram_en    = 1'b1;
+      ram_write = 1'b1;
+      ram_wdata = '{partition: write_part_q, routes: '0};
+    end else if (delta_pop) begin
+      ram_en    = 1'b1;
+      ram_write = 1'b1;
+      if (delta_head.decrement) begin
+        ram_wdata.routes = ram_rdata.routes - 1'b1;
+      end else begin
+        ram_wdata.routes = ram_rdata.routes + 1'b1;
+      end
+    end else if (issue) begin
+      ram_en   = 1'b1;
+      ram_addr = issue_vrf[VRF_IDX_W-1:0];
+    end
+  end
+
+  hem_ram_sp #(
+      .WIDTH(WORD_W),
+      .DEPTH(V)
+  ) u_map_ram (
+      .clk    (clk),
+      .en_i   (ram_en),
+      .write_i(ram_write),
+      .addr_i (ram_addr),
+      .wdata_i(ram_wdata),
+      .rdata_o(ram_rdata)
+  );
+
+  // ANSWERS
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      part_answer_o <= '0;
+      map_rd_o      <= '0;
+      map_wr_o      <= '0;
+    end else begin
+      part_answer_o <= '{valid: query_done, ok: 1'b1, partition: ram_rdata.partition};
+      map_rd_o      <= '{valid: read_done, ok: 1'b1, partition: ram_rdata.partition};
+      map_wr_o      <= '{valid: write_done, ok: write_ok, partition: write_part_q};
+    end
+  end
+
+  // ASSERTIONS
+  // The lint reads the reset in disable iff as a synchronous use of rst_n.
+  // verilator lint_off SYNCASYNCNET
+`ifndef SYNTHESIS
+  assert property (@(posedge clk) disable iff (!rst_n)
+      route_delta_i.valid |-> !delta_slot_valid[DELTA_DEPTH-1] || delta_pop)
+  else $error("hem_vrf_map: route delta queue overflow");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      part_query_i.valid |-> int'(part_query_i.vrf) < V)
+  else $error("hem_vrf_map: query of VRF %0d out of range", part_query_i.vrf);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      map_wr_i.valid |-> int'(map_wr_i.vrf) < V && int'(map_wr_i.partition) < P)
+  else $error("hem_vrf_map: map write out of range");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      delta_pop && delta_head.decrement |-> ram_rdata.routes != '0)
+  else $error("hem_vrf_map: route count of VRF %0d below zero", op_vrf_q);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      delta_pop && !delta_head.decrement |-> ram_rdata.routes != '1)
+  else $error("hem_vrf_map: route count of VRF %0d overflows", op_vrf_q);
+
+  assert property (@(posedge clk) disable iff (!rst_n) op_rmw |-> !issue)
+  else $error("hem_vrf_map: access issued into the write cycle of another");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      int'(query_done) + int'(read_done) + int'(write_done) + int'(delta_pop) <= 1)
+  else $error("hem_vrf_map: two accesses answered at once");
+`endif
+  // verilator lint_on SYNCASYNCNET
+
 endmodule

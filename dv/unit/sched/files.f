@@ -1,0 +1,4 @@
+rtl/pkg/hem_pkg.sv
+rtl/common/hem_ram_sp.sv
+rtl/update/hem_sched.sv
+dv/unit/sched/tb_sched.sv

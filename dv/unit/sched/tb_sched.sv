@@ -1,0 +1,621 @@
+// Unit testbench of the update scheduler against a model of its rules.
+module tb;
+  import hem_pkg::*;
+
+`ifdef TB_CFG_FULL
+  localparam hem_cfg_t CFG = HEM_CFG_FULL;
+`else
+  localparam hem_cfg_t CFG = HEM_CFG_REDUCED;
+`endif
+  localparam int P = CFG.partitions;
+  localparam int QCAP = CFG.queue_depth;
+  localparam int FRAME = CFG.frame_len;
+
+  // Cycles from the end of a step to the next grant of a partition alone.
+  localparam int IDLE_LIMIT = 12;
+  // Scheduling cycles between the end of one step and the next grant.
+  localparam int OVERHEAD = 12;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #5 clk = ~clk;
+
+  // DUT
+  logic [P-1:0] queue_valid;
+  hem_cmd_t [P-1:0] queue_head;
+  logic [P-1:0] queue_pop;
+  logic [P-1:0][WEIGHT_W-1:0] weight;
+  logic [WEIGHT_W-1:0] max_weight;
+  logic [P-1:0][RING_IDX_W-1:0] cpl_free;
+  logic cpl_valid;
+  logic [PART_W-1:0] cpl_partition;
+  logic grant_valid;
+  logic grant_ready;
+  hem_grant_t grant;
+  logic step_valid;
+  hem_step_t step;
+  hem_vrf_use_t [P-1:0] suspended_vrf;
+
+  hem_sched #(
+      .CFG(CFG)
+  ) dut (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .queue_valid_i  (queue_valid),
+      .queue_head_i   (queue_head),
+      .queue_pop_o    (queue_pop),
+      .weight_i       (weight),
+      .max_weight_i   (max_weight),
+      .cpl_free_i     (cpl_free),
+      .cpl_valid_i    (cpl_valid),
+      .cpl_partition_i(cpl_partition),
+      .grant_valid_o  (grant_valid),
+      .grant_ready_i  (grant_ready),
+      .grant_o        (grant),
+      .step_valid_i   (step_valid),
+      .step_i         (step),
+      .suspended_vrf_o(suspended_vrf)
+  );
+
+  // CHECK COUNTS
+  int passed = 0;
+  int failed = 0;
+
+  function automatic void check(bit ok, string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      $display("FAIL %0t: %s", $time, what);
+    end
+  endfunction
+
+  // COMMANDS
+  // A command is named by its partition and sequence number. Its VRF, its
+  // number of steps and its step cost follow from the name.
+  int unsigned multi_step;  // 1: commands take one to three steps
+  int unsigned max_frames[P];
+  int unsigned fixed_frames;  // nonzero: every step costs this many frames
+  int unsigned frame_cycles;  // engine cycles per charged frame
+
+  function automatic int unsigned mix(int unsigned p, int unsigned seq);
+    int unsigned x;
+    x = (p + 1) * 32'h9e3779b1 ^ (seq * 32'h85ebca6b);
+    x = x ^ (x >> 13);
+    return x * 32'hc2b2ae35;
+  endfunction
+
+  function automatic hem_cmd_t make_cmd(int unsigned p, int unsigned seq);
+    hem_cmd_t cmd;
+    cmd = '0;
+    cmd.cookie = {32'(p), 32'(seq)};
+    cmd.opcode = OP_INSERT;
+    cmd.vrf = VRF_W'(mix(p, seq));
+    cmd.prefix = {4{mix(p, seq + 7)}};
+    return cmd;
+  endfunction
+
+  function automatic int unsigned steps_of(int unsigned p, int unsigned seq);
+    return multi_step != 0 ? 1 + mix(p, seq) % 3 : 1;
+  endfunction
+
+  function automatic logic [ADDR_W-1:0] cursor_of(int unsigned p, int unsigned seq,
+                                                  int unsigned step_index);
+    return {32'(mix(p, seq)), 32'(step_index)};
+  endfunction
+
+  // QUEUES
+  int unsigned q_head[P];
+  int unsigned q_tail[P];
+  int unsigned push_budget[P];  // commands still to push
+  int unsigned push_gap[P];  // cycles between pushes, 0 keeps the queue full
+  int unsigned push_wait[P];
+  int unsigned push_cycle[P][int unsigned];
+  int unsigned free_since[P];  // cycle at which the last command finished
+
+  int unsigned cycle;
+
+  always_comb begin
+    for (int p = 0; p < P; p++) begin
+      queue_valid[p] = q_tail[p] != q_head[p];
+      queue_head[p]  = make_cmd(p, q_head[p]);
+    end
+  end
+
+  // COMPLETION RING
+  int unsigned ring_cap[P];
+  int unsigned ring_used[P];  // written or buffered, not read by the host
+  int unsigned pending_cpl[P];  // finished, not yet taken by the ring
+  int unsigned started[P];  // first grant given, completion not yet taken
+  int unsigned completed[P];
+  bit drain_on[P];
+  int unsigned cpl_rr;
+
+  always_comb begin
+    for (int p = 0; p < P; p++) begin
+      cpl_free[p] = RING_IDX_W'(ring_cap[p] - ring_used[p]);
+    end
+  end
+
+  // ENGINE MODEL STATE
+  bit out_valid[P];
+  bit out_susp[P];
+  int unsigned out_seq[P];
+  int unsigned out_step[P];
+  logic [ADDR_W-1:0] out_cursor[P];
+  bit engine_busy;
+  int unsigned engine_left;
+  int unsigned engine_part;
+  int unsigned engine_frames;
+  int unsigned ready_percent;
+
+  // MEASUREMENTS
+  int unsigned grants[P];
+  int unsigned frames_served[P];
+  int unsigned wait_steps[P];
+  int unsigned worst_wait_steps[P];
+  int unsigned worst_wait_cycles[P];
+  int unsigned last_step_end;
+  int unsigned idle_worst;
+  bit idle_check;
+  int unsigned cmax;  // largest step cost in frames of the current phase
+
+  function automatic bit model_eligible(int p);
+    return out_susp[p] || (!out_valid[p] && q_tail[p] != q_head[p]
+                           && started[p] < ring_cap[p] - ring_used[p]);
+  endfunction
+
+  function automatic int unsigned ceil_ratio(int unsigned a, int unsigned b);
+    int unsigned r;
+    r = 0;
+    while (r * b < a) r++;
+    return r;
+  endfunction
+
+  // Steps of others that an eligible partition may see before its grant: the
+  // rounds its credit needs plus the round in progress when it joined.
+  function automatic int unsigned step_bound(int p);
+    int unsigned w;
+    w = (weight[p] == 0) ? 1 : int'(weight[p]);
+    return (P - 1) * (ceil_ratio(cmax * max_weight, w) + 2);
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cycle         <= 0;
+      grant_ready   <= 1'b0;
+      step_valid    <= 1'b0;
+      step          <= '0;
+      cpl_valid     <= 1'b0;
+      cpl_partition <= '0;
+      engine_busy   <= 1'b0;
+      engine_left   <= 0;
+      engine_part   <= 0;
+      engine_frames <= 0;
+      cpl_rr        <= 0;
+      for (int p = 0; p < P; p++) begin
+        q_head[p] <= 0;
+        q_tail[p] <= 0;
+        push_wait[p] <= 0;
+        ring_used[p] <= 0;
+        pending_cpl[p] <= 0;
+        started[p] <= 0;
+        completed[p] <= 0;
+        out_valid[p] <= 1'b0;
+        out_susp[p] <= 1'b0;
+        out_seq[p] <= 0;
+        out_step[p] <= 0;
+        out_cursor[p] <= '0;
+        grants[p] <= 0;
+        frames_served[p] <= 0;
+        wait_steps[p] <= 0;
+        free_since[p] <= 0;
+      end
+    end else begin
+      int started_delta[P];
+      int pending_delta[P];
+      bit handshake;
+      int gp;
+
+      cycle <= cycle + 1;
+      for (int p = 0; p < P; p++) begin
+        started_delta[p] = 0;
+        pending_delta[p] = 0;
+      end
+
+      // feeders
+      for (int p = 0; p < P; p++) begin
+        if (push_wait[p] != 0) begin
+          push_wait[p] <= push_wait[p] - 1;
+        end else if (push_budget[p] != 0 && q_tail[p] - q_head[p] < QCAP) begin
+          push_cycle[p][q_tail[p]] = cycle + 1;
+          q_tail[p] <= q_tail[p] + 1;
+          push_budget[p] <= push_budget[p] - 1;
+          push_wait[p] <= push_gap[p];
+        end
+      end
+
+      // pops
+      for (int p = 0; p < P; p++) begin
+        if (queue_pop[p]) begin
+          check(q_tail[p] != q_head[p], $sformatf("pop of empty queue %0d", p));
+          q_head[p] <= q_head[p] + 1;
+        end
+      end
+
+      // grants
+      grant_ready <= ($urandom % 100) < ready_percent;
+      handshake = grant_valid && grant_ready;
+      gp = int'(grant.partition);
+      if (handshake) begin
+        int p;
+        p = gp;
+        check(p < P, "grant partition in range");
+        check(!engine_busy, "grant while a step is outstanding");
+        check(model_eligible(p), $sformatf("grant to ineligible partition %0d", p));
+        if (!grant.ctx.valid) begin
+          int unsigned since;
+          check(!out_valid[p], $sformatf("partition %0d started a command out of order", p));
+          check(grant.cmd == make_cmd(p, q_head[p]), $sformatf(
+                "partition %0d granted a command that is not its head", p));
+          check(queue_pop[p], $sformatf("first grant of partition %0d without a pop", p));
+          check(started[p] < ring_cap[p] - ring_used[p], $sformatf(
+                "partition %0d started without a completion place", p));
+          out_valid[p] <= 1'b1;
+          out_seq[p]   <= q_head[p];
+          out_step[p]  <= 0;
+          started_delta[p] += 1;
+          since = push_cycle[p][q_head[p]];
+          if (free_since[p] > since) since = free_since[p];
+          if (cycle - since > worst_wait_cycles[p]) worst_wait_cycles[p] <= cycle - since;
+          push_cycle[p].delete(q_head[p]);
+        end else begin
+          check(out_valid[p] && out_susp[p], $sformatf("resume of partition %0d with no context", p
+                ));
+          check(grant.cmd == make_cmd(p, out_seq[p]), $sformatf(
+                "partition %0d resumed the wrong command", p));
+          check(grant.ctx.next_key == out_cursor[p], $sformatf(
+                "partition %0d resumed at the wrong cursor", p));
+          check(queue_pop == '0, "pop at a resume");
+        end
+        out_susp[p] <= 1'b0;
+        if (idle_check && cycle - last_step_end > idle_worst) begin
+          idle_worst <= cycle - last_step_end;
+        end
+        engine_busy <= 1'b1;
+        engine_part <= p;
+        engine_frames <= fixed_frames != 0 ? fixed_frames : 1 + $urandom % max_frames[p];
+        engine_left <= 0;
+        grants[p] <= grants[p] + 1;
+        for (int q = 0; q < P; q++) begin
+          if (q != p && model_eligible(q)) begin
+            if (wait_steps[q] + 1 > worst_wait_steps[q]) worst_wait_steps[q] <= wait_steps[q] + 1;
+            check(
+                wait_steps[q] + 1 <= step_bound(q), $sformatf(
+                "partition %0d saw %0d other steps, bound %0d", q, wait_steps[q] + 1, step_bound(q)
+                ));
+          end
+        end
+      end else begin
+        check(queue_pop == '0, "pop without a grant");
+      end
+
+      // waiting counts
+      for (int q = 0; q < P; q++) begin
+        if (!model_eligible(q) || (handshake && gp == q)) begin
+          wait_steps[q] <= 0;
+        end else if (handshake) begin
+          wait_steps[q] <= wait_steps[q] + 1;
+        end
+      end
+
+      // steps
+      step_valid <= 1'b0;
+      if (engine_busy) begin
+        if (engine_left + 1 >= engine_frames * frame_cycles) begin
+          int p;
+          bit finished;
+          p = engine_part;
+          finished = out_step[p] + 1 == steps_of(p, out_seq[p]);
+          step_valid <= 1'b1;
+          step.partition <= PART_W'(p);
+          step.frames <= FRAMES_W'(engine_frames);
+          step.finished <= finished;
+          step.ctx <= '{
+              valid: 1'b1,
+              next_key: cursor_of(p, out_seq[p], out_step[p] + 1),
+              phase: 8'h5a
+          };
+          out_cursor[p] <= cursor_of(p, out_seq[p], out_step[p] + 1);
+          out_step[p] <= out_step[p] + 1;
+          frames_served[p] <= frames_served[p] + engine_frames;
+          if (finished) begin
+            out_valid[p] <= 1'b0;
+            pending_delta[p] += 1;
+            free_since[p] <= cycle + 1;
+          end else begin
+            out_susp[p] <= 1'b1;
+          end
+          engine_busy   <= 1'b0;
+          last_step_end <= cycle + 1;
+        end else begin
+          engine_left <= engine_left + 1;
+        end
+      end
+
+      // ring: take one completion
+      cpl_valid <= 1'b0;
+      if ($urandom % 4 != 0) begin
+        for (int i = 0; i < P; i++) begin
+          int p;
+          p = (cpl_rr + i) % P;
+          if (pending_cpl[p] != 0) begin
+            cpl_valid <= 1'b1;
+            cpl_partition <= PART_W'(p);
+            cpl_rr <= (p + 1) % P;
+            pending_delta[p] -= 1;
+            break;
+          end
+        end
+      end
+
+      // ring: the taken completion claims its place, the host reads
+      for (int p = 0; p < P; p++) begin
+        int taken;
+        int read;
+        taken = (cpl_valid && int'(cpl_partition) == p) ? 1 : 0;
+        read  = (drain_on[p] && ring_used[p] != 0 && $urandom % 3 == 0) ? 1 : 0;
+        ring_used[p] <= ring_used[p] + taken - read;
+        started_delta[p] -= taken;
+        completed[p] <= completed[p] + taken;
+        started[p] <= started[p] + started_delta[p];
+        pending_cpl[p] <= pending_cpl[p] + pending_delta[p];
+      end
+
+      // exposed context VRFs
+      for (int p = 0; p < P; p++) begin
+        check(
+            suspended_vrf[p].valid == out_valid[p]
+              || (step_valid && int'(step.partition) == p && step.finished),
+            $sformatf(
+            "partition %0d context flag %0d, model %0d", p, suspended_vrf[p].valid, out_valid[p]));
+        if (out_valid[p]) begin
+          check(suspended_vrf[p].vrf == make_cmd(p, out_seq[p]).vrf, $sformatf(
+                "partition %0d context VRF", p));
+        end
+      end
+    end
+  end
+
+  // PHASES
+  task automatic start_phase(string name);
+    $display("-- %s", name);
+    rst_n = 1'b0;
+    multi_step = 0;
+    fixed_frames = 0;
+    frame_cycles = 2;
+    ready_percent = 70;
+    idle_check = 0;
+    idle_worst = 0;
+    cmax = 4;
+    max_weight = 8'd16;
+    for (int p = 0; p < P; p++) begin
+      weight[p] = 8'd16;
+      max_frames[p] = 4;
+      push_budget[p] = 0;
+      push_gap[p] = 0;
+      ring_cap[p] = 64;
+      drain_on[p] = 1'b1;
+      worst_wait_steps[p] = 0;
+      worst_wait_cycles[p] = 0;
+      push_cycle[p].delete();
+    end
+  endtask
+
+  task automatic release_reset();
+    repeat (3) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+  endtask
+
+  task automatic run_until_done(int unsigned limit);
+    int unsigned n;
+    n = 0;
+    forever begin
+      bit done;
+      @(posedge clk);
+      done = 1;
+      for (int p = 0; p < P; p++) begin
+        if (push_budget[p] != 0 || q_tail[p] != q_head[p] || out_valid[p] || pending_cpl[p] != 0) begin
+          done = 0;
+        end
+      end
+      n++;
+      if (done) begin
+        repeat (4) @(posedge clk);
+        break;
+      end
+      if (n == limit) begin
+        check(0, "run did not finish in time");
+        break;
+      end
+    end
+  endtask
+
+  function automatic int unsigned total_pushed(int p);
+    return q_tail[p];
+  endfunction
+
+  // Backlogged partitions share frames in proportion to their weights, up to
+  // the lag that the deficit bounds allow: a deficit lies between minus one
+  // step charge and twice that, and one more round covers a step in flight.
+  task automatic phase_shares();
+    real norm[P];
+    real lo;
+    real hi;
+    real lag;
+    int unsigned wmin;
+    start_phase("shares under random weights and step costs");
+    max_weight = 8'd200;
+    cmax = 4;
+    multi_step = 1;
+    wmin = 255;
+    for (int p = 0; p < P; p++) begin
+      weight[p] = 8'(50 + $urandom % 151);
+      if (int'(weight[p]) < wmin) wmin = int'(weight[p]);
+      max_frames[p]  = 1 + $urandom % 4;
+      push_budget[p] = 100000;
+    end
+    release_reset();
+    repeat (40000) @(posedge clk);
+    lo = 1.0e30;
+    hi = 0.0;
+    for (int p = 0; p < P; p++) begin
+      norm[p] = real'(frames_served[p]) * real'(max_weight) / real'(weight[p]);
+      if (norm[p] < lo) lo = norm[p];
+      if (norm[p] > hi) hi = norm[p];
+      $display("   partition %0d weight %0d frames %0d steps %0d worst wait %0d steps", p,
+               weight[p], frames_served[p], grants[p], worst_wait_steps[p]);
+    end
+    lag = 2.0 * (2.0 * real'(cmax) * real'(max_weight) / real'(wmin) + 3.0);
+    $display("   normalised service from %0.1f to %0.1f rounds, allowed lag %0.1f", lo, hi, lag);
+    check(lo > 500.0, "enough rounds for a share check");
+    check(hi - lo <= lag, "shares follow the weights");
+    for (int p = 0; p < P; p++) push_budget[p] = 0;
+    run_until_done(100000);
+  endtask
+
+  // Random weights, step costs, readiness, queue gaps and ring sizes, with
+  // multi-step commands, checked by the model on every grant.
+  task automatic phase_random();
+    start_phase("random traffic");
+    multi_step = 1;
+    max_weight = 8'd255;
+    cmax = 6;
+    ready_percent = 40;
+    for (int p = 0; p < P; p++) begin
+      weight[p] = 8'(1 + $urandom % 255);
+      max_frames[p] = 1 + $urandom % 6;
+      push_budget[p] = 150 + $urandom % 100;
+      push_gap[p] = $urandom % 40;
+      ring_cap[p] = 2 + $urandom % 4;
+    end
+    release_reset();
+    run_until_done(400000);
+    for (int p = 0; p < P; p++) begin
+      check(completed[p] == total_pushed(p), $sformatf(
+            "partition %0d completed %0d of %0d", p, completed[p], total_pushed(p)));
+    end
+  endtask
+
+  // A partition alone, weight 1 against a largest weight of 100, with steps of
+  // five frames, must see its next grant a few cycles after each step.
+  task automatic phase_idle_engine();
+    start_phase("idle engine fast-forward");
+    max_weight = 8'd100;
+    weight[0] = 8'd1;
+    fixed_frames = 5;
+    frame_cycles = FRAME;
+    ready_percent = 100;
+    cmax = 5;
+    push_budget[0] = 40;
+    release_reset();
+    idle_check = 1;
+    run_until_done(20000);
+    $display("   worst step end to next grant: %0d cycles", idle_worst);
+    check(grants[0] == 40, "every command of the lone partition granted");
+    check(idle_worst <= IDLE_LIMIT, $sformatf("lone partition waited %0d cycles", idle_worst));
+  endtask
+
+  // One partition floods at ten times its share, another sends single
+  // commands. The victim never waits longer than the stated bound.
+  task automatic phase_flood(int unsigned flood_weight, int unsigned victim_weight, bit flooding);
+    int unsigned bound;
+    start_phase(
+        $sformatf(
+        "victim weight %0d, flooder weight %0d, flood %0d", victim_weight, flood_weight, flooding));
+    max_weight = 8'(flood_weight > victim_weight ? flood_weight : victim_weight);
+    weight[0] = 8'(flood_weight);
+    weight[1] = 8'(victim_weight);
+    fixed_frames = 4;
+    frame_cycles = FRAME;
+    cmax = 4;
+    ready_percent = 100;
+    push_budget[0] = flooding ? 100000 : 0;
+    push_budget[1] = 60;
+    push_gap[1] = 200;
+    release_reset();
+    run_until_victim();
+    // at most two steps of the flooder, each with its scheduling overhead
+    bound = 2 * (cmax * FRAME + OVERHEAD) + OVERHEAD;
+    $display("   victim worst wait %0d cycles, bound %0d", worst_wait_cycles[1], bound);
+    check(worst_wait_cycles[1] <= bound, "victim within the bound under a flood");
+    push_budget[0] = 0;
+    run_until_done(100000);
+  endtask
+
+  task automatic run_until_victim();
+    int unsigned n;
+    n = 0;
+    while ((push_budget[1] != 0 || q_tail[1] != q_head[1] || out_valid[1]) && n < 200000) begin
+      @(posedge clk);
+      n++;
+    end
+    check(n < 200000, "victim finished");
+  endtask
+
+  // A partition whose host stops reading completions stops alone and
+  // resumes, with nothing lost, when its host reads again.
+  task automatic phase_ring_full();
+    int unsigned stalled_grants;
+    int unsigned other_grants;
+    start_phase("completion ring full");
+    multi_step = 1;
+    for (int p = 0; p < P; p++) begin
+      push_budget[p] = 100000;
+      ring_cap[p] = 4;
+    end
+    drain_on[2] = 1'b0;
+    release_reset();
+    // about twelve cycles per step, shared by the partitions that run
+    repeat (3000) @(posedge clk);
+    stalled_grants = grants[2];
+    other_grants   = grants[3];
+    check(ring_used[2] + started[2] == ring_cap[2], "stalled ring holds every place");
+    repeat (3000) @(posedge clk);
+    $display("   stalled partition grants %0d then %0d, another %0d then %0d", stalled_grants,
+             grants[2], other_grants, grants[3]);
+    check(grants[2] - stalled_grants <= 3, "stalled partition gets no new command");
+    check(grants[3] - other_grants > 125 / (P - 1), "other partitions continue");
+    drain_on[2] = 1'b1;
+    stalled_grants = grants[2];
+    repeat (3000) @(posedge clk);
+    check(grants[2] - stalled_grants > 125 / P, "stalled partition resumes");
+    for (int p = 0; p < P; p++) push_budget[p] = 0;
+    run_until_done(100000);
+    for (int p = 0; p < P; p++) begin
+      check(completed[p] == total_pushed(p), $sformatf(
+            "partition %0d completed %0d of %0d", p, completed[p], total_pushed(p)));
+    end
+  endtask
+
+  initial begin
+    start_phase("reset");
+    phase_idle_engine();
+    phase_flood(16, 16, 0);
+    phase_flood(16, 16, 1);
+    phase_flood(160, 16, 1);
+    phase_flood(255, 1, 1);
+    phase_flood(1, 255, 1);
+    phase_ring_full();
+    phase_random();
+    phase_shares();
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) begin
+      $fatal(1, "tb_sched failed");
+    end
+    $finish;
+  end
+
+endmodule

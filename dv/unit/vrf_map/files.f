@@ -1,0 +1,4 @@
+rtl/pkg/hem_pkg.sv
+rtl/common/hem_ram_sp.sv
+rtl/update/hem_vrf_map.sv
+dv/unit/vrf_map/tb_vrf_map.sv

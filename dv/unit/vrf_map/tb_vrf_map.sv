@@ -1,0 +1,355 @@
+// Unit testbench of the VRF to partition map.
+module tb;
+  import hem_pkg::*;
+
+`ifdef TB_CFG_REDUCED
+  localparam hem_cfg_t CFG = HEM_CFG_REDUCED;
+`else
+  localparam hem_cfg_t CFG = HEM_CFG_PROOF;
+`endif
+  localparam int P = CFG.partitions;
+  localparam int V = CFG.vrfs;
+  localparam int QD = CFG.queue_depth;
+  localparam int ANSWER_LIMIT = 16;  // cycles from request to answer under load
+  // A delta is served within six cycles when every requester is busy, so a
+  // new one every eight cycles never fills the delta queue.
+  localparam int DELTA_GAP = 6;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #5 clk = ~clk;
+
+  // DUT
+  hem_map_req_t map_wr = '0;
+  hem_map_rsp_t map_wr_rsp;
+  hem_map_req_t map_rd = '0;
+  hem_map_rsp_t map_rd_rsp;
+  hem_map_req_t query = '0;
+  hem_map_rsp_t answer;
+  hem_route_delta_t delta = '0;
+  hem_vrf_use_t [P-1:0][QD-1:0] queue_vrf = '0;
+  hem_vrf_use_t [P-1:0] suspended_vrf = '0;
+  hem_vrf_use_t engine_vrf = '0;
+
+  hem_vrf_map #(
+      .CFG(CFG)
+  ) dut (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .map_wr_i       (map_wr),
+      .map_wr_o       (map_wr_rsp),
+      .map_rd_i       (map_rd),
+      .map_rd_o       (map_rd_rsp),
+      .part_query_i   (query),
+      .part_answer_o  (answer),
+      .route_delta_i  (delta),
+      .queue_vrf_i    (queue_vrf),
+      .suspended_vrf_i(suspended_vrf),
+      .engine_vrf_i   (engine_vrf)
+  );
+
+  // CHECK COUNTS
+  int passed = 0;
+  int failed = 0;
+
+  function automatic void check(bit ok, string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      $display("FAIL %0t: %s", $time, what);
+    end
+  endfunction
+
+  // MODEL
+  int part_of[int];
+  int routes[int];
+  int last_delta[int];  // cycle of the last delta handed over per VRF
+  int cycle = 0;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // REQUESTERS
+  // Each holds valid until its answer, then drops it in the next cycle.
+  task automatic do_read(int vrf, output int partition);
+    int start;
+    @(negedge clk);
+    map_rd.valid = 1'b1;
+    map_rd.vrf = VRF_W'(vrf);
+    start = cycle;
+    @(negedge clk);
+    while (!map_rd_rsp.valid) @(negedge clk);
+    map_rd.valid = 1'b0;
+    check(map_rd_rsp.ok, "read answered ok");
+    check(cycle - start <= ANSWER_LIMIT, $sformatf("read waited %0d cycles", cycle - start));
+    partition = int'(map_rd_rsp.partition);
+  endtask
+
+  task automatic do_query(int vrf, output int partition);
+    int start;
+    @(negedge clk);
+    query.valid = 1'b1;
+    query.vrf = VRF_W'(vrf);
+    start = cycle;
+    @(negedge clk);
+    while (!answer.valid) @(negedge clk);
+    query.valid = 1'b0;
+    check(answer.ok, "query answered ok");
+    check(cycle - start <= ANSWER_LIMIT, $sformatf("query waited %0d cycles", cycle - start));
+    partition = int'(answer.partition);
+  endtask
+
+  task automatic do_write(int vrf, int partition, output bit ok);
+    int start;
+    @(negedge clk);
+    map_wr.valid = 1'b1;
+    map_wr.vrf = VRF_W'(vrf);
+    map_wr.partition = PART_W'(partition);
+    start = cycle;
+    @(negedge clk);
+    while (!map_wr_rsp.valid) @(negedge clk);
+    map_wr.valid = 1'b0;
+    ok = map_wr_rsp.ok;
+    check(cycle - start <= ANSWER_LIMIT, $sformatf("write waited %0d cycles", cycle - start));
+    if (ok) part_of[vrf] = partition;
+  endtask
+
+  task automatic do_delta(int vrf, bit decrement);
+    @(negedge clk);
+    delta.valid = 1'b1;
+    delta.vrf = VRF_W'(vrf);
+    delta.decrement = decrement;
+    routes[vrf] += decrement ? -1 : 1;
+    last_delta[vrf] = cycle;
+    @(negedge clk);
+    delta.valid = 1'b0;
+  endtask
+
+  task automatic reset_all();
+    rst_n = 1'b0;
+    for (int v = 0; v < V; v++) begin
+      part_of[v] = 0;
+      routes[v] = 0;
+      last_delta[v] = -1000;
+    end
+    repeat (3) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+  endtask
+
+  // TESTS
+  task automatic test_init();
+    int start;
+    int partition;
+    $display("-- init and reads");
+    reset_all();
+    start = cycle;
+    @(negedge clk);
+    query.valid = 1'b1;
+    query.vrf   = VRF_W'(V - 1);
+    while (!answer.valid) @(negedge clk);
+    query.valid = 1'b0;
+    $display("   first query answered after %0d cycles", cycle - start);
+    check(cycle - start >= V, "no answer before the init walk ends");
+    check(answer.partition == '0, "VRF in partition 0 after init");
+    for (int v = 0; v < V; v++) begin
+      do_read(v, partition);
+      check(partition == 0, $sformatf("VRF %0d in partition %0d after init", v, partition));
+    end
+  endtask
+
+  task automatic test_rules();
+    int partition;
+    bit ok;
+    int v;
+    $display("-- map write rules");
+    reset_all();
+    repeat (V + 2) @(negedge clk);
+    v = V - 2;
+
+    // empty and idle: taken
+    do_write(v, 1, ok);
+    check(ok, "write to an empty idle VRF taken");
+    do_read(v, partition);
+    check(partition == 1, "read returns the new partition");
+    do_query(v, partition);
+    check(partition == 1, "query returns the new partition");
+
+    // routes: refused, nothing changes
+    do_delta(v, 0);
+    do_delta(v, 0);
+    do_delta(v, 0);
+    repeat (4) @(negedge clk);
+    do_write(v, 0, ok);
+    check(!ok, "write to a VRF with routes refused");
+    do_read(v, partition);
+    check(partition == 1, "refused write left the map");
+    do_delta(v, 1);
+    do_delta(v, 1);
+    repeat (4) @(negedge clk);
+    do_write(v, 0, ok);
+    check(!ok, "write to a VRF with one route refused");
+    do_delta(v, 1);
+    repeat (4) @(negedge clk);
+    do_write(v, 0, ok);
+    check(ok, "write after the last route left taken");
+
+    // a delta handed over just before the write counts
+    @(negedge clk);
+    delta.valid = 1'b1;
+    delta.vrf = VRF_W'(v);
+    delta.decrement = 1'b0;
+    map_wr.valid = 1'b1;
+    map_wr.vrf = VRF_W'(v);
+    map_wr.partition = PART_W'(1);
+    @(negedge clk);
+    delta.valid = 1'b0;
+    routes[v]   = 1;
+    while (!map_wr_rsp.valid) @(negedge clk);
+    map_wr.valid = 1'b0;
+    check(!map_wr_rsp.ok, "write racing a route delta refused");
+    do_delta(v, 1);
+    repeat (4) @(negedge clk);
+
+    // busy: a queued, suspended or running command for the VRF
+    for (int p = 0; p < P; p++) begin
+      for (int q = 0; q < QD; q++) begin
+        queue_vrf[p][q] = '{valid: 1'b1, vrf: VRF_W'(v)};
+        do_write(v, 1, ok);
+        check(!ok, $sformatf(
+              "write refused with a command queued in slot %0d of partition %0d", q, p));
+        queue_vrf[p][q] = '{valid: 1'b0, vrf: VRF_W'(v)};
+        queue_vrf[p][q].valid = 1'b1;
+        queue_vrf[p][q].vrf = VRF_W'((v + 1) % V);
+        do_write(v, 1, ok);
+        check(ok == 1'b1, "another VRF's queued command does not block");
+        part_of[v] = ok ? 1 : part_of[v];
+        queue_vrf[p][q] = '0;
+        do_write(v, 0, ok);
+        check(ok, "write back to partition 0");
+      end
+      suspended_vrf[p] = '{valid: 1'b1, vrf: VRF_W'(v)};
+      do_write(v, 1, ok);
+      check(!ok, $sformatf("write refused with a suspended command in partition %0d", p));
+      suspended_vrf[p] = '0;
+    end
+    engine_vrf = '{valid: 1'b1, vrf: VRF_W'(v)};
+    do_write(v, 1, ok);
+    check(!ok, "write refused with the command on the engine");
+    engine_vrf = '0;
+    do_write(v, 1, ok);
+    check(ok, "write taken once idle");
+    do_read(v, partition);
+    check(partition == 1, "final partition");
+  endtask
+
+  // Every requester at once, with route deltas, against the model.
+  bit stop_random;
+  int answers[3];
+
+  task automatic random_reader();
+    int v;
+    int partition;
+    while (!stop_random) begin
+      v = $urandom % V;
+      do_read(v, partition);
+      check(partition == part_of[v], $sformatf(
+            "read of VRF %0d gave %0d, model %0d", v, partition, part_of[v]));
+      answers[0]++;
+    end
+  endtask
+
+  task automatic random_querier();
+    int v;
+    int partition;
+    while (!stop_random) begin
+      v = $urandom % V;
+      do_query(v, partition);
+      check(partition == part_of[v], $sformatf(
+            "query of VRF %0d gave %0d, model %0d", v, partition, part_of[v]));
+      answers[1]++;
+    end
+  endtask
+
+  task automatic random_writer();
+    int v;
+    int start;
+    bit ok;
+    bit busy;
+    while (!stop_random) begin
+      v = $urandom % V;
+      busy = $urandom % 4 == 0;
+      if (busy) engine_vrf = '{valid: 1'b1, vrf: VRF_W'(v)};
+      start = cycle;
+      do_write(v, $urandom % P, ok);
+      if (busy) begin
+        check(!ok, "random write to a busy VRF refused");
+        engine_vrf = '0;
+      end else if (last_delta[v] >= start) begin
+        // a delta handed over during the write may land on either side
+      end else if (routes[v] != 0) begin
+        check(!ok, $sformatf("random write to VRF %0d with %0d routes refused", v, routes[v]));
+      end else if (cycle - last_delta[v] > 20) begin
+        check(ok, $sformatf("random write to empty idle VRF %0d taken", v));
+      end
+      answers[2]++;
+    end
+  endtask
+
+  task automatic random_deltas();
+    int v;
+    while (!stop_random) begin
+      v = $urandom % V;
+      if (routes[v] > 0 && $urandom % 2 == 0) do_delta(v, 1);
+      else if ($urandom % 3 == 0) do_delta(v, 0);
+      repeat (DELTA_GAP + $urandom % 6) @(negedge clk);
+    end
+    // leave every VRF empty
+    for (int k = 0; k < V; k++) begin
+      while (routes[k] > 0) begin
+        do_delta(k, 1);
+        repeat (DELTA_GAP) @(negedge clk);
+      end
+    end
+  endtask
+
+  task automatic test_random();
+    bit ok;
+    $display("-- every requester at once");
+    reset_all();
+    repeat (V + 2) @(negedge clk);
+    stop_random = 0;
+    answers = '{0, 0, 0};
+    fork
+      random_reader();
+      random_querier();
+      random_writer();
+      random_deltas();
+      begin
+        repeat (20000) @(negedge clk);
+        stop_random = 1;
+      end
+    join
+    $display("   %0d reads, %0d queries, %0d writes", answers[0], answers[1], answers[2]);
+    check(answers[0] > 100 && answers[1] > 100 && answers[2] > 100, "no requester starved");
+    repeat (10) @(negedge clk);
+    for (int v = 0; v < V; v++) begin
+      do_write(v, (v + 1) % P, ok);
+      check(ok, $sformatf("VRF %0d empty again after its deltas", v));
+    end
+  endtask
+
+  initial begin
+    stop_random = 0;
+    test_init();
+    test_rules();
+    test_random();
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) begin
+      $fatal(1, "tb_vrf_map failed");
+    end
+    $finish;
+  end
+
+endmodule
