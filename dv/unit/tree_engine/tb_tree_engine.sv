@@ -1,0 +1,1100 @@
+// Unit testbench of the tree update engine against per-VRF route lists.
+// The models compare packed fields with int counters and indices, so zero
+// extension and sign changes are intended, and records are passed whole
+// where only some fields are read.
+/* verilator lint_off WIDTHEXPAND */
+/* verilator lint_off UNUSEDSIGNAL */
+// verilog_format: off
+`pragma diagnostic ignore="-Wwidth-expand"
+`pragma diagnostic ignore="-Wsign-conversion"
+// verilog_format: on
+// The test list names the top tb, and the cycle loop calls the models in a
+// fixed order with blocking updates of their state.
+/* verilator lint_off DECLFILENAME */
+/* verilator lint_off BLKSEQ */
+module tb;
+  import hem_pkg::*;
+  import tb_tree_engine_ref_pkg::*;
+  import tb_tree_engine_env_pkg::*;
+
+  localparam int unsigned WATCHDOG_CYCLES = 3000;
+  localparam int unsigned MAX_FAILS = 40;
+  localparam int unsigned LATENCY_LIMIT = 100;
+  localparam int unsigned RANDOM_COMMANDS = 500;
+  localparam bit PROOF_SIZE = CFG.key_w4 < 32;  // the directed cases need 32-bit IPv4 keys
+
+  // Flags of a directed command
+  localparam int unsigned FLAG_ONE_WAVE = 1;  // exactly one write wave, node and root
+  localparam int unsigned FLAG_LATENCY = 2;  // completion within LATENCY_LIMIT of the grant
+
+  // DUT PORTS
+  logic                                                  clk;
+  logic                                                  rst_n;
+  logic               [ SLOT_W-1:0]                      slot;
+  logic                                                  grant_valid;
+  logic                                                  grant_ready;
+  hem_grant_t                                            grant;
+  logic                                                  step_valid;
+  hem_step_t                                             step;
+  logic                                                  cpl_valid;
+  logic                                                  cpl_ready;
+  hem_cpl_req_t                                          cpl;
+  hem_map_req_t                                          part_query;
+  hem_map_rsp_t                                          part_answer;
+  hem_route_delta_t                                      route_delta;
+  hem_vrf_use_t                                          engine_vrf;
+  logic                                                  adm_valid;
+  hem_adm_req_t                                          adm;
+  logic                                                  adm_done;
+  hem_adm_rsp_t                                          adm_rsp;
+  logic                                                  adm_release;
+  logic                                                  pop_valid;
+  logic               [CLASS_W-1:0]                      pop_class;
+  logic                                                  pop_done;
+  logic               [  PTR_W-1:0]                      pop_ptr;
+  logic                                                  free_valid;
+  hem_free_t                                             free;
+  logic                                                  wave_valid;
+  logic                                                  wave_ready;
+  hem_wave_t                                             wave;
+  logic                                                  wave_done;
+  hem_tap_root_t      [        1:0]                      tap_root;
+  hem_tap_default_t   [        1:0]                      tap_default;
+  hem_tap_node_t      [        1:0][1:0][MAX_STAGES-1:0] tap_node;
+  hem_probe_rsp_t     [        1:0]                      probe_rsp;
+  hem_ovf_probe_rsp_t                                    ovf_probe_rsp;
+
+  hem_tree_engine #(
+      .CFG(CFG)
+  ) u_dut (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .slot_i         (slot),
+      .grant_valid_i  (grant_valid),
+      .grant_ready_o  (grant_ready),
+      .grant_i        (grant),
+      .step_valid_o   (step_valid),
+      .step_o         (step),
+      .cpl_valid_o    (cpl_valid),
+      .cpl_ready_i    (cpl_ready),
+      .cpl_o          (cpl),
+      .part_query_o   (part_query),
+      .part_answer_i  (part_answer),
+      .route_delta_o  (route_delta),
+      .engine_vrf_o   (engine_vrf),
+      .adm_valid_o    (adm_valid),
+      .adm_o          (adm),
+      .adm_done_i     (adm_done),
+      .adm_rsp_i      (adm_rsp),
+      .adm_release_o  (adm_release),
+      .pop_valid_o    (pop_valid),
+      .pop_class_o    (pop_class),
+      .pop_done_i     (pop_done),
+      .pop_ptr_i      (pop_ptr),
+      .free_valid_o   (free_valid),
+      .free_o         (free),
+      .wave_valid_o   (wave_valid),
+      .wave_ready_i   (wave_ready),
+      .wave_o         (wave),
+      .wave_done_i    (wave_done),
+      .tap_root_i     (tap_root),
+      .tap_default_i  (tap_default),
+      .tap_node_i     (tap_node),
+      .probe_rsp_i    (probe_rsp),
+      .ovf_probe_rsp_i(ovf_probe_rsp)
+  );
+
+  // ACTIONS
+  typedef enum int {
+    ACT_CMD,
+    ACT_RANDOM,
+    ACT_PRELOAD,
+    ACT_OVF_FILL,
+    ACT_OVF_DRAIN,
+    ACT_IDLE,
+    ACT_SETTINGS,
+    ACT_PARK,
+    ACT_UNPARK
+  } action_e;
+
+  typedef struct {
+    action_e  kind;
+    hem_cmd_t cmd;
+    int       partition;  // -1 for the VRF's own partition
+    int       wanted;     // -1 for the reference's answer
+    int       flags;
+    int       value;
+    string    label;
+  } action_t;
+
+  action_t actions[$];
+  logic [COOKIE_W-1:0] cookie_next = 64'h0;
+
+  function automatic logic [KEY_W-1:0] v4(int unsigned a, int unsigned b, int unsigned c,
+                                          int unsigned d);
+    return KEY_W'({a[7:0], b[7:0], c[7:0], d[7:0]});
+  endfunction
+
+  function automatic logic [KEY_W-1:0] v6(logic [63:0] high, logic [63:0] low);
+    return {high, low};
+  endfunction
+
+  function automatic hem_cmd_t make_cmd(logic [3:0] opcode, logic family, int unsigned vrf,
+                                        logic [KEY_W-1:0] prefix, int unsigned len,
+                                        int unsigned next_hop);
+    hem_cmd_t command;
+    command = '0;
+    command.opcode = hem_opcode_e'(opcode);
+    command.family = family;
+    command.vrf = VRF_W'(vrf);
+    command.prefix = prefix;
+    command.len = LEN_W'(len);
+    command.next_hop = NH_W'(next_hop);
+    cookie_next++;
+    command.cookie = {random64() & 64'hffff_0000_0000_0000} | cookie_next;
+    return command;
+  endfunction
+
+  function automatic void add_cmd(string label, logic [3:0] opcode, logic family, int unsigned vrf,
+                                  logic [KEY_W-1:0] prefix, int unsigned len, int unsigned next_hop,
+                                  int wanted = -1, int flags = 0, int partition = -1);
+    action_t action;
+    action.kind = ACT_CMD;
+    action.cmd = make_cmd(opcode, family, vrf, prefix, len, next_hop);
+    action.partition = partition;
+    action.wanted = wanted;
+    action.flags = flags;
+    action.value = 0;
+    action.label = label;
+    actions.push_back(action);
+  endfunction
+
+  function automatic void add_action(action_e kind, int value, string label);
+    action_t action;
+    action.kind = kind;
+    action.cmd = '0;
+    action.partition = -1;
+    action.wanted = -1;
+    action.flags = 0;
+    action.value = value;
+    action.label = label;
+    actions.push_back(action);
+  endfunction
+
+  // DIRECTED CASES
+  localparam logic [3:0] INS = OP_INSERT;
+  localparam logic [3:0] DEL = OP_DELETE;
+
+  function automatic void directed_cases();
+    // first insert into an empty VRF, then a leaf with room, replace, delete
+    add_cmd("first insert", INS, FAM_V4, 1, v4(10, 0, 0, 0), 8, 'h100, ST_SUCCESS, FLAG_ONE_WAVE);
+    add_cmd("leaf with room", INS, FAM_V4, 1, v4(10, 1, 0, 0), 16, 'h101, ST_SUCCESS, FLAG_LATENCY);
+    add_cmd("leaf with room", INS, FAM_V4, 1, v4(10, 1, 2, 0), 24, 'h102, ST_SUCCESS, FLAG_LATENCY);
+    add_cmd("replace", INS, FAM_V4, 1, v4(10, 1, 0, 0), 16, 'h1a1, ST_SUCCESS);
+    add_cmd("replace covering", INS, FAM_V4, 1, v4(10, 0, 0, 0), 8, 'h1a0, ST_SUCCESS);
+    add_cmd("prefix bits below length", INS, FAM_V4, 1, v4(10, 1, 2, 77), 24, 'h1a2, ST_SUCCESS);
+    add_cmd("delete inner", DEL, FAM_V4, 1, v4(10, 1, 0, 0), 16, 0, ST_SUCCESS);
+    add_cmd("delete not found", DEL, FAM_V4, 1, v4(10, 1, 0, 0), 16, 0, ST_NOT_FOUND);
+    add_cmd("delete not found", DEL, FAM_V4, 1, v4(10, 1, 2, 0), 23, 0, ST_NOT_FOUND);
+    add_cmd("delete not found", DEL, FAM_V4, 40, v4(10, 0, 0, 0), 8, 0, ST_NOT_FOUND);
+
+    // nested routes sharing one start, mixed order
+    add_cmd("shared start", INS, FAM_V4, 2, v4(20, 0, 0, 0), 16, 'h201, ST_SUCCESS);
+    add_cmd("shared start", INS, FAM_V4, 2, v4(20, 0, 0, 0), 8, 'h202, ST_SUCCESS);
+    add_cmd("shared start", INS, FAM_V4, 2, v4(20, 0, 0, 0), 24, 'h203, ST_SUCCESS);
+    add_cmd("shared start", INS, FAM_V4, 2, v4(20, 0, 0, 0), 12, 'h204, ST_SUCCESS);
+    add_cmd("shared start", INS, FAM_V4, 2, v4(20, 0, 0, 0), 32, 'h205, ST_SUCCESS);
+    add_cmd("shared start", DEL, FAM_V4, 2, v4(20, 0, 0, 0), 16, 0, ST_SUCCESS);
+    add_cmd("shared start", INS, FAM_V4, 2, v4(20, 0, 0, 0), 16, 'h206, ST_SUCCESS);
+    add_cmd("shared start", DEL, FAM_V4, 2, v4(20, 0, 0, 0), 8, 0, ST_SUCCESS);
+    add_cmd("shared start", DEL, FAM_V4, 2, v4(20, 0, 0, 0), 32, 0, ST_SUCCESS);
+    add_cmd("shared start", INS, FAM_V4, 2, v4(20, 0, 0, 0), 8, 'h207, ST_SUCCESS);
+    add_cmd("shared start", INS, FAM_V4, 2, v4(20, 0, 0, 0), 12, 'h208, ST_SUCCESS);
+    add_cmd("shared start", DEL, FAM_V4, 2, v4(20, 0, 0, 0), 24, 0, ST_SUCCESS);
+    add_cmd("shared start", DEL, FAM_V4, 2, v4(20, 0, 0, 0), 12, 0, ST_SUCCESS);
+    add_cmd("shared start", DEL, FAM_V4, 2, v4(20, 0, 0, 0), 16, 0, ST_SUCCESS);
+    add_cmd("shared start", DEL, FAM_V4, 2, v4(20, 0, 0, 0), 8, 0, ST_SUCCESS);
+
+    // adjacent routes: one's end plus one is the next one's start
+    add_cmd("adjacent", INS, FAM_V4, 3, v4(30, 0, 0, 0), 16, 'h301, ST_SUCCESS);
+    add_cmd("adjacent", INS, FAM_V4, 3, v4(30, 1, 0, 0), 16, 'h302, ST_SUCCESS);
+    add_cmd("adjacent", INS, FAM_V4, 3, v4(30, 0, 0, 0), 15, 'h303, ST_SUCCESS);
+    add_cmd("adjacent", INS, FAM_V4, 3, v4(30, 2, 0, 0), 16, 'h304, ST_SUCCESS);
+    add_cmd("adjacent", INS, FAM_V4, 3, v4(30, 1, 255, 255), 32, 'h305, ST_SUCCESS);
+    add_cmd("adjacent", DEL, FAM_V4, 3, v4(30, 1, 0, 0), 16, 0, ST_SUCCESS);
+    add_cmd("adjacent", DEL, FAM_V4, 3, v4(30, 0, 0, 0), 15, 0, ST_SUCCESS);
+    add_cmd("adjacent", DEL, FAM_V4, 3, v4(30, 1, 255, 255), 32, 0, ST_SUCCESS);
+    add_cmd("adjacent", DEL, FAM_V4, 3, v4(30, 2, 0, 0), 16, 0, ST_SUCCESS);
+    add_cmd("adjacent", DEL, FAM_V4, 3, v4(30, 0, 0, 0), 16, 0, ST_SUCCESS);
+
+    // routes ending at the all-ones address carry no boundary
+    add_cmd("all ones", INS, FAM_V4, 5, v4(255, 255, 255, 0), 24, 'h501, ST_SUCCESS);
+    add_cmd("all ones", INS, FAM_V4, 5, v4(255, 0, 0, 0), 8, 'h502, ST_SUCCESS);
+    add_cmd("all ones", INS, FAM_V4, 5, v4(255, 255, 255, 255), 32, 'h503, ST_SUCCESS);
+    add_cmd("all ones", INS, FAM_V4, 5, v4(128, 0, 0, 0), 1, 'h504, ST_SUCCESS);
+    add_cmd("all ones", INS, FAM_V4, 5, v4(0, 0, 0, 0), 1, 'h505, ST_SUCCESS);
+    add_cmd("all ones", INS, FAM_V4, 5, v4(128, 0, 0, 0), 1, 'h506, ST_SUCCESS);
+    add_cmd("all ones", DEL, FAM_V4, 5, v4(255, 0, 0, 0), 8, 0, ST_SUCCESS);
+    add_cmd("all ones", DEL, FAM_V4, 5, v4(255, 255, 255, 255), 32, 0, ST_SUCCESS);
+    add_cmd("all ones", DEL, FAM_V4, 5, v4(128, 0, 0, 0), 1, 0, ST_SUCCESS);
+    add_cmd("all ones", DEL, FAM_V4, 5, v4(0, 0, 0, 0), 1, 0, ST_SUCCESS);
+    add_cmd("all ones", DEL, FAM_V4, 5, v4(255, 255, 255, 0), 24, 0, ST_SUCCESS);
+
+    // host routes and /64
+    add_cmd("/32", INS, FAM_V4, 6, v4(40, 1, 2, 3), 32, 'h601, ST_SUCCESS);
+    add_cmd("/32", INS, FAM_V4, 6, v4(40, 1, 2, 4), 32, 'h602, ST_SUCCESS);
+    add_cmd("/32", INS, FAM_V4, 6, v4(40, 1, 2, 0), 29, 'h603, ST_SUCCESS);
+    add_cmd("/32", DEL, FAM_V4, 6, v4(40, 1, 2, 3), 32, 0, ST_SUCCESS);
+    add_cmd("/64", INS, FAM_V6, 6, v6(64'h2001_0db8_0000_0001, 0), 64, 'h611, ST_SUCCESS);
+    add_cmd("/64", INS, FAM_V6, 6, v6(64'h2001_0db8_0000_0002, 0), 64, 'h612, ST_SUCCESS);
+    add_cmd("/64", INS, FAM_V6, 6, v6(64'h2001_0db8_0000_0000, 0), 32, 'h613, ST_SUCCESS);
+    add_cmd("/64", INS, FAM_V6, 6, v6(64'hffff_ffff_ffff_ffff, 0), 64, 'h614, ST_SUCCESS);
+    add_cmd("/64", DEL, FAM_V6, 6, v6(64'h2001_0db8_0000_0001, 0), 64, 0, ST_SUCCESS);
+    add_cmd("/64", DEL, FAM_V6, 6, v6(64'hffff_ffff_ffff_ffff, 0), 64, 0, ST_SUCCESS);
+    add_cmd("/64", INS, FAM_V6, 6, v6(64'h8000_0000_0000_0000, 0), 1, 'h615, ST_SUCCESS);
+    add_cmd("/64", INS, FAM_V6, 6, v6(64'h2001_0db8_0000_0000, 0), 48, 'h616, ST_SUCCESS);
+
+    // overflow routes, competing with tree routes of the same VRF
+    add_cmd("overflow", INS, FAM_V6, 7, v6(64'h2001_0db8_0000_0001, 0), 48, 'h700, ST_SUCCESS);
+    add_cmd("overflow", INS, FAM_V6, 7, v6(64'h2001_0db8_0000_0001, 64'h8000_0000_0000_0000), 65,
+            'h701, ST_SUCCESS);
+    add_cmd("overflow", INS, FAM_V6, 7, v6(64'h2001_0db8_0000_0001, 64'h8000_0000_0000_0000), 96,
+            'h702, ST_SUCCESS);
+    add_cmd("overflow", INS, FAM_V6, 7, v6(64'h2001_0db8_0000_0001, 64'h8000_0000_1234_5678), 128,
+            'h703, ST_SUCCESS);
+    add_cmd("overflow replace", INS, FAM_V6, 7, v6(64'h2001_0db8_0000_0001, 64'h8000_0000_ffff_ffff
+            ), 96, 'h7a2, ST_SUCCESS);
+    add_cmd("overflow", INS, FAM_V6, 8, v6(64'h2001_0db8_0000_0001, 64'h8000_0000_0000_0000), 96,
+            'h704, ST_SUCCESS);
+    add_cmd("overflow delete", DEL, FAM_V6, 7, v6(64'h2001_0db8_0000_0001, 64'h8000_0000_1234_5678),
+            128, 0, ST_SUCCESS);
+    add_cmd("overflow not found", DEL, FAM_V6, 7, v6(
+            64'h2001_0db8_0000_0001, 64'h8000_0000_1234_5678), 128, 0, ST_NOT_FOUND);
+    add_cmd("overflow not found", DEL, FAM_V6, 7, v6(
+            64'h2001_0db8_0000_0001, 64'h8000_0000_0000_0000), 100, 0, ST_NOT_FOUND);
+    add_cmd("overflow delete", DEL, FAM_V6, 7, v6(64'h2001_0db8_0000_0001, 64'h8000_0000_0000_0000),
+            65, 0, ST_SUCCESS);
+
+    // default routes
+    add_cmd("default", INS, FAM_V4, 8, v4(1, 2, 3, 4), 0, 'h801, ST_SUCCESS);
+    add_cmd("default", INS, FAM_V4, 8, v4(0, 0, 0, 0), 0, 'h802, ST_SUCCESS);
+    add_cmd("default", INS, FAM_V4, 8, v4(10, 0, 0, 0), 8, 'h803, ST_SUCCESS);
+    add_cmd("default", DEL, FAM_V4, 8, v4(0, 0, 0, 0), 0, 0, ST_SUCCESS);
+    add_cmd("default", DEL, FAM_V4, 8, v4(0, 0, 0, 0), 0, 0, ST_NOT_FOUND);
+    add_cmd("default", INS, FAM_V6, 8, v6(0, 0), 0, 'h811, ST_SUCCESS);
+    add_cmd("default", INS, FAM_V6, 8, v6(0, 0), 0, 'h812, ST_SUCCESS);
+    add_cmd("default", DEL, FAM_V6, 8, v6(0, 0), 0, 0, ST_SUCCESS);
+    add_cmd("default", DEL, FAM_V6, 8, v6(0, 0), 0, 0, ST_NOT_FOUND);
+
+    // refused commands
+    add_cmd("bad opcode", 4'd0, FAM_V4, 1, v4(10, 9, 0, 0), 16, 'h900, ST_BAD_CMD);
+    add_cmd("bad opcode", 4'd3, FAM_V4, 1, v4(10, 9, 0, 0), 16, 'h900, ST_BAD_CMD);
+    add_cmd("bad opcode", 4'd15, FAM_V6, 1, v6(64'h2001, 0), 16, 'h900, ST_BAD_CMD);
+    add_cmd("bad length", INS, FAM_V4, 1, v4(10, 9, 0, 0), 33, 'h900, ST_BAD_CMD);
+    add_cmd("bad length", DEL, FAM_V4, 1, v4(10, 0, 0, 0), 40, 0, ST_BAD_CMD);
+    add_cmd("bad length", INS, FAM_V6, 1, v6(64'h2001, 0), 129, 'h900, ST_BAD_CMD);
+    add_cmd("bad length", INS, FAM_V6, 1, v6(64'h2001, 0), 255, 'h900, ST_BAD_CMD);
+    add_cmd("bad vrf", INS, FAM_V4, CFG.vrfs, v4(10, 9, 0, 0), 16, 'h900, ST_BAD_CMD);
+    add_cmd("bad vrf", INS, FAM_V4, (1 << VRF_W) - 1, v4(10, 9, 0, 0), 16, 'h900, ST_BAD_CMD);
+    add_cmd("foreign partition", INS, FAM_V4, 1, v4(10, 9, 0, 0), 16, 'h900, ST_BAD_CMD, 0,
+            (1 + 1) % CFG.partitions);
+    add_cmd("foreign partition", DEL, FAM_V4, 1, v4(10, 0, 0, 0), 8, 0, ST_BAD_CMD, 0,
+            (1 + 3) % CFG.partitions);
+    add_cmd("foreign partition", INS, FAM_V6, 2, v6(0, 0), 0, 'h900, ST_BAD_CMD, 0,
+            (2 + 1) % CFG.partitions);
+
+    // a delete that empties the root leaf frees it
+    add_cmd("empty the root", INS, FAM_V4, 9, v4(90, 0, 0, 0), 8, 'h901, ST_SUCCESS);
+    add_cmd("empty the root", DEL, FAM_V4, 9, v4(90, 0, 0, 0), 8, 0, ST_SUCCESS);
+    add_cmd("empty the root", INS, FAM_V4, 9, v4(255, 255, 0, 0), 16, 'h902, ST_SUCCESS);
+    add_cmd("empty the root", DEL, FAM_V4, 9, v4(255, 255, 0, 0), 16, 0, ST_SUCCESS);
+    add_cmd("empty the root", INS, FAM_V6, 9, v6(64'h2001_0db8_0000_0000, 0), 32, 'h903,
+            ST_SUCCESS);
+    add_cmd("empty the root", DEL, FAM_V6, 9, v6(64'h2001_0db8_0000_0000, 0), 32, 0, ST_SUCCESS);
+
+    // the leaf class down to its maintenance reserve
+    add_action(ACT_PARK, class_of(FAM_V4, LEAF_STAGE), "reserve");
+    add_cmd("reserve", INS, FAM_V4, 9, v4(90, 0, 0, 0), 8, 'h904, ST_NO_SPACE);
+    add_cmd("reserve", INS, FAM_V4, 1, v4(10, 1, 3, 0), 24, 'h905, ST_SUCCESS);
+    add_cmd("reserve", INS, FAM_V6, 9, v6(64'h2001_0db8_0000_0000, 0), 32, 'h906, ST_SUCCESS);
+    add_action(ACT_UNPARK, 0, "reserve");
+    add_cmd("reserve", INS, FAM_V4, 9, v4(90, 0, 0, 0), 8, 'h907, ST_SUCCESS);
+
+    // a full leaf needs a split, which this release refuses
+    for (int i = 0; i < 7; i++) begin
+      add_cmd("fill a leaf", INS, FAM_V4, 10, v4(100, 0, 2 * i, 0), 24, 'ha00 + i, ST_SUCCESS);
+    end
+    add_cmd("fill a leaf", INS, FAM_V4, 10, v4(100, 0, 0, 128), 25, 'ha10, ST_SUCCESS);
+    add_cmd("split needed", INS, FAM_V4, 10, v4(100, 0, 1, 0), 24, 'ha11, ST_UNSUPPORTED);
+    add_cmd("split needed", INS, FAM_V4, 10, v4(100, 0, 0, 0), 16, 'ha12, ST_UNSUPPORTED);
+    add_cmd("split needed", INS, FAM_V4, 10, v4(100, 0, 0, 0), 24, 'ha13, ST_SUCCESS);
+    add_cmd("split needed", DEL, FAM_V4, 10, v4(100, 0, 0, 128), 25, 0, ST_SUCCESS);
+    add_cmd("split needed", INS, FAM_V4, 10, v4(100, 0, 0, 0), 16, 'ha14, ST_UNSUPPORTED);
+    add_cmd("split needed", INS, FAM_V4, 10, v4(100, 0, 12, 128), 25, 'ha15, ST_SUCCESS);
+    add_cmd("split needed", INS, FAM_V4, 10, v4(100, 0, 14, 0), 23, 'ha16, ST_UNSUPPORTED);
+    for (int i = 0; i < 3; i++) begin
+      add_cmd("fill a leaf", INS, FAM_V6, 10, v6(64'h2001_0db8_0000_0000 + 2 * i, 0), 64, 'ha20 + i,
+              ST_SUCCESS);
+    end
+    add_cmd("fill a leaf", INS, FAM_V6, 10, v6(64'hffff_0000_0000_0000, 0), 16, 'ha23, ST_SUCCESS);
+    add_cmd("split needed", INS, FAM_V6, 10, v6(64'h2001_0db8_0000_0010, 0), 64, 'ha24,
+            ST_UNSUPPORTED);
+    add_cmd("split needed", INS, FAM_V6, 10, v6(64'h2001_0db8_0000_0000, 0), 64, 'ha25, ST_SUCCESS);
+
+    // R6 at full fan-out: the start and end+1 land in two full leaves under a
+    // nearly full root, with the separator between them inside the route
+    add_action(ACT_PRELOAD, 1, "R6 analogue");
+    add_cmd("R6 analogue", INS, FAM_V4, 11, v4(60, 0, 38, 0), 23, 'hb01, ST_UNSUPPORTED);
+    add_cmd("R6 analogue", INS, FAM_V4, 11, v4(60, 0, 38, 0), 22, 'hb02, ST_UNSUPPORTED);
+    add_cmd("two levels", INS, FAM_V4, 11, v4(60, 0, 58, 128), 25, 'hb03, ST_SUCCESS);
+    add_cmd("two levels", INS, FAM_V4, 11, v4(60, 0, 60, 0), 22, 'hb04);
+    add_cmd("two levels", DEL, FAM_V4, 11, v4(60, 0, 58, 128), 25, 0, ST_SUCCESS);
+    add_cmd("two levels", DEL, FAM_V4, 11, v4(60, 0, 56, 0), 24, 0);
+    add_cmd("two levels", INS, FAM_V4, 11, v4(60, 0, 69, 0), 24, 'hb05, ST_SUCCESS);
+    add_cmd("two levels", INS, FAM_V4, 11, v4(60, 0, 69, 0), 24, 'hb06, ST_SUCCESS);
+    add_cmd("two levels", INS, FAM_V4, 11, v4(60, 0, 66, 0), 24, 'hb07, ST_SUCCESS);
+    add_cmd("two levels", DEL, FAM_V4, 11, v4(60, 0, 69, 0), 24, 0, ST_SUCCESS);
+    add_cmd("two levels", DEL, FAM_V4, 11, v4(60, 0, 69, 0), 24, 0, ST_NOT_FOUND);
+    add_cmd("two levels", DEL, FAM_V4, 11, v4(60, 0, 39, 0), 24, 0, ST_NOT_FOUND);
+    add_cmd("two levels", DEL, FAM_V4, 11, v4(60, 0, 38, 0), 24, 0);
+    add_action(ACT_PRELOAD, 2, "two levels v6");
+    add_cmd("two levels v6", INS, FAM_V6, 12, v6(64'h2001_0db8_0000_0002, 0), 63, 'hc01);
+    add_cmd("two levels v6", INS, FAM_V6, 12, v6(64'h2001_0db8_0000_0005, 0), 64, 'hc02);
+    add_cmd("two levels v6", DEL, FAM_V6, 12, v6(64'h2001_0db8_0000_0006, 0), 64, 0);
+    add_cmd("two levels v6", DEL, FAM_V6, 12, v6(64'h2001_0db8_0000_0000, 0), 64, 0);
+    add_cmd("two levels v6", INS, FAM_V6, 12, v6(64'h2001_0db8_0000_0000, 0), 16, 'hc03);
+
+    // overflow table full
+    add_action(ACT_OVF_FILL, 0, "overflow full");
+    add_cmd("overflow full", INS, FAM_V6, 30, v6(64'h2001_0db8_ffff_ffff, 64'h1), 128, 'hd01,
+            ST_OVF_FULL);
+    add_cmd("overflow full", INS, FAM_V6, 31, v6(64'h2001_0db8_ffff_ffff, 64'h2), 100, 'hd02,
+            ST_OVF_FULL);
+    add_cmd("overflow full", DEL, FAM_V6, 7, v6(64'h2001_0db8_0000_0001, 64'h8000_0000_0000_0000),
+            96, 0, ST_SUCCESS);
+    add_action(ACT_IDLE, 2 * FREE_DELAY, "overflow full");
+    add_cmd("overflow full", INS, FAM_V6, 30, v6(64'h2001_0db8_ffff_ffff, 64'h1), 128, 'hd03,
+            ST_SUCCESS);
+    add_cmd("overflow full", INS, FAM_V6, 30, v6(64'h2001_0db8_ffff_ffff, 64'h1), 128, 'hd04,
+            ST_SUCCESS);
+    add_cmd("overflow full", INS, FAM_V6, 30, v6(64'h2001_0db8_ffff_ffff, 64'h3), 128, 'hd05,
+            ST_OVF_FULL);
+    add_action(ACT_OVF_DRAIN, 0, "overflow drain");
+  endfunction
+
+  // Design review case R6 exactly, at the proof size: root [{32,4}], leaves
+  // [{0,4},{16,0}] and [{48,0},{240,4}]. Inserting 32/3 needs both leaves and
+  // then the root split, so it must be refused whole with no boundary left.
+  function automatic void proof_cases();
+    add_action(ACT_PRELOAD, 3, "R6");
+    add_cmd("R6", INS, FAM_V4, 1, 32, 3, 'h61);
+    add_cmd("R6", DEL, FAM_V4, 1, 240, 4, 0, ST_SUCCESS);
+    add_cmd("R6", INS, FAM_V4, 1, 248, 5, 'h62, ST_SUCCESS);
+    add_cmd("R6", DEL, FAM_V4, 1, 0, 4, 0);
+    add_cmd("small tree", INS, FAM_V4, 2, 16, 4, 'h71, ST_SUCCESS, FLAG_ONE_WAVE);
+    add_cmd("small tree", INS, FAM_V4, 2, 16, 5, 'h72);
+    add_cmd("small tree", DEL, FAM_V4, 2, 16, 4, 0, ST_SUCCESS);
+    add_cmd("small tree", INS, FAM_V4, 2, 255, 8, 'h73, ST_SUCCESS);
+    add_cmd("small tree", DEL, FAM_V4, 2, 16, 5, 0);
+    add_cmd("small tree", INS, FAM_V6, 3, {8'h80, 120'h0}, 1, 'h74, ST_SUCCESS, FLAG_ONE_WAVE);
+    add_cmd("small tree", INS, FAM_V6, 3, {8'h80, 120'h1}, CFG.ovf_key_w, 'h75, ST_SUCCESS);
+    add_cmd("small tree", DEL, FAM_V6, 3, {8'h80, 120'h0}, 1, 0, ST_SUCCESS);
+  endfunction
+
+  // PRELOADED TREES
+  function automatic void preload(int id);
+    route_t added[$];
+    int sizes[$];
+    route_t route;
+    case (id)
+      1: begin
+        // 68 routes of /24 with gaps give 136 entries: 15 leaves under a root of 14
+        for (int i = 0; i < 68; i++) begin
+          route = '{
+              family: FAM_V4,
+              vrf: 11,
+              prefix: v4(60, 0, 2 * i, 0),
+              len: 24,
+              next_hop: NH_W'('hb00 + i)
+          };
+          added.push_back(route);
+        end
+        sizes = '{7, 7, 7, 15, 15, 8, 7, 7, 7, 7, 7, 7, 7, 7, 7};
+        preload_table(FAM_V4, 11, added, sizes);
+      end
+      2: begin
+        // 12 routes of /64 give 24 entries: 5 leaves of 4 under a root of 4
+        for (int i = 0; i < 12; i++) begin
+          route = '{
+              family: FAM_V6,
+              vrf: 12,
+              prefix: v6(64'h2001_0db8_0000_0000 + 2 * i, 0),
+              len: 64,
+              next_hop: NH_W'('hc00 + i)
+          };
+          added.push_back(route);
+        end
+        sizes = '{4, 4, 4, 4, 4};
+        preload_table(FAM_V6, 12, added, sizes);
+      end
+      3: begin
+        route = '{family: FAM_V4, vrf: 1, prefix: 0, len: 4, next_hop: 'h60};
+        added.push_back(route);
+        route = '{family: FAM_V4, vrf: 1, prefix: 32, len: 4, next_hop: 'h61};
+        added.push_back(route);
+        route = '{family: FAM_V4, vrf: 1, prefix: 240, len: 4, next_hop: 'h62};
+        added.push_back(route);
+        sizes = '{2, 2};
+        preload_table(FAM_V4, 1, added, sizes);
+      end
+      default: fail($sformatf("no preload %0d", id));
+    endcase
+  endfunction
+
+  // RANDOM COMMANDS
+  // VRF 24 (both families) draws from a few routes only, so its trees often
+  // empty and start again.
+  localparam int unsigned RANDOM_VRF4[6] = '{21, 22, 23, 11, 24, 24};
+  localparam int unsigned RANDOM_VRF6[4] = '{21, 22, 12, 24};
+  localparam int unsigned SMALL_VRF = 24;
+  localparam int unsigned SMALL_LEN4[4] = '{8, 16, 24, 32};
+  localparam int unsigned SMALL_LEN6[4] = '{16, 48, 64, 96};
+  localparam int unsigned LEN4[13] = '{1, 2, 8, 9, 15, 16, 17, 23, 24, 25, 30, 31, 32};
+  localparam int unsigned LEN6[8] = '{1, 16, 31, 32, 33, 48, 63, 64};
+  localparam int unsigned LEN_OVF[5] = '{65, 96, 100, 127, 128};
+  localparam logic [31:0] ANCHOR4[8] = '{
+      32'h0a00_0000,
+      32'h0a01_0000,
+      32'h0a01_0100,
+      32'h0a01_0180,
+      32'hac10_0000,
+      32'hffff_ff00,
+      32'h0000_0000,
+      32'h8000_0000
+  };
+  localparam logic [63:0] ANCHOR6[6] = '{
+      64'h2001_0db8_0000_0000,
+      64'h2001_0db8_0001_0000,
+      64'h2001_0db8_0000_0001,
+      64'hffff_ffff_ffff_ff00,
+      64'h0000_0000_0000_0000,
+      64'h8000_0000_0000_0000
+  };
+
+  function automatic logic [KEY_W-1:0] random_prefix(logic family, int unsigned vrf,
+                                                     int unsigned len);
+    logic [31:0] addr4;
+    logic [63:0] addr6;
+    logic [63:0] low;
+    if (PROOF_SIZE) return family == FAM_V4 ? KEY_W'(random_below(256)) : random128();
+    if (family == FAM_V4) begin
+      if (vrf == 11) addr4 = {16'h3c00, 8'(random_below(140)), 8'h00};
+      else addr4 = ANCHOR4[random_below(8)];
+      if (len > 0 && len <= 32) addr4 = addr4 + (random_below(4) << (32 - len));
+      return KEY_W'(addr4);
+    end
+    if (vrf == 12) addr6 = 64'h2001_0db8_0000_0000 + random_below(30);
+    else addr6 = ANCHOR6[random_below(6)];
+    if (len > 0 && len <= 64) addr6 = addr6 + (64'(random_below(4)) << (64 - len));
+    case (random_below(
+        4
+    ))
+      0: low = '0;
+      1: low = 64'h8000_0000_0000_0000;
+      2: low = '1;
+      default: low = random64();
+    endcase
+    return {addr6, low};
+  endfunction
+
+  // One command drawn against the current tables.
+  function automatic action_t random_command();
+    action_t action;
+    route_t selected[$];
+    route_t pick;
+    logic family;
+    int unsigned vrf;
+    int unsigned len;
+    int unsigned roll;
+    logic [KEY_W-1:0] prefix;
+    logic [3:0] opcode;
+    action.kind = ACT_CMD;
+    action.partition = -1;
+    action.wanted = -1;
+    action.flags = 0;
+    action.value = 0;
+    action.label = "random";
+    family = random_below(2) != 0;
+    vrf = family == FAM_V4 ? RANDOM_VRF4[random_below(6)] : RANDOM_VRF6[random_below(4)];
+    if (PROOF_SIZE) vrf = random_below(CFG.vrfs);
+    roll   = random_below(100);
+    opcode = OP_INSERT;
+    if (roll < 3) begin
+      // refused command
+      action.label = "random refused";
+      len = family == FAM_V4 ? 24 : 48;
+      prefix = random_prefix(family, vrf, len);
+      case (random_below(
+          4
+      ))
+        0: opcode = 4'(3 + random_below(13));
+        1: len = host_width(family) + 1 + random_below(255 - host_width(family));
+        2: vrf = CFG.vrfs + random_below((1 << VRF_W) - CFG.vrfs);
+        default:
+        action.partition =
+            int'((partition_of(vrf) + 1 + random_below(CFG.partitions - 1)) % CFG.partitions);
+      endcase
+    end else if (roll < 7) begin
+      len = 0;
+      prefix = random_below(2) != 0 ? '0 : random128();
+      opcode = random_below(2) != 0 ? OP_INSERT : OP_DELETE;
+    end else begin
+      table_routes(routes, family, vrf, selected);
+      roll = random_below(100);
+      if (selected.size() > 0 && roll < 50) begin
+        pick = selected[random_below(selected.size())];
+        prefix = pick.prefix;
+        len = pick.len;
+        opcode = roll < 35 ? OP_DELETE : OP_INSERT;
+      end else if (PROOF_SIZE) begin
+        len = 1 + random_below(family == FAM_V4 ? tree_width(FAM_V4) : CFG.ovf_key_w);
+        prefix = random_prefix(family, vrf, len) & prefix_mask(family, len);
+        opcode = roll < 60 ? OP_DELETE : OP_INSERT;
+      end else if (vrf == SMALL_VRF) begin
+        len = family == FAM_V4 ? SMALL_LEN4[random_below(4)] : SMALL_LEN6[random_below(4)];
+        prefix = family == FAM_V4 ? v4(10, 0, 0, 0) : v6(64'h2001_0db8_0000_0000, 0);
+        prefix = prefix & prefix_mask(family, len);
+        opcode = roll < 60 ? OP_DELETE : OP_INSERT;
+      end else begin
+        if (family == FAM_V6 && random_below(4) == 0) len = LEN_OVF[random_below(5)];
+        else len = family == FAM_V4 ? LEN4[random_below(13)] : LEN6[random_below(8)];
+        prefix = random_prefix(family, vrf, len) & prefix_mask(family, len);
+        opcode = roll < 58 ? OP_DELETE : OP_INSERT;
+      end
+      if (random_below(2) != 0) begin
+        prefix = prefix | (random128() & ~prefix_mask(family, len) &
+                           (family == FAM_V4 ? KEY_W'(32'hffff_ffff) : '1));
+      end
+    end
+    action.cmd = make_cmd(opcode, family, vrf, prefix, len, 1 + random_below((1 << NH_W) - 1));
+    return action;
+  endfunction
+
+  // One overflow insert while the table has a free entry, then nothing.
+  function automatic bit ovf_fill_command(ref action_t action);
+    int used;
+    logic [63:0] low;
+    used = 0;
+    foreach (routes[i]) if (route_kind(routes[i].family, routes[i].len) == KIND_OVF) used++;
+    if (used >= CFG.ovf_entries) return 1'b0;
+    low = {used, 32'h0};
+    action.kind = ACT_CMD;
+    action.partition = -1;
+    action.wanted = -1;
+    action.flags = 0;
+    action.value = 0;
+    action.label = "overflow fill";
+    action.cmd = make_cmd(OP_INSERT, FAM_V6, 30 + used % 4, v6(64'h2001_0db8_aaaa_0000 + used, low),
+                          96, 'hd00 + used);
+    return 1'b1;
+  endfunction
+
+  function automatic bit ovf_drain_command(ref action_t action);
+    foreach (routes[i]) begin
+      if (route_kind(
+              routes[i].family, routes[i].len
+          ) == KIND_OVF && routes[i].vrf >= 30 && routes[i].vrf < 34) begin
+        action.kind = ACT_CMD;
+        action.partition = -1;
+        action.wanted = ST_SUCCESS;
+        action.flags = 0;
+        action.value = 0;
+        action.label = "overflow drain";
+        action.cmd = make_cmd(OP_DELETE, FAM_V6, routes[i].vrf, routes[i].prefix, routes[i].len, 0);
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // SCHEDULER SIDE AND COMMAND CHECKS
+  typedef enum int {
+    SCH_IDLE,
+    SCH_GRANT,
+    SCH_RUN,
+    SCH_DONE
+  } sched_state_e;
+
+  sched_state_e sched_state;
+  int unsigned idle_gap;
+  action_t current;
+  hem_status_e ref_status;
+  int ref_delta;
+  bit cmd_simple;
+  string cmd_why;
+  int cpl_count;
+  hem_cpl_req_t cpl_taken;
+  longint cpl_taken_cycle;
+  longint cpl_first_cycle;
+  bit cpl_waiting;
+  hem_cpl_req_t cpl_held;
+  int unsigned slot0_count;
+  bit grant_in_slot0;
+  int unsigned cpl_ready_pct;
+  int status_count[int];
+  int unsigned latency_sum;
+  int unsigned latency_count;
+  int unsigned latency_max;
+  bit all_done;
+
+  logic drv_grant_valid;
+  hem_grant_t drv_grant;
+  logic drv_cpl_ready;
+
+  function automatic void plan_command();
+    route_t route;
+    int index;
+    routes_old = routes;
+    routes_new = routes;
+    probe_keys.delete();
+    cmd_kind = KIND_BAD;
+    ref_status = ST_BAD_CMD;
+    ref_delta = 0;
+    cmd_simple = 1'b1;
+    cmd_why = "";
+    if (!(cmd.opcode inside {OP_INSERT, OP_DELETE})) return;
+    if (cmd.len > host_width(cmd.family)) return;
+    if (cmd.vrf >= CFG.vrfs || cmd_part != partition_of(cmd.vrf)) return;
+    route = '{
+        family: cmd.family,
+        vrf: cmd.vrf,
+        prefix: cmd.prefix & prefix_mask(cmd.family, cmd.len),
+        len: cmd.len,
+        next_hop: cmd.next_hop
+    };
+    cmd_kind = route_kind(cmd.family, cmd.len);
+    index = find_route(routes, route.family, route.vrf, route.prefix, route.len);
+    if (cmd.opcode == OP_DELETE) begin
+      if (index < 0) begin
+        ref_status = ST_NOT_FOUND;
+      end else begin
+        ref_status = ST_SUCCESS;
+        routes_new.delete(index);
+        ref_delta = -1;
+      end
+    end else begin
+      ref_status = ST_SUCCESS;
+      if (index < 0) begin
+        routes_new.push_back(route);
+        ref_delta = 1;
+      end else begin
+        routes_new[index].next_hop = cmd.next_hop;
+      end
+    end
+    if (cmd_kind == KIND_TREE && ref_status == ST_SUCCESS) begin
+      cmd_simple = tree_simple(route, cmd.opcode == OP_DELETE, cmd_why);
+    end
+    case (cmd_kind)
+      KIND_TREE: add_tree_keys(cmd.family, route_start(route), route_end(route), probe_keys);
+      KIND_OVF:  add_ovf_keys(route, probe_keys);
+      default:   ;
+    endcase
+    add_random_keys(cmd.family, 4, probe_keys);
+  endfunction
+
+  function automatic void start_command(action_t action);
+    current = action;
+    case_label = action.label;
+    cmd = action.cmd;
+    cmd_part = action.partition >= 0 ? action.partition : partition_of(cmd.vrf);
+    cmd_clear();
+    plan_command();
+    drv_grant = '0;
+    drv_grant.partition = PART_W'(cmd_part);
+    drv_grant.cmd = cmd;
+    drv_grant_valid = 1'b1;
+    cpl_count = 0;
+    cpl_waiting = 1'b0;
+    sched_state = SCH_GRANT;
+  endfunction
+
+  function automatic string cmd_text();
+    return $sformatf(
+        "%s %s vrf %0d prefix %h len %0d nh %0h part %0d",
+        cmd.opcode == OP_INSERT ? "insert" : cmd.opcode == OP_DELETE ? "delete" : $sformatf(
+            "opcode %0d", cmd.opcode
+        ),
+        cmd.family ? "v6" : "v4",
+        cmd.vrf,
+        cmd.prefix,
+        cmd.len,
+        cmd.next_hop,
+        cmd_part
+    );
+  endfunction
+
+  function automatic void finish_command(hem_step_t step_seen);
+    hem_status_e status;
+    hem_status_e required;
+    bit status_ok;
+    bit unsupported_ok;
+    int unsigned frames_low;
+    int unsigned latency;
+    logic [KEY_W-1:0] keys[$];
+    route_t final_routes[$];
+    hem_status_e wanted_status;
+    status = cpl_taken.status;
+
+    // step and completion
+    if (cpl_count != 1) fail($sformatf("step after %0d completions", cpl_count));
+    else if (cpl_taken_cycle >= cycle) fail("step before its completion was accepted");
+    if (step_seen.partition != cmd_part || !step_seen.finished) begin
+      fail($sformatf("step partition %0d finished %0d", step_seen.partition, step_seen.finished));
+    end
+    // Whether the grant and step cycles count is left open, and a step that
+    // saw no slot 0 may be charged one frame.
+    frames_low = slot0_count - (grant_in_slot0 ? 1 : 0) - (slot == 0 ? 1 : 0);
+    if (step_seen.frames < frames_low || step_seen.frames > (slot0_count > 0 ? slot0_count : 1)) begin
+      fail($sformatf(
+           "step charged %0d frames, slot 0 came %0d times from grant to step",
+           step_seen.frames,
+           slot0_count
+           ));
+    end
+    if (cpl_count == 1 && (cpl_taken.partition != cmd_part || cpl_taken.cookie != cmd.cookie)) begin
+      fail($sformatf(
+           "completion partition %0d cookie %h, expected %0d %h",
+           cpl_taken.partition,
+           cpl_taken.cookie,
+           cmd_part,
+           cmd.cookie
+           ));
+    end
+
+    // status
+    unsupported_ok = cmd_kind == KIND_TREE && !cmd_simple;
+    if (cmd_kind == KIND_BAD) required = ST_BAD_CMD;
+    else if (cmd_adm_refused) required = cmd_kind == KIND_OVF ? ST_OVF_FULL : cmd_adm_status;
+    else required = ref_status;
+    status_ok = status == required || (unsupported_ok && status == ST_UNSUPPORTED);
+    if (current.wanted >= 0 && status != hem_status_e'(current.wanted)) status_ok = 1'b0;
+    wanted_status = hem_status_e'(current.wanted);
+    if (!status_ok) begin
+      fail($sformatf(
+           "%s: status %s, expected %s%s%s",
+           cmd_text(),
+           status.name(),
+           required.name(),
+           unsupported_ok ? " or ST_UNSUPPORTED" : "",
+           current.wanted >= 0 ? {" (case expects ", wanted_status.name(), ")"} : ""
+           ));
+      if (cmd_kind == KIND_TREE) $display("    reference: %s", cmd_why);
+    end else begin
+      pass();
+    end
+    status_count[status] = status_count.exists(status) ? status_count[status] + 1 : 1;
+    if (current.kind == ACT_CMD && current.label != "random" && current.label != "random refused" &&
+        current.label != "overflow fill" && current.label != "overflow drain") begin
+      $display("[%s] %s: %s", case_label, cmd_text(), status.name());
+    end
+
+    // refused commands write nothing
+    if (status != ST_SUCCESS) begin
+      if (cmd_write_ops != 0 || cmd_pops != 0 || cmd_frees != 0 || cmd_delta_count != 0) begin
+        fail($sformatf(
+             "%s: refused with %s but made %0d writes, %0d pops, %0d frees, %0d counts",
+             cmd_text(),
+             status.name(),
+             cmd_write_ops,
+             cmd_pops,
+             cmd_frees,
+             cmd_delta_count
+             ));
+      end
+      routes = routes_old;
+    end else begin
+      if (cmd_delta != ref_delta || cmd_delta_count != (ref_delta < 0 ? -ref_delta : ref_delta)) begin
+        fail($sformatf(
+             "%s: route count changed by %0d in %0d steps, expected %0d",
+             cmd_text(),
+             cmd_delta,
+             cmd_delta_count,
+             ref_delta
+             ));
+      end
+      routes = ref_status == ST_SUCCESS ? routes_new : routes_old;
+    end
+
+    // directed flags
+    latency = int'(cpl_first_cycle - cmd_grant_cycle);
+    if ((current.flags & FLAG_ONE_WAVE) != 0 && (cmd_write_waves != 1 || cmd_write_ops != 2)) begin
+      fail($sformatf(
+           "%s: %0d write waves with %0d writes, expected one wave with node and root",
+           cmd_text(),
+           cmd_write_waves,
+           cmd_write_ops
+           ));
+    end
+    if ((current.flags & FLAG_LATENCY) != 0 && latency > LATENCY_LIMIT) begin
+      fail(
+          $sformatf(
+          "%s: completion %0d cycles after the grant, limit %0d", cmd_text(), latency, LATENCY_LIMIT
+          ));
+    end
+    if (status == ST_SUCCESS && cmd_kind == KIND_TREE && cmd_simple) begin
+      latency_sum += latency;
+      latency_count++;
+      if (latency > latency_max) latency_max = latency;
+    end
+
+    // tables against the reference
+    cmd_active = 1'b0;
+    check_all();
+    if (cmd_kind != KIND_BAD) begin
+      table_keys(cmd.family, cmd.vrf, 24, keys);
+      final_routes = routes;
+      check_lookups(cmd.family, cmd.vrf, keys, routes, final_routes, "after the command");
+    end
+    sched_state = SCH_IDLE;
+    idle_gap = random_below(12);
+  endfunction
+
+  // Picks the next action. Returns 0 when there is nothing left.
+  function automatic bit next_action();
+    action_t action;
+    while (actions.size() > 0) begin
+      action = actions.pop_front();
+      case (action.kind)
+        ACT_CMD: begin
+          start_command(action);
+          return 1'b1;
+        end
+        ACT_RANDOM: begin
+          if (action.value > 0) begin
+            action.value--;
+            actions.push_front(action);
+            start_command(random_command());
+            return 1'b1;
+          end
+        end
+        ACT_PRELOAD: begin
+          case_label = action.label;
+          preload(action.value);
+          check_all();
+        end
+        ACT_OVF_FILL: begin
+          current = action;
+          if (ovf_fill_command(current)) begin
+            actions.push_front(action);
+            start_command(current);
+            return 1'b1;
+          end
+        end
+        ACT_OVF_DRAIN: begin
+          current = action;
+          if (ovf_drain_command(current)) begin
+            actions.push_front(action);
+            start_command(current);
+            return 1'b1;
+          end
+        end
+        ACT_IDLE: begin
+          idle_gap = action.value;
+          return 1'b1;
+        end
+        ACT_PARK: park_words(action.value);
+        ACT_UNPARK: unpark_words();
+        ACT_SETTINGS: begin
+          cpl_ready_pct  = action.value % 1000;
+          adm_refuse_pct = action.value / 1000;
+        end
+        default: ;
+      endcase
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic void verdict_and_stop(string reason);
+    $display("%s", reason);
+    $display("%0d passed, %0d failed", checks_passed, checks_failed);
+    $fatal(1, "tree engine testbench: %s", reason);
+  endfunction
+
+  function automatic void sched_step();
+    // completion sink
+    if (cpl_valid) begin
+      if (!cmd_active) begin
+        fail("completion with no command held");
+      end else if (!cmd_cpl_posted) begin
+        cmd_cpl_posted  = 1'b1;
+        cpl_first_cycle = cycle;
+        if (wave_busy && wave_writes) fail("completion posted before its write wave is done");
+      end
+      if (cpl_waiting && cpl != cpl_held) fail("completion changed while waiting");
+      if (cpl_ready) begin
+        cpl_count++;
+        cpl_taken = cpl;
+        cpl_taken_cycle = cycle;
+      end
+    end else if (cpl_waiting) begin
+      fail("completion withdrawn before it was accepted");
+    end
+    cpl_waiting = cpl_valid && !cpl_ready;
+    cpl_held = cpl;
+    drv_cpl_ready = random_below(100) < cpl_ready_pct;
+
+    // step
+    if (sched_state == SCH_RUN && slot == 0) slot0_count++;
+    if (step_valid) begin
+      if (sched_state != SCH_RUN) fail("step without a grant");
+      else finish_command(step);
+    end
+
+    case (sched_state)
+      SCH_IDLE: begin
+        if (idle_gap > 0) idle_gap--;
+        else if (!next_action()) sched_state = SCH_DONE;
+      end
+      SCH_GRANT: begin
+        if (grant_valid && grant_ready) begin
+          cmd_active = 1'b1;
+          cmd_grant_cycle = cycle;
+          slot0_count = slot == 0 ? 1 : 0;
+          grant_in_slot0 = slot == 0;
+          drv_grant_valid = 1'b0;
+          sched_state = SCH_RUN;
+        end
+      end
+      SCH_RUN: begin
+        if (cycle - cmd_grant_cycle > WATCHDOG_CYCLES) begin
+          fail($sformatf("%s: no step %0d cycles after the grant", cmd_text(), WATCHDOG_CYCLES));
+          verdict_and_stop("watchdog");
+        end
+      end
+      default: all_done = 1'b1;
+    endcase
+    if (sched_state == SCH_GRANT && cycle - cmd_grant_cycle > WATCHDOG_CYCLES) begin
+      verdict_and_stop("watchdog: grant not taken");
+    end
+    if (checks_failed >= MAX_FAILS) verdict_and_stop("too many failures");
+  endfunction
+
+  function automatic void model_reset();
+    drv_wave_ready = 1'b0;
+    drv_wave_done = 1'b0;
+    drv_tap_root = '0;
+    drv_tap_default = '0;
+    clear_tap_nodes();
+    drv_probe_rsp = '0;
+    drv_ovf_probe_rsp = '0;
+    drv_part_answer = '0;
+    drv_adm_done = 1'b0;
+    drv_adm_rsp = '0;
+    drv_pop_done = 1'b0;
+    drv_pop_ptr = '0;
+    drv_grant_valid = 1'b0;
+    drv_grant = '0;
+    drv_cpl_ready = 1'b0;
+    wave_busy = 1'b0;
+    offer_waiting = 1'b0;
+    map_pending = 1'b0;
+    adm_pending = 1'b0;
+    pop_pending = 1'b0;
+    adm_active = 1'b0;
+    cmd_active = 1'b0;
+    sched_state = SCH_IDLE;
+    idle_gap = 4;
+  endfunction
+
+  // CLOCK, RESET AND THE CYCLE LOOP
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      model_reset();
+      slot <= '0;
+      grant_valid <= 1'b0;
+      grant <= '0;
+      cpl_ready <= 1'b0;
+      part_answer <= '0;
+      adm_done <= 1'b0;
+      adm_rsp <= '0;
+      pop_done <= 1'b0;
+      pop_ptr <= '0;
+      wave_ready <= 1'b0;
+      wave_done <= 1'b0;
+      tap_root <= '0;
+      tap_default <= '0;
+      tap_node <= drv_tap_node;
+      probe_rsp <= '0;
+      ovf_probe_rsp <= '0;
+    end else begin
+      cycle++;
+      map_step(part_query, route_delta);
+      alloc_step(adm_valid, adm, adm_release, pop_valid, pop_class, free_valid, free);
+      sched_step();
+      lanes_step(slot, wave_valid, wave, engine_vrf);
+
+      slot <= slot == SLOT_W'(CFG.frame_len - 1) ? '0 : slot + 1'b1;
+      grant_valid <= drv_grant_valid;
+      grant <= drv_grant;
+      cpl_ready <= drv_cpl_ready;
+      part_answer <= drv_part_answer;
+      adm_done <= drv_adm_done;
+      adm_rsp <= drv_adm_rsp;
+      pop_done <= drv_pop_done;
+      pop_ptr <= drv_pop_ptr;
+      wave_ready <= drv_wave_ready;
+      wave_done <= drv_wave_done;
+      tap_root <= drv_tap_root;
+      tap_default <= drv_tap_default;
+      tap_node <= drv_tap_node;
+      probe_rsp <= drv_probe_rsp;
+      ovf_probe_rsp <= drv_ovf_probe_rsp;
+    end
+  end
+
+  // TEST SEQUENCE
+  hem_status_e status_name;
+
+  initial begin
+    rst_n = 1'b0;
+    cycle = 0;
+    all_done = 1'b0;
+    cpl_ready_pct = 70;
+    adm_refuse_pct = 0;
+    scrub_pct = 6;
+    write_wave_count = 0;
+    if (!$value$plusargs("tb_fault_wave=%d", fault_wave)) fault_wave = -1;
+    latency_sum   = 0;
+    latency_count = 0;
+    latency_max   = 0;
+    alloc_init();
+    if (PROOF_SIZE) proof_cases();
+    else directed_cases();
+    add_action(ACT_SETTINGS, 12 * 1000 + 50, "random");
+    add_action(ACT_RANDOM, RANDOM_COMMANDS, "random");
+    repeat (5) @(posedge clk);
+    rst_n = 1'b1;
+    wait (all_done);
+    @(posedge clk);
+
+    if (adm_active) fail("admission still active at the end");
+    $display("status counts:");
+    foreach (status_count[code]) begin
+      status_name = hem_status_e'(code);
+      $display("  %s: %0d", status_name.name(), status_count[code]);
+    end
+    if (latency_count > 0) begin
+      $display("simple tree commands: %0d, grant to completion mean %0d, max %0d cycles",
+               latency_count, latency_sum / latency_count, latency_max);
+    end
+    $display("%0d passed, %0d failed", checks_passed, checks_failed);
+    if (checks_failed != 0) $fatal(1, "tree engine testbench failed");
+    $finish;
+  end
+
+endmodule

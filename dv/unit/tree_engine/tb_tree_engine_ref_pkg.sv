@@ -1,0 +1,310 @@
+// Reference route lists, linear longest match and expected tree entries.
+// The models compare packed fields with int counters and indices, so zero
+// extension and sign changes are intended, and records are passed whole
+// where only some fields are read.
+/* verilator lint_off WIDTHEXPAND */
+/* verilator lint_off UNUSEDSIGNAL */
+// verilog_format: off
+`pragma diagnostic ignore="-Wwidth-expand"
+`pragma diagnostic ignore="-Wsign-conversion"
+// verilog_format: on
+package tb_tree_engine_ref_pkg;
+  import hem_pkg::*;
+
+`ifdef TB_CFG_PROOF
+  localparam hem_cfg_t CFG = HEM_CFG_PROOF;
+`else
+  localparam hem_cfg_t CFG = HEM_CFG_REDUCED;
+`endif
+
+  localparam int unsigned LEAF_STAGE = CFG.stages - 1;
+  localparam int unsigned HOST_W4 = 32;
+  localparam int unsigned HOST_W6 = 128;
+
+  // ROUTES AND ANSWERS
+  typedef struct packed {
+    logic             family;
+    logic [VRF_W-1:0] vrf;
+    logic [KEY_W-1:0] prefix;    // masked, request alignment
+    logic [LEN_W-1:0] len;
+    logic [NH_W-1:0]  next_hop;
+  } route_t;
+
+  typedef struct packed {
+    hem_rsp_status_e  status;
+    logic [LEN_W-1:0] len;
+    logic [NH_W-1:0]  next_hop;
+  } answer_t;
+
+  typedef enum int {
+    KIND_BAD,
+    KIND_DEFAULT,
+    KIND_OVF,
+    KIND_TREE
+  } kind_e;
+
+  // KEY GEOMETRY
+  function automatic int unsigned tree_width(logic family);
+    return key_width(CFG, family);
+  endfunction
+
+  function automatic int unsigned host_width(logic family);
+    return family == FAM_V6 ? HOST_W6 : HOST_W4;
+  endfunction
+
+  function automatic logic [ADDR_W-1:0] addr_ones(logic family);
+    return {ADDR_W{1'b1}} >> (ADDR_W - tree_width(family));
+  endfunction
+
+  function automatic logic [ADDR_W-1:0] tree_addr(logic family, logic [KEY_W-1:0] key);
+    if (family == FAM_V6) return ADDR_W'(key >> (KEY_W - tree_width(family)));
+    return ADDR_W'(key) & addr_ones(family);
+  endfunction
+
+  function automatic logic [KEY_W-1:0] addr_key(logic family, logic [ADDR_W-1:0] addr);
+    if (family == FAM_V6) return KEY_W'(addr) << (KEY_W - tree_width(family));
+    return KEY_W'(addr);
+  endfunction
+
+  function automatic logic [KEY_W-1:0] prefix_mask(logic family, int unsigned len);
+    logic [KEY_W-1:0] ones;
+    logic [KEY_W-1:0] field;
+    ones = '1;
+    if (len == 0) return '0;
+    if (family == FAM_V6) return ~(ones >> len);
+    field = KEY_W'(addr_ones(family));
+    return field & ~(field >> len);
+  endfunction
+
+  function automatic kind_e route_kind(logic family, int unsigned len);
+    if (len == 0) return KIND_DEFAULT;
+    if (family == FAM_V6 && len > tree_width(FAM_V6)) return KIND_OVF;
+    return KIND_TREE;
+  endfunction
+
+  function automatic logic [ADDR_W-1:0] route_start(route_t route);
+    return tree_addr(route.family, route.prefix);
+  endfunction
+
+  function automatic logic [ADDR_W-1:0] route_end(route_t route);
+    return route_start(route) | (addr_ones(route.family) >> route.len);
+  endfunction
+
+  function automatic bit route_contains(route_t route, logic [KEY_W-1:0] key);
+    logic [ADDR_W-1:0] addr;
+    case (route_kind(
+        route.family, route.len
+    ))
+      KIND_DEFAULT: return 1'b1;
+      KIND_OVF: return (key & prefix_mask(route.family, route.len)) == route.prefix;
+      default: begin
+        addr = tree_addr(route.family, key);
+        return addr >= route_start(route) && addr <= route_end(route);
+      end
+    endcase
+  endfunction
+
+  function automatic string route_text(route_t route);
+    if (route_kind(route.family, route.len) == KIND_TREE) begin
+      return $sformatf(
+          "%s vrf %0d %h/%0d nh %0h",
+          route.family ? "v6" : "v4",
+          route.vrf,
+          route_start(
+              route
+          ),
+          route.len,
+          route.next_hop
+      );
+    end
+    return $sformatf(
+        "%s vrf %0d %h/%0d nh %0h",
+        route.family ? "v6" : "v4",
+        route.vrf,
+        route.prefix,
+        route.len,
+        route.next_hop
+    );
+  endfunction
+
+  function automatic string answer_text(answer_t answer);
+    return $sformatf("%s len %0d nh %0h", answer.status.name(), answer.len, answer.next_hop);
+  endfunction
+
+  // ROUTE LISTS
+  function automatic int find_route(ref route_t routes[$], input logic family,
+                                    input int unsigned vrf, input logic [KEY_W-1:0] prefix,
+                                    input int unsigned len);
+    foreach (routes[i]) begin
+      if (routes[i].family == family && routes[i].vrf == vrf && routes[i].len == len &&
+          routes[i].prefix == prefix) begin
+        return i;
+      end
+    end
+    return -1;
+  endfunction
+
+  function automatic void table_routes(ref route_t routes[$], input logic family,
+                                       input int unsigned vrf, ref route_t selected[$]);
+    selected.delete();
+    foreach (routes[i]) begin
+      if (routes[i].family == family && routes[i].vrf == vrf) selected.push_back(routes[i]);
+    end
+  endfunction
+
+  // Linear longest match over one table, overflow routes included.
+  function automatic answer_t ref_lookup(ref route_t routes[$], input logic family,
+                                         input int unsigned vrf, input logic [KEY_W-1:0] key);
+    answer_t answer;
+    int best;
+    best   = -1;
+    answer = '{status: RSP_MISS, len: '0, next_hop: '0};
+    foreach (routes[i]) begin
+      if (routes[i].family == family && routes[i].vrf == vrf && route_contains(
+              routes[i], key
+          )) begin
+        if (best < 0 || routes[i].len > routes[best].len) best = i;
+      end
+    end
+    if (best >= 0) begin
+      answer.status = routes[best].len == 0 ? RSP_DEFAULT : RSP_HIT;
+      answer.len = routes[best].len;
+      answer.next_hop = routes[best].next_hop;
+    end
+    return answer;
+  endfunction
+
+  // EXPECTED TREE ENTRIES
+  // Value in force at an address: the longest tree route that contains it.
+  function automatic hem_value_t tree_value(ref route_t tree[$], input logic [ADDR_W-1:0] addr);
+    hem_value_t value;
+    value = '0;
+    foreach (tree[i]) begin
+      if (addr >= route_start(
+              tree[i]
+          ) && addr <= route_end(
+              tree[i]
+          ) && tree[i].len > value.len) begin
+        value.len = CODE_W'(tree[i].len);
+        value.next_hop = tree[i].next_hop;
+      end
+    end
+    return value;
+  endfunction
+
+  // Covering route of s/len: the longest shorter route that contains s.
+  function automatic hem_value_t tree_under(ref route_t tree[$], input logic [ADDR_W-1:0] start,
+                                            input int unsigned len);
+    hem_value_t value;
+    value = '0;
+    foreach (tree[i]) begin
+      if (tree[i].len < len && start >= route_start(
+              tree[i]
+          ) && start <= route_end(
+              tree[i]
+          ) && tree[i].len > value.len) begin
+        value.len = CODE_W'(tree[i].len);
+        value.next_hop = tree[i].next_hop;
+      end
+    end
+    return value;
+  endfunction
+
+  function automatic bit entry_before(hem_entry_t left, hem_entry_t right);
+    return {left.addr, left.code} < {right.addr, right.code};
+  endfunction
+
+  // Sorted entries that the tree of one table must hold, in order.
+  function automatic void ref_entries(ref route_t routes[$], input logic family,
+                                      input int unsigned vrf, ref hem_entry_t entries[$]);
+    route_t tree[$];
+    hem_entry_t entry;
+    logic [ADDR_W-1:0] boundary;
+    bit found;
+    int slot;
+    entries.delete();
+    foreach (routes[i]) begin
+      if (routes[i].family == family && routes[i].vrf == vrf && route_kind(
+              family, routes[i].len
+          ) == KIND_TREE) begin
+        tree.push_back(routes[i]);
+      end
+    end
+
+    // starts and shared boundaries
+    foreach (tree[i]) begin
+      entry = '0;
+      entry.addr = route_start(tree[i]);
+      entry.code = CODE_W'(tree[i].len);
+      entries.push_back(entry);
+      if (route_end(tree[i]) != addr_ones(family)) begin
+        boundary = route_end(tree[i]) + 1'b1;
+        found = 1'b0;
+        foreach (entries[j]) begin
+          if (entries[j].code == 0 && entries[j].addr == boundary) begin
+            entries[j].aux = hem_value_t'(entries[j].aux + 1'b1);
+            found = 1'b1;
+          end
+        end
+        if (!found) begin
+          entry = '0;
+          entry.addr = boundary;
+          entry.aux = hem_value_t'(VALUE_W'(1));
+          entries.push_back(entry);
+        end
+      end
+    end
+
+    // insertion sort by {addr, code}
+    for (int i = 1; i < entries.size(); i++) begin
+      entry = entries[i];
+      slot  = i;
+      while (slot > 0 && entry_before(
+          entry, entries[slot-1]
+      )) begin
+        entries[slot] = entries[slot-1];
+        slot--;
+      end
+      entries[slot] = entry;
+    end
+
+    foreach (entries[i]) begin
+      entries[i].value = tree_value(tree, entries[i].addr);
+      if (entries[i].code != 0) entries[i].aux = tree_under(tree, entries[i].addr, entries[i].code);
+    end
+  endfunction
+
+  // A value of length 0 carries no next hop worth comparing.
+  function automatic bit value_same(hem_value_t left, hem_value_t right);
+    return left.len == right.len && (left.len == 0 || left.next_hop == right.next_hop);
+  endfunction
+
+  function automatic bit entry_same(hem_entry_t seen, hem_entry_t expected);
+    if (seen.addr != expected.addr || seen.code != expected.code) return 1'b0;
+    if (!value_same(seen.value, expected.value)) return 1'b0;
+    if (expected.code == 0) return seen.aux == expected.aux;
+    return value_same(seen.aux, expected.aux);
+  endfunction
+
+  function automatic string entry_text(hem_entry_t entry);
+    if (entry.code == 0) begin
+      return $sformatf(
+          "{%h,0 val %0d/%0h ends %0d}",
+          entry.addr,
+          entry.value.len,
+          entry.value.next_hop,
+          entry.aux
+      );
+    end
+    return $sformatf(
+        "{%h,%0d val %0d/%0h under %0d/%0h}",
+        entry.addr,
+        entry.code,
+        entry.value.len,
+        entry.value.next_hop,
+        entry.aux.len,
+        entry.aux.next_hop
+    );
+  endfunction
+
+endpackage
