@@ -4,8 +4,11 @@ rtl/common/hem_ram_sp.sv
 rtl/common/hem_fifo.sv
 rtl/common/hem_ram_1r1w.sv
 rtl/lookup/hem_frame.sv
+rtl/lookup/hem_delay_line.sv
 rtl/lookup/hem_level_mem.sv
 rtl/lookup/hem_level_stage.sv
+rtl/lookup/hem_lane_ingress.sv
+rtl/lookup/hem_lane_result.sv
 rtl/lookup/hem_lane.sv
 rtl/lookup/hem_ovf_table.sv
 rtl/update/hem_maint_seq.sv

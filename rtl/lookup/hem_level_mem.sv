@@ -6,11 +6,101 @@ module hem_level_mem
     parameter logic FAMILY = FAM_V4,
     parameter int unsigned STAGE = 0
 ) (
-    input  logic             clk,
-    input  logic             en_i,
-    input  logic             write_i,
-    input  logic [PTR_W-1:0] addr_i,
-    input  hem_node_t        node_i,
-    output hem_node_t        node_o
+    input  logic                  clk,
+    input  logic                  en_i,
+    input  logic                  write_i,
+    // Pointer and node bits that this class does not store are dropped.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic      [PTR_W-1:0] addr_i,
+    input  hem_node_t             node_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output hem_node_t             node_o
 );
+
+  // WORD FORMAT
+  // From bit 0 up: count, the entries as {addr, code, value, aux}, then the
+  // child pointers. Leaves in the last stage store no children. SECDED check
+  // bits will be placed above DATA_W.
+  localparam int unsigned ENTRIES = max_entries(CFG, FAMILY);
+  localparam int unsigned CHILDREN = (STAGE == CFG.stages - 1) ? 0 : fanout(CFG, FAMILY);
+  localparam int unsigned KEY_BITS = key_width(CFG, FAMILY);
+  localparam int unsigned PTR_BITS = CFG.ptr_w;
+  localparam int unsigned SLOT_W = KEY_BITS + CODE_W + 2 * VALUE_W;
+  localparam int unsigned ENTRY_BASE = COUNT_W;
+  localparam int unsigned CHILD_BASE = ENTRY_BASE + ENTRIES * SLOT_W;
+  localparam int unsigned DATA_W = CHILD_BASE + CHILDREN * PTR_BITS;
+  localparam int unsigned WORD_W = DATA_W;
+  localparam int unsigned DEPTH = depth(CFG, FAMILY, STAGE);
+  localparam int unsigned RAM_ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
+
+  logic [WORD_W-1:0] wdata;
+  logic [WORD_W-1:0] rdata;
+
+  // PACK
+  always_comb begin
+    wdata = '0;
+    wdata[COUNT_W-1:0] = node_i.count;
+    for (int e = 0; e < int'(ENTRIES); e++) begin
+      wdata[ENTRY_BASE+e*SLOT_W+:SLOT_W] = {
+        node_i.entries[e].addr[KEY_BITS-1:0],
+        node_i.entries[e].code,
+        node_i.entries[e].value,
+        node_i.entries[e].aux
+      };
+    end
+    for (int c = 0; c < int'(CHILDREN); c++) begin
+      wdata[CHILD_BASE+c*PTR_BITS+:PTR_BITS] = node_i.children[c][PTR_BITS-1:0];
+    end
+  end
+
+  // STORAGE
+  hem_ram_sp #(
+      .WIDTH(WORD_W),
+      .DEPTH(DEPTH)
+  ) u_ram (
+      .clk    (clk),
+      .en_i   (en_i),
+      .write_i(write_i),
+      .addr_i (addr_i[RAM_ADDR_W-1:0]),
+      .wdata_i(wdata),
+      .rdata_o(rdata)
+  );
+
+  // UNPACK
+  always_comb begin
+    node_o = '0;
+    node_o.count = rdata[COUNT_W-1:0];
+    for (int e = 0; e < int'(ENTRIES); e++) begin
+      {
+        node_o.entries[e].addr[KEY_BITS-1:0],
+        node_o.entries[e].code,
+        node_o.entries[e].value,
+        node_o.entries[e].aux
+      } = rdata[ENTRY_BASE+e*SLOT_W+:SLOT_W];
+    end
+    for (int c = 0; c < int'(CHILDREN); c++) begin
+      node_o.children[c][PTR_BITS-1:0] = rdata[CHILD_BASE+c*PTR_BITS+:PTR_BITS];
+    end
+  end
+
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  initial begin
+    assert (has_memory(CFG, FAMILY, STAGE) && DEPTH > 0)
+    else $error("hem_level_mem: no memory for family %0d stage %0d", FAMILY, STAGE);
+
+    assert (RAM_ADDR_W <= PTR_BITS && PTR_BITS <= PTR_W)
+    else $error("hem_level_mem: %0d words need more than %0d pointer bits", DEPTH, PTR_BITS);
+  end
+
+  if (ENTRIES < MAX_ENTRIES) begin : g_count_check
+    assert property (@(posedge clk) en_i && write_i |-> node_i.count <= COUNT_W'(ENTRIES))
+    else $error("hem_level_mem: node of %0d entries written, %0d fit", node_i.count, ENTRIES);
+  end
+
+  assert property (@(posedge clk) en_i |-> addr_i < PTR_W'(DEPTH))
+  else $error("hem_level_mem: pointer %0d outside %0d words", addr_i, DEPTH);
+`endif
+
 endmodule

@@ -1,0 +1,15 @@
+rtl/pkg/hem_pkg.sv
+dv/models/fakeram7_128x64.sv
+dv/models/fakeram7_2048x39.sv
+dv/models/fakeram7_256x256.sv
+dv/models/fakeram7_256x34.sv
+dv/models/fakeram7_64x256.sv
+rtl/common/hem_ram_sp.sv
+rtl/lookup/hem_frame.sv
+rtl/lookup/hem_delay_line.sv
+rtl/lookup/hem_level_mem.sv
+rtl/lookup/hem_level_stage.sv
+rtl/lookup/hem_lane_ingress.sv
+rtl/lookup/hem_lane_result.sv
+rtl/lookup/hem_lane.sv
+dv/unit/lane/tb.sv

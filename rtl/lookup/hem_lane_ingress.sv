@@ -1,0 +1,210 @@
+// Lane ingress: accept, key formation, root table and the first pipeline record.
+module hem_lane_ingress
+  import hem_pkg::*;
+#(
+    parameter hem_cfg_t CFG = HEM_CFG_FULL,
+    parameter type req_t = hem_req_t,
+    localparam int unsigned SLOT_W = $clog2(CFG.frame_len)
+) (
+    input  logic                        clk,
+    input  logic                        rst_n,
+    input  logic           [SLOT_W-1:0] slot_i,
+    input  logic                        init_done_i,
+    input  logic                        req_valid_i,
+    output logic                        req_ready_o,
+    input  req_t                        req_i,
+    input  hem_probe_t                  probe_i,
+    // VRF bits above the configured VRF count do not address the table.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  hem_mnt_root_t               mnt_root_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output hem_tap_root_t               tap_root_o,
+    output hem_ovf_query_t              ovf_query_o,
+    output hem_pipe_t                   pipe_o,
+    output logic           [ TAG_W-1:0] tag_o
+);
+
+  localparam int unsigned VRF_IDX_W = (CFG.vrfs > 1) ? $clog2(CFG.vrfs) : 1;
+  localparam int unsigned TABLE_ADDR_W = 1 + VRF_IDX_W;
+  localparam int unsigned ROOT_W = $bits(hem_root_t);
+
+  // ACCEPT
+  // Ready depends on registered inputs only. Slot 0 is left to the bubble,
+  // which may carry a probe.
+  logic accept;
+  logic take_probe;
+
+  assign req_ready_o = init_done_i && (slot_i != '0);
+  assign accept      = req_valid_i && req_ready_o;
+  assign take_probe  = (slot_i == '0) && probe_i.valid;
+
+  logic              acc_valid_q;
+  logic              acc_probe_q;
+  logic [ TAG_W-1:0] acc_tag_q;
+  logic [ VRF_W-1:0] acc_vrf_q;
+  logic              acc_family_q;
+  logic [ KEY_W-1:0] acc_key_q;
+  logic [CODE_W-1:0] acc_code_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      acc_valid_q <= 1'b0;
+      acc_probe_q <= 1'b0;
+    end else begin
+      acc_valid_q <= accept;
+      acc_probe_q <= take_probe;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (accept) begin
+      acc_tag_q    <= req_i.tag;
+      acc_vrf_q    <= req_i.vrf;
+      acc_family_q <= req_i.family;
+      acc_key_q    <= req_i.key;
+      acc_code_q   <= '1;
+    end else if (take_probe) begin
+      acc_tag_q    <= '0;
+      acc_vrf_q    <= probe_i.vrf;
+      acc_family_q <= probe_i.family;
+      acc_key_q    <= probe_i.key;
+      acc_code_q   <= probe_i.code;
+    end
+  end
+
+  // OVERFLOW QUERY
+  assign ovf_query_o = '{
+          valid: acc_valid_q && (acc_family_q == FAM_V6),
+          vrf: acc_vrf_q,
+          key: acc_key_q
+      };
+
+  // TREE KEY
+  logic [ADDR_W-1:0] tree_key;
+
+  assign tree_key = acc_family_q ? ADDR_W'(acc_key_q[KEY_W-1-:CFG.key_w6])
+      : ADDR_W'(acc_key_q[CFG.key_w4-1:0]);
+
+  // ROOT TABLE
+  // The table is addressed {family, vrf}. Maintenance writes use the bubble
+  // cycle, so they never meet a read here.
+  logic                         root_mnt_write;
+  logic                         root_read;
+  logic      [TABLE_ADDR_W-1:0] root_addr;
+  hem_root_t                    root_rdata;
+
+  assign root_mnt_write = mnt_root_i.op == MNT_WRITE;
+  assign root_read = acc_valid_q || acc_probe_q;
+  assign root_addr      = root_mnt_write ? {mnt_root_i.family, mnt_root_i.vrf[VRF_IDX_W-1:0]}
+      : {acc_family_q, acc_vrf_q[VRF_IDX_W-1:0]};
+
+  hem_ram_sp #(
+      .WIDTH(ROOT_W),
+      .DEPTH(2 * CFG.vrfs)
+  ) u_root_table (
+      .clk    (clk),
+      .en_i   (root_read || root_mnt_write),
+      .write_i(root_mnt_write),
+      .addr_i (root_addr),
+      .wdata_i(mnt_root_i.root),
+      .rdata_o(root_rdata)
+  );
+
+  // ROOT WAIT
+  logic              wait_valid_q;
+  logic              wait_probe_q;
+  logic [ TAG_W-1:0] wait_tag_q;
+  logic [ VRF_W-1:0] wait_vrf_q;
+  logic              wait_family_q;
+  logic [ADDR_W-1:0] wait_key_q;
+  logic [CODE_W-1:0] wait_code_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wait_valid_q <= 1'b0;
+      wait_probe_q <= 1'b0;
+    end else begin
+      wait_valid_q <= acc_valid_q;
+      wait_probe_q <= acc_probe_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (root_read) begin
+      wait_tag_q    <= acc_tag_q;
+      wait_vrf_q    <= acc_vrf_q;
+      wait_family_q <= acc_family_q;
+      wait_key_q    <= tree_key;
+      wait_code_q   <= acc_code_q;
+    end
+  end
+
+  // FIRST RECORD
+  // A root that names a stage without a memory of its family is corrupt and
+  // turns the record into an error.
+  logic      wait_any;
+  logic      root_bad;
+  hem_pipe_t pipe_next;
+
+  // A VRF beyond the table would alias onto a lower one, so it finds no root.
+  logic wait_vrf_ok;
+  logic root_valid;
+
+  assign wait_any    = wait_valid_q || wait_probe_q;
+  assign wait_vrf_ok = 32'(wait_vrf_q) < CFG.vrfs;
+  assign root_valid  = root_rdata.valid && wait_vrf_ok;
+  assign root_bad    = root_valid && !has_memory(CFG, wait_family_q, 32'(root_rdata.stage));
+
+  always_comb begin
+    pipe_next = '0;
+    if (wait_any) begin
+      pipe_next.valid      = wait_valid_q;
+      pipe_next.probe      = wait_probe_q;
+      pipe_next.vrf        = wait_vrf_q;
+      pipe_next.family     = wait_family_q;
+      pipe_next.key        = wait_key_q;
+      pipe_next.code       = wait_code_q;
+      pipe_next.root_valid = root_valid;
+      pipe_next.root_stage = root_rdata.stage;
+      pipe_next.ptr        = root_rdata.ptr;
+      pipe_next.error      = root_bad;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pipe_o     <= '0;
+      tag_o      <= '0;
+      tap_root_o <= '0;
+    end else begin
+      pipe_o     <= pipe_next;
+      tag_o      <= wait_any ? wait_tag_q : '0;
+      tap_root_o <= '{valid: wait_probe_q, root: wait_probe_q ? root_rdata : '0};
+    end
+  end
+
+
+  // ASSERTIONS
+  // The reset in disable iff looks like a synchronous use of rst_n to lint.
+  // verilator lint_off SYNCASYNCNET
+`ifndef SYNTHESIS
+  assert property (@(posedge clk) disable iff (!rst_n) !(accept && take_probe))
+  else $error("ingress: request accepted in the probe slot");
+
+  assert property (@(posedge clk) disable iff (!rst_n) !init_done_i || slot_i == '0 |-> !req_ready_o)
+  else $error("ingress: ready in slot 0 or before init done");
+
+  assert property (@(posedge clk) disable iff (!rst_n) req_valid_i |-> !$isunknown(req_i))
+  else $error("ingress: unknown request fields");
+
+  assert property (@(posedge clk) disable iff (!rst_n) !(root_mnt_write && root_read))
+  else $error("ingress: root table write while a lookup reads it");
+
+  assert property (@(posedge clk) disable iff (!rst_n) mnt_root_i.op != MNT_READ)
+  else $error("ingress: maintenance read of the root table is not supported");
+
+  assert property (@(posedge clk) disable iff (!rst_n) wait_any |-> !$isunknown(root_rdata))
+  else $error("ingress: unknown root record read");
+`endif
+
+endmodule
