@@ -10,6 +10,7 @@ rtl/lookup/hem_level_stage.sv
 rtl/lookup/hem_lane_ingress.sv
 rtl/lookup/hem_lane_result.sv
 rtl/lookup/hem_lane.sv
+rtl/lookup/hem_ovf_match.sv
 rtl/lookup/hem_ovf_table.sv
 rtl/update/hem_maint_seq.sv
 rtl/host/hem_rr_arb.sv

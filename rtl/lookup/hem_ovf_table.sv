@@ -4,12 +4,223 @@ module hem_ovf_table
 #(
     parameter hem_cfg_t CFG = HEM_CFG_FULL
 ) (
-    input  logic                  clk,
-    input  logic                  rst_n,
-    input  hem_ovf_query_t [1:0]  query_i,
-    output hem_ovf_result_t [1:0] result_o,
-    input  hem_mnt_ovf_t          mnt_i,
-    input  hem_ovf_probe_t        probe_i,
-    output hem_ovf_probe_rsp_t    probe_rsp_o
+    input  logic                     clk,
+    input  logic                     rst_n,
+    input  hem_ovf_query_t     [1:0] query_i,
+    output hem_ovf_result_t    [1:0] result_o,
+    input  hem_mnt_ovf_t             mnt_i,
+    input  hem_ovf_probe_t           probe_i,
+    output hem_ovf_probe_rsp_t       probe_rsp_o
 );
+
+  localparam int unsigned ENTRIES = CFG.ovf_entries;
+  localparam int unsigned KEY_BITS = CFG.ovf_key_w;
+  // Entries hold routes longer than the tree key, so these top bits are
+  // always compared and need no mask.
+  localparam int unsigned FIXED_BITS = (CFG.key_w6 < KEY_BITS) ? CFG.key_w6 : KEY_BITS;
+
+  // ENTRY STORAGE
+  // The compare reads the key part in a lookup's cycle 1 and the data part
+  // one cycle later. The data part is written one cycle after the key part,
+  // so both reads see the same table even when a write meets a search.
+  logic [  ENTRIES-1:0]               entry_valid_q;
+  logic [  ENTRIES-1:0][   VRF_W-1:0] entry_vrf_q;
+  logic [  ENTRIES-1:0][KEY_BITS-1:0] entry_prefix_q;
+  logic [  ENTRIES-1:0][   LEN_W-1:0] entry_len_q;
+  logic [  ENTRIES-1:0][KEY_BITS-1:0] entry_mask;
+  logic [  ENTRIES-1:0][   LEN_W-1:0] data_len_q;
+  logic [  ENTRIES-1:0][    NH_W-1:0] data_next_hop_q;
+
+  logic                               data_write_q;
+  logic [OVF_IDX_W-1:0]               data_index_q;
+  logic [    LEN_W-1:0]               data_len_in_q;
+  logic [     NH_W-1:0]               data_next_hop_in_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      entry_valid_q <= '0;
+    end else if (mnt_i.write) begin
+      entry_valid_q[mnt_i.index] <= mnt_i.entry.valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (mnt_i.write) begin
+      entry_vrf_q[mnt_i.index] <= mnt_i.entry.vrf;
+      entry_prefix_q[mnt_i.index] <= mnt_i.entry.prefix[KEY_W-1-:KEY_BITS];
+      entry_len_q[mnt_i.index] <= mnt_i.entry.len;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      data_write_q <= 1'b0;
+    end else begin
+      data_write_q <= mnt_i.write;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (mnt_i.write) begin
+      data_index_q <= mnt_i.index;
+      data_len_in_q <= mnt_i.entry.len;
+      data_next_hop_in_q <= mnt_i.entry.next_hop;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (data_write_q) begin
+      data_len_q[data_index_q] <= data_len_in_q;
+      data_next_hop_q[data_index_q] <= data_next_hop_in_q;
+    end
+  end
+
+  // PREFIX MASKS
+  // A mask keeps the top len bits of the compared key, and always the fixed
+  // top bits.
+  localparam logic [KEY_BITS-1:0] FIXED_MASK = ~({KEY_BITS{1'b1}} >> FIXED_BITS);
+
+  for (genvar e = 0; e < ENTRIES; e++) begin : g_mask
+    assign entry_mask[e] = ~({KEY_BITS{1'b1}} >> entry_len_q[e]) | FIXED_MASK;
+  end
+
+  // COMPARE PORTS
+  // Lane 0 is idle in the bubble, so the exact-match probe borrows its port.
+  hem_ovf_query_t  [1:0]                port_query;
+  logic            [1:0]                port_exact;
+  hem_ovf_result_t [1:0]                port_result;
+  // Only lane 0 carries probes, so lane 1's index is left unused.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic            [1:0][OVF_IDX_W-1:0] port_index;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    port_query = query_i;
+    port_exact = 2'b00;
+    if (probe_i.valid) begin
+      port_query[0] = '{valid: 1'b1, vrf: probe_i.vrf, key: probe_i.prefix};
+      port_exact[0] = 1'b1;
+    end
+  end
+
+  for (genvar lane = 0; lane < 2; lane++) begin : g_port
+    hem_ovf_match #(
+        .CFG(CFG)
+    ) u_match (
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .entry_valid_i  (entry_valid_q),
+        .entry_vrf_i    (entry_vrf_q),
+        .entry_prefix_i (entry_prefix_q),
+        .entry_mask_i   (entry_mask),
+        .entry_len_i    (entry_len_q),
+        .data_len_i     (data_len_q),
+        .data_next_hop_i(data_next_hop_q),
+        .query_i        (port_query[lane]),
+        .exact_i        (port_exact[lane]),
+        .exact_len_i    (probe_i.len),
+        .result_o       (port_result[lane]),
+        .index_o        (port_index[lane])
+    );
+  end
+
+  // PROBE TRACKING
+  // The probe fields ride along so that the response can give the matched
+  // entry, which equals the probe on its top len bits.
+  hem_ovf_probe_t [OVF_CYCLES-1:0] probe_q;
+  hem_ovf_probe_t                  probe_out;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      probe_q <= '0;
+    end else begin
+      probe_q <= {probe_q[OVF_CYCLES-2:0], probe_i};
+    end
+  end
+
+  assign probe_out = probe_q[OVF_CYCLES-1];
+
+  logic [KEY_W-1:0] probe_prefix_mask;
+
+  // Key bits below the compared width are not stored.
+  function automatic logic [KEY_W-1:0] stored_bits();
+    logic [KEY_W-1:0] bits;
+    for (int unsigned b = 0; b < KEY_W; b++) begin
+      bits[b] = b + KEY_BITS >= KEY_W;
+    end
+    return bits;
+  endfunction
+
+  localparam logic [KEY_W-1:0] STORED_BITS = stored_bits();
+
+  assign probe_prefix_mask = ~({KEY_W{1'b1}} >> probe_out.len) & STORED_BITS;
+
+  // OUTPUTS
+  always_comb begin
+    result_o = port_result;
+    if (probe_out.valid) begin
+      result_o[0] = '0;
+    end
+
+    probe_rsp_o = '0;
+    if (probe_out.valid) begin
+      probe_rsp_o.valid = 1'b1;
+      probe_rsp_o.hit   = port_result[0].hit;
+      if (port_result[0].hit) begin
+        probe_rsp_o.index = port_index[0];
+        probe_rsp_o.entry = '{
+            valid: 1'b1,
+            vrf: probe_out.vrf,
+            prefix: probe_out.prefix & probe_prefix_mask,
+            len: probe_out.len,
+            next_hop: port_result[0].next_hop
+        };
+      end
+    end
+  end
+
+  // ASSERTIONS
+  // The reset in disable iff looks like a synchronous use of rst_n to lint.
+  // verilator lint_off SYNCASYNCNET
+`ifndef SYNTHESIS
+  initial begin
+    assert (OVF_CYCLES >= 2)
+    else $error("hem_ovf_table: overflow latency %0d too short", OVF_CYCLES);
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) probe_i.valid |-> !query_i[0].valid)
+  else $error("hem_ovf_table: overflow probe met a lane 0 query");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mnt_i.write |-> !query_i[0].valid && !query_i[1].valid)
+  else $error("hem_ovf_table: overflow write outside the bubble");
+
+  assert property (@(posedge clk) disable iff (!rst_n) mnt_i.write |-> 32'(mnt_i.index) < ENTRIES)
+  else $error("hem_ovf_table: overflow write index %0d out of range", mnt_i.index);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mnt_i.write && mnt_i.entry.valid |->
+      mnt_i.entry.len > LEN_W'(CFG.key_w6) && mnt_i.entry.len <= LEN_W'(KEY_W))
+  else $error("hem_ovf_table: overflow entry length %0d out of range", mnt_i.entry.len);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      probe_i.valid |-> probe_i.len > LEN_W'(CFG.key_w6) && probe_i.len <= LEN_W'(KEY_W))
+  else $error("hem_ovf_table: overflow probe length %0d out of range", probe_i.len);
+
+  // One entry per {vrf, prefix, len}: a write must not duplicate another entry.
+  always @(posedge clk) begin
+    if (rst_n && mnt_i.write && mnt_i.entry.valid) begin
+      for (int unsigned e = 0; e < ENTRIES; e++) begin
+        if (OVF_IDX_W'(e) != mnt_i.index && entry_valid_q[e]
+            && entry_vrf_q[e] == mnt_i.entry.vrf && entry_len_q[e] == mnt_i.entry.len
+            && ((entry_prefix_q[e] ^ mnt_i.entry.prefix[KEY_W-1-:KEY_BITS])
+                & entry_mask[e]) == '0) begin
+          $error("hem_ovf_table: overflow write %0d duplicates entry %0d", mnt_i.index, e);
+        end
+      end
+    end
+  end
+`endif
+  // verilator lint_on SYNCASYNCNET
+
 endmodule

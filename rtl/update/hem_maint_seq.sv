@@ -5,19 +5,428 @@ module hem_maint_seq
     parameter hem_cfg_t CFG = HEM_CFG_FULL,
     localparam int unsigned SLOT_W = $clog2(CFG.frame_len)
 ) (
-    input  logic                                clk,
-    input  logic                                rst_n,
-    input  logic [SLOT_W-1:0]                   slot_i,
-    output logic                                init_done_o,
-    input  logic                                wave_valid_i,
-    output logic                                wave_ready_o,
-    input  hem_wave_t                           wave_i,
-    output logic                                wave_done_o,
-    output hem_probe_t [1:0]                    probe_o,
-    output hem_mnt_root_t                       mnt_root_o,
-    output hem_mnt_default_t                    mnt_default_o,
-    output hem_mnt_node_t [1:0][MAX_STAGES-1:0] mnt_node_o,
-    output hem_mnt_ovf_t                        mnt_ovf_o,
-    output hem_ovf_probe_t                      ovf_probe_o
+    input  logic                                          clk,
+    input  logic                                          rst_n,
+    input  logic             [SLOT_W-1:0]                 slot_i,
+    output logic                                          init_done_o,
+    input  logic                                          wave_valid_i,
+    output logic                                          wave_ready_o,
+    input  hem_wave_t                                     wave_i,
+    output logic                                          wave_done_o,
+    output hem_probe_t       [       1:0]                 probe_o,
+    output hem_mnt_root_t                                 mnt_root_o,
+    output hem_mnt_default_t                              mnt_default_o,
+    output hem_mnt_node_t    [       1:0][MAX_STAGES-1:0] mnt_node_o,
+    output hem_mnt_ovf_t                                  mnt_ovf_o,
+    output hem_ovf_probe_t                                ovf_probe_o
 );
+
+  localparam int unsigned OPS = WAVE_WRITES;
+  localparam int unsigned DONE = off_stage(CFG.stages);
+  localparam int unsigned PHASE_W = $clog2(DONE + 1);
+  localparam int unsigned TABLE_WORDS = 2 * CFG.vrfs;  // root and default, both families
+
+  function automatic int unsigned init_words();
+    int unsigned words;
+    words = TABLE_WORDS;
+    for (int unsigned stage = 0; stage < CFG.stages; stage++) begin
+      for (int unsigned family = 0; family < 2; family++) begin
+        if (has_memory(CFG, family[0], stage) && depth(CFG, family[0], stage) > words) begin
+          words = depth(CFG, family[0], stage);
+        end
+      end
+    end
+    return words;
+  endfunction
+
+  localparam int unsigned INIT_WORDS = init_words();
+  localparam int unsigned INIT_W = $clog2(INIT_WORDS + 1);
+
+  // Cycle of the wave in which an operation meets its memory.
+  function automatic int unsigned op_offset(hem_target_e target, logic [STAGE_W-1:0] stage);
+    case (target)
+      TGT_ROOT:    return OFF_ROOT;
+      TGT_DEFAULT: return off_default(CFG);
+      TGT_OVF:     return OFF_OVF;
+      default:     return off_stage(int'(stage));
+    endcase
+  endfunction
+
+  // INIT COUNTER
+  logic              init_run_q;
+  logic              init_done_q;
+  logic [INIT_W-1:0] init_count_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      init_run_q   <= 1'b1;
+      init_done_q  <= 1'b0;
+      init_count_q <= '0;
+    end else begin
+      init_done_q <= !init_run_q;
+      if (init_run_q) begin
+        init_count_q <= init_count_q + 1'b1;
+        if (init_count_q == INIT_W'(INIT_WORDS - 1)) begin
+          init_run_q <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign init_done_o = init_done_q;
+
+  // WAVE ACCEPTANCE
+  // Every wave source is arbitrated ahead of this single handshake.
+  logic               accept;
+  logic               busy_q;
+  logic               done_q;
+  logic [PHASE_W-1:0] phase_q;
+
+  assign wave_ready_o = init_done_q && !busy_q && slot_i == '0;
+  assign accept = wave_valid_i && wave_ready_o;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy_q  <= 1'b0;
+      done_q  <= 1'b0;
+      phase_q <= '0;
+    end else begin
+      done_q <= busy_q && phase_q == PHASE_W'(DONE - 1);
+      if (accept) begin
+        busy_q  <= 1'b1;
+        phase_q <= PHASE_W'(1);
+      end else if (busy_q) begin
+        phase_q <= phase_q + 1'b1;
+        if (phase_q == PHASE_W'(DONE)) begin
+          busy_q <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign wave_done_o = done_q;
+
+  always_comb begin
+    probe_o = wave_i.probe;
+    for (int unsigned lane = 0; lane < 2; lane++) begin
+      probe_o[lane].valid = wave_i.probe[lane].valid && accept;
+    end
+  end
+
+  // HELD WAVE
+  hem_wave_op_t   [OPS-1:0] held_q;
+  hem_ovf_probe_t           held_ovf_probe_q;
+
+  always_ff @(posedge clk) begin
+    if (accept) begin
+      held_q <= wave_i.ops;
+      held_ovf_probe_q <= wave_i.ovf_probe;
+    end
+  end
+
+  // NEXT CYCLE SCHEDULE
+  // Selects for the next cycle are decided one cycle ahead, from the offered
+  // wave in its accept cycle and from the held copy afterwards.
+  hem_wave_op_t [    OPS-1:0] source;
+  logic         [PHASE_W-1:0] next_phase;
+  logic                       running;
+  logic         [    OPS-1:0] fire;
+
+  always_comb begin
+    source = accept ? wave_i.ops : held_q;
+    next_phase = accept ? PHASE_W'(1) : phase_q + 1'b1;
+    running = accept || busy_q;
+    for (int unsigned i = 0; i < OPS; i++) begin
+      fire[i] = running && source[i].valid &&
+          op_offset(source[i].target, source[i].stage) == 32'(next_phase);
+    end
+  end
+
+  // PORT CONTROL
+  hem_mnt_op_e [1:0][MAX_STAGES-1:0] node_op_d;
+  hem_mnt_op_e [1:0][MAX_STAGES-1:0] node_op_q;
+  logic [1:0][PTR_W-1:0] node_addr_d;
+  logic [1:0][PTR_W-1:0] node_addr_q;
+  logic [1:0][OPS-1:0] node_sel_d;
+  logic [1:0][OPS-1:0] node_sel_q;
+
+  hem_mnt_op_e root_op_d;
+  hem_mnt_op_e root_op_q;
+  logic root_family_d;
+  logic root_family_q;
+  logic [VRF_W-1:0] root_vrf_d;
+  logic [VRF_W-1:0] root_vrf_q;
+  logic [OPS-1:0] root_sel_d;
+  logic [OPS-1:0] root_sel_q;
+
+  hem_mnt_op_e default_op_d;
+  hem_mnt_op_e default_op_q;
+  logic default_family_d;
+  logic default_family_q;
+  logic [VRF_W-1:0] default_vrf_d;
+  logic [VRF_W-1:0] default_vrf_q;
+  logic [OPS-1:0] default_sel_d;
+  logic [OPS-1:0] default_sel_q;
+
+  logic ovf_write_d;
+  logic ovf_write_q;
+  logic [OVF_IDX_W-1:0] ovf_index_d;
+  logic [OVF_IDX_W-1:0] ovf_index_q;
+  logic [OPS-1:0] ovf_sel_d;
+  logic [OPS-1:0] ovf_sel_q;
+  logic ovf_probe_due_d;
+  logic ovf_probe_due_q;
+
+  logic table_family_d;
+  logic [VRF_W-1:0] table_vrf_d;
+
+  // Root and default table words are numbered {family, vrf}.
+  always_comb begin
+    table_family_d = 32'(init_count_q) >= CFG.vrfs;
+    table_vrf_d = table_family_d ? VRF_W'(32'(init_count_q) - CFG.vrfs) : VRF_W'(init_count_q);
+  end
+
+  always_comb begin
+    for (int unsigned family = 0; family < 2; family++) begin
+      for (int unsigned stage = 0; stage < MAX_STAGES; stage++) begin
+        node_op_d[family][stage] = MNT_NONE;
+      end
+    end
+    node_addr_d = '0;
+    node_sel_d = '0;
+    root_op_d = MNT_NONE;
+    root_family_d = 1'b0;
+    root_vrf_d = '0;
+    root_sel_d = '0;
+    default_op_d = MNT_NONE;
+    default_family_d = 1'b0;
+    default_vrf_d = '0;
+    default_sel_d = '0;
+    ovf_write_d = 1'b0;
+    ovf_index_d = '0;
+    ovf_sel_d = '0;
+    ovf_probe_due_d  = running && 32'(next_phase) == OFF_OVF
+        && (accept ? wave_i.ovf_probe.valid : held_ovf_probe_q.valid);
+
+    if (init_run_q) begin
+      // INIT WORDS
+      // Every memory is written in parallel, each up to its own depth, with
+      // an all-zero word: an empty node or an invalid record.
+      for (int unsigned family = 0; family < 2; family++) begin
+        node_addr_d[family] = PTR_W'(init_count_q);
+        for (int unsigned stage = 0; stage < MAX_STAGES; stage++) begin
+          if (has_memory(
+                  CFG, family[0], stage
+              ) && 32'(init_count_q) < depth(
+                  CFG, family[0], stage
+              )) begin
+            node_op_d[family][stage] = MNT_WRITE;
+          end
+        end
+      end
+      if (32'(init_count_q) < TABLE_WORDS) begin
+        root_op_d        = MNT_WRITE;
+        root_family_d    = table_family_d;
+        root_vrf_d       = table_vrf_d;
+        default_op_d     = MNT_WRITE;
+        default_family_d = table_family_d;
+        default_vrf_d    = table_vrf_d;
+      end
+    end else begin
+      // WAVE OPERATIONS
+      for (int unsigned i = 0; i < OPS; i++) begin
+        if (fire[i]) begin
+          case (source[i].target)
+            TGT_ROOT: begin
+              root_op_d     = source[i].op;
+              root_family_d = source[i].family;
+              root_vrf_d    = VRF_W'(source[i].addr);
+              root_sel_d[i] = 1'b1;
+            end
+            TGT_DEFAULT: begin
+              default_op_d     = source[i].op;
+              default_family_d = source[i].family;
+              default_vrf_d    = VRF_W'(source[i].addr);
+              default_sel_d[i] = 1'b1;
+            end
+            TGT_OVF: begin
+              ovf_write_d  = 1'b1;
+              ovf_index_d  = OVF_IDX_W'(source[i].addr);
+              ovf_sel_d[i] = 1'b1;
+            end
+            default: begin
+              node_op_d[source[i].family][source[i].stage] = source[i].op;
+              node_addr_d[source[i].family] = source[i].addr;
+              node_sel_d[source[i].family][i] = 1'b1;
+            end
+          endcase
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned family = 0; family < 2; family++) begin
+        for (int unsigned stage = 0; stage < MAX_STAGES; stage++) begin
+          node_op_q[family][stage] <= MNT_NONE;
+        end
+      end
+      node_sel_q      <= '0;
+      root_op_q       <= MNT_NONE;
+      root_sel_q      <= '0;
+      default_op_q    <= MNT_NONE;
+      default_sel_q   <= '0;
+      ovf_write_q     <= 1'b0;
+      ovf_sel_q       <= '0;
+      ovf_probe_due_q <= 1'b0;
+    end else begin
+      node_op_q       <= node_op_d;
+      node_sel_q      <= node_sel_d;
+      root_op_q       <= root_op_d;
+      root_sel_q      <= root_sel_d;
+      default_op_q    <= default_op_d;
+      default_sel_q   <= default_sel_d;
+      ovf_write_q     <= ovf_write_d;
+      ovf_sel_q       <= ovf_sel_d;
+      ovf_probe_due_q <= ovf_probe_due_d;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    node_addr_q      <= node_addr_d;
+    root_family_q    <= root_family_d;
+    root_vrf_q       <= root_vrf_d;
+    default_family_q <= default_family_d;
+    default_vrf_q    <= default_vrf_d;
+    ovf_index_q      <= ovf_index_d;
+  end
+
+  // PORT DATA
+  // Each port group takes its word from the held operations through a
+  // registered one-hot select. An empty select gives the all-zero init word.
+  hem_node_t      [1:0] node_data;
+  hem_root_t            root_data;
+  hem_default_t         default_data;
+  hem_ovf_entry_t       ovf_data;
+
+  always_comb begin
+    node_data    = '0;
+    root_data    = '0;
+    default_data = '0;
+    ovf_data     = '0;
+    for (int unsigned i = 0; i < OPS; i++) begin
+      for (int unsigned family = 0; family < 2; family++) begin
+        node_data[family] |= held_q[i].node & {NODE_W{node_sel_q[family][i]}};
+      end
+      root_data |= held_q[i].root & {$bits(hem_root_t) {root_sel_q[i]}};
+      default_data |= held_q[i].dflt & {$bits(hem_default_t) {default_sel_q[i]}};
+      ovf_data |= held_q[i].ovf & {$bits(hem_ovf_entry_t) {ovf_sel_q[i]}};
+    end
+  end
+
+  always_comb begin
+    for (int unsigned family = 0; family < 2; family++) begin
+      for (int unsigned stage = 0; stage < MAX_STAGES; stage++) begin
+        mnt_node_o[family][stage] = '{
+            op: node_op_q[family][stage],
+            addr: node_addr_q[family],
+            node: node_data[family]
+        };
+      end
+    end
+    mnt_root_o = '{op: root_op_q, family: root_family_q, vrf: root_vrf_q, root: root_data};
+    mnt_default_o = '{
+        op: default_op_q,
+        family: default_family_q,
+        vrf: default_vrf_q,
+        dflt: default_data
+    };
+    mnt_ovf_o = '{write: ovf_write_q, index: ovf_index_q, entry: ovf_data};
+    ovf_probe_o = held_ovf_probe_q;
+    ovf_probe_o.valid = ovf_probe_due_q;
+  end
+
+  // ASSERTIONS
+  // The reset in disable iff looks like a synchronous use of rst_n to lint.
+  // verilator lint_off SYNCASYNCNET
+`ifndef SYNTHESIS
+  initial begin
+    assert (OFF_ROOT >= 1 && OFF_OVF >= 1 && off_stage(0) >= 1)
+    else $error("hem_maint_seq: a maintenance slot falls in the accept cycle");
+    assert (off_default(CFG) < DONE && OFF_ROOT < DONE && OFF_OVF < DONE)
+    else $error("hem_maint_seq: a maintenance slot falls after the wave end");
+    assert (INIT_WORDS <= (1 << PTR_W) && CFG.vrfs <= (1 << VRF_W))
+    else $error("hem_maint_seq: init words %0d exceed the address width", INIT_WORDS);
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wave_valid_i && !wave_ready_o |=> wave_valid_i && $stable(
+      wave_i
+  ))
+  else $error("hem_maint_seq: wave withdrawn or changed before it was accepted");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wave_ready_o |-> slot_i == '0 && init_done_o && !busy_q)
+  else $error("hem_maint_seq: wave ready outside slot 0");
+
+  assert property (@(posedge clk) disable iff (!rst_n) accept |-> ##DONE wave_done_o)
+  else $error("hem_maint_seq: wave done missing");
+
+  assert property (@(posedge clk) disable iff (!rst_n) wave_done_o |=> !wave_done_o)
+  else $error("hem_maint_seq: wave done longer than one cycle");
+
+  assert property (@(posedge clk) disable iff (!rst_n) init_done_o |=> init_done_o)
+  else $error("hem_maint_seq: init done dropped");
+
+  assert property (@(posedge clk) disable iff (!rst_n) init_done_o |-> !init_run_q)
+  else $error("hem_maint_seq: init done while init writes run");
+
+  // Operations of an accepted wave target distinct, existing memories.
+  function automatic logic [5:0] memory_id(hem_target_e target, logic family,
+                                           logic [STAGE_W-1:0] stage);
+    return (target == TGT_NODE) ? {target, family, stage} : {target, 4'd0};
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && accept) begin
+      for (int unsigned i = 0; i < OPS; i++) begin
+        if (wave_i.ops[i].valid) begin
+          for (int unsigned j = i + 1; j < OPS; j++) begin
+            if (wave_i.ops[j].valid && memory_id(
+                    wave_i.ops[i].target, wave_i.ops[i].family, wave_i.ops[i].stage
+                ) == memory_id(
+                    wave_i.ops[j].target, wave_i.ops[j].family, wave_i.ops[j].stage
+                )) begin
+              $error("hem_maint_seq: wave operations %0d and %0d share a memory", i, j);
+            end
+          end
+          case (wave_i.ops[i].target)
+            TGT_NODE: begin
+              if (!has_memory(
+                      CFG, wave_i.ops[i].family, int'(wave_i.ops[i].stage)
+                  ) || 32'(wave_i.ops[i].addr) >= depth(
+                      CFG, wave_i.ops[i].family, int'(wave_i.ops[i].stage)
+                  ) || !(wave_i.ops[i].op inside {MNT_READ, MNT_WRITE})) begin
+                $error("hem_maint_seq: bad node operation %0d", i);
+              end
+            end
+            TGT_OVF: begin
+              if (32'(wave_i.ops[i].addr) >= CFG.ovf_entries || wave_i.ops[i].op != MNT_WRITE) begin
+                $error("hem_maint_seq: bad overflow operation %0d", i);
+              end
+            end
+            default: begin
+              if (32'(wave_i.ops[i].addr) >= CFG.vrfs || wave_i.ops[i].op != MNT_WRITE) begin
+                $error("hem_maint_seq: bad table operation %0d", i);
+              end
+            end
+          endcase
+        end
+      end
+    end
+  end
+`endif
+  // verilator lint_on SYNCASYNCNET
+
 endmodule

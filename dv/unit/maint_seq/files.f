@@ -1,0 +1,3 @@
+rtl/pkg/hem_pkg.sv
+rtl/update/hem_maint_seq.sv
+dv/unit/maint_seq/tb_maint_seq.sv
