@@ -3,6 +3,7 @@ SHELL := /bin/bash
 .DEFAULT_GOAL := all
 
 include tools/tools.mk
+include syn/units.mk
 
 BUILD := build
 JOBS ?= $(shell nproc)

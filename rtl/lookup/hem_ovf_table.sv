@@ -134,7 +134,10 @@ module hem_ovf_table
     if (!rst_n) begin
       probe_q <= '0;
     end else begin
-      probe_q <= {probe_q[OVF_CYCLES-2:0], probe_i};
+      probe_q[0] <= probe_i;
+      for (int unsigned stage = 1; stage < OVF_CYCLES; stage++) begin
+        probe_q[stage] <= probe_q[stage-1];
+      end
     end
   end
 

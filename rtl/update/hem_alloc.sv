@@ -513,6 +513,10 @@ module hem_alloc
     end
   end
 
+  // Partition bits above the usage table index are only checked below.
+  logic unused_release_partition;
+  assign unused_release_partition = ^rel_write_part_q;
+
   // ASSERTIONS
   // The lint reads the reset in disable iff as a synchronous use of rst_n.
   // verilator lint_off SYNCASYNCNET

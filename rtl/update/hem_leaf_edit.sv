@@ -1,9 +1,7 @@
 // Pipelined in-place edit of one leaf word for a route insert, replace or delete.
 module hem_leaf_edit
   import hem_pkg::*;
-#(
-    parameter hem_cfg_t CFG = HEM_CFG_FULL
-) (
+(
     input  logic                         clk,
     input  logic                         rst_n,
     input  logic                         clear_i,
@@ -31,7 +29,6 @@ module hem_leaf_edit
 );
 
   localparam int unsigned N = MAX_ENTRIES;
-  localparam int unsigned MAX_COUNT = (CFG.fanout4 > CFG.fanout6 ? CFG.fanout4 : CFG.fanout6) - 1;
   localparam int unsigned POS_W = COUNT_W + 1;
 
   typedef logic [POS_W-1:0] pos_t;
@@ -285,8 +282,8 @@ module hem_leaf_edit
   // verilator lint_off SYNCASYNCNET
 `ifndef SYNTHESIS
   assert property (@(posedge clk) disable iff (!rst_n)
-      select_valid_q |-> 32'(count_next) <= MAX_COUNT + 2)
-  else $error("hem_leaf_edit: new count %0d above %0d", count_next, MAX_COUNT + 2);
+      select_valid_q |-> 32'(count_next) <= MAX_ENTRIES + 2)
+  else $error("hem_leaf_edit: new count %0d above %0d", count_next, MAX_ENTRIES + 2);
 
   assert property (@(posedge clk) disable iff (!rst_n) compare_valid_q |-> $onehot0(
       start_match_q

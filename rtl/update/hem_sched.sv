@@ -526,6 +526,10 @@ module hem_sched
     end
   end
 
+  // Partition bits above the configured count are only checked below.
+  logic unused_partition_bits;
+  assign unused_partition_bits = ^cpl_partition_i;
+
   // ASSERTIONS
   // The lint reads the reset in disable iff as a synchronous use of rst_n.
   // verilator lint_off SYNCASYNCNET

@@ -295,9 +295,7 @@ module hem_tree_engine
     end
   end
 
-  hem_leaf_edit #(
-      .CFG(CFG)
-  ) u_leaf_edit (
+  hem_leaf_edit u_leaf_edit (
       .clk               (clk),
       .rst_n             (rst_n),
       .clear_i           (probe_accept),
@@ -710,6 +708,10 @@ module hem_tree_engine
   );
 
   assign wave_valid_o = state_q == S_PROBE || state_q == S_WRITE;
+
+  // Kept for the assertions below only.
+  logic unused_assertion_state;
+  assign unused_assertion_state = ^{wave_busy_q, cpl_taken_q};
 
   // ASSERTIONS
   // Lint reads the reset in disable iff as a synchronous use of rst_n.
