@@ -18,23 +18,26 @@ module hem_ovf_table
   // Entries hold routes longer than the tree key, so these top bits are
   // always compared and need no mask.
   localparam int unsigned FIXED_BITS = (CFG.key_w6 < KEY_BITS) ? CFG.key_w6 : KEY_BITS;
+  localparam int unsigned MASK_BITS = KEY_BITS - FIXED_BITS;
 
   // ENTRY STORAGE
   // The compare reads the key part in a lookup's cycle 1 and the data part
   // one cycle later. The data part is written one cycle after the key part,
   // so both reads see the same table even when a write meets a search.
-  logic [  ENTRIES-1:0]               entry_valid_q;
-  logic [  ENTRIES-1:0][   VRF_W-1:0] entry_vrf_q;
-  logic [  ENTRIES-1:0][KEY_BITS-1:0] entry_prefix_q;
-  logic [  ENTRIES-1:0][   LEN_W-1:0] entry_len_q;
-  logic [  ENTRIES-1:0][KEY_BITS-1:0] entry_mask;
-  logic [  ENTRIES-1:0][   LEN_W-1:0] data_len_q;
-  logic [  ENTRIES-1:0][    NH_W-1:0] data_next_hop_q;
+  logic [  ENTRIES-1:0]                entry_valid_q;
+  logic [  ENTRIES-1:0][    VRF_W-1:0] entry_vrf_q;
+  logic [  ENTRIES-1:0][ KEY_BITS-1:0] entry_prefix_q;
+  logic [  ENTRIES-1:0][    LEN_W-1:0] entry_len_q;
+  logic [  ENTRIES-1:0][MASK_BITS-1:0] entry_low_mask_q;
+  logic [  ENTRIES-1:0][ KEY_BITS-1:0] entry_mask;
+  logic [MASK_BITS-1:0]                write_mask;
+  logic [  ENTRIES-1:0][    LEN_W-1:0] data_len_q;
+  logic [  ENTRIES-1:0][     NH_W-1:0] data_next_hop_q;
 
-  logic                               data_write_q;
-  logic [OVF_IDX_W-1:0]               data_index_q;
-  logic [    LEN_W-1:0]               data_len_in_q;
-  logic [     NH_W-1:0]               data_next_hop_in_q;
+  logic                                data_write_q;
+  logic [OVF_IDX_W-1:0]                data_index_q;
+  logic [    LEN_W-1:0]                data_len_in_q;
+  logic [     NH_W-1:0]                data_next_hop_in_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -49,6 +52,7 @@ module hem_ovf_table
       entry_vrf_q[mnt_i.index] <= mnt_i.entry.vrf;
       entry_prefix_q[mnt_i.index] <= mnt_i.entry.prefix[KEY_W-1-:KEY_BITS];
       entry_len_q[mnt_i.index] <= mnt_i.entry.len;
+      entry_low_mask_q[mnt_i.index] <= write_mask;
     end
   end
 
@@ -76,12 +80,13 @@ module hem_ovf_table
   end
 
   // PREFIX MASKS
-  // A mask keeps the top len bits of the compared key, and always the fixed
-  // top bits.
-  localparam logic [KEY_BITS-1:0] FIXED_MASK = ~({KEY_BITS{1'b1}} >> FIXED_BITS);
+  // A mask keeps the top len bits of the compared key. The top FIXED_BITS are
+  // always compared, so only the bits below them are stored, and the mask is
+  // built once on the write path rather than by a shifter per entry.
+  assign write_mask = MASK_BITS'(~({KEY_BITS{1'b1}} >> mnt_i.entry.len));
 
   for (genvar e = 0; e < ENTRIES; e++) begin : g_mask
-    assign entry_mask[e] = ~({KEY_BITS{1'b1}} >> entry_len_q[e]) | FIXED_MASK;
+    assign entry_mask[e] = {{FIXED_BITS{1'b1}}, entry_low_mask_q[e]};
   end
 
   // COMPARE PORTS

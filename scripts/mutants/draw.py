@@ -26,6 +26,17 @@ SKIP = re.compile(r"^\s*(//|`|module\b|endmodule|import\b|input\b|output\b|inout
 NOT_DRAWN = re.compile(r"^\s*if\s*\(\s*!\s*rst_\w*\s*\)|\breturn\b|:\s*g_\w+")
 
 
+# Units whose own test carries another name.
+UNIT_TESTS = {
+    "frame": "lane", "reset_sync": "lane", "lane_ingress": "lane", "lane_result": "lane",
+    "delay_line": "lane", "ram_sp": "lane", "ram_1r1w": "alloc", "level_mem": "level_stage",
+    "ovf_match": "ovf_table", "host_regs": "host", "ring_engine": "host", "ring_fetch": "host",
+    "cpl_writer": "host", "rr_arb": "host", "cmd_queue": "host", "fifo": "host",
+    "cmd_range": "tree_engine", "path_capture": "tree_engine", "leaf_edit": "tree_engine",
+    "wave_build": "tree_engine",
+}
+
+
 def matching_paren(text, start):
     depth = 0
     for index in range(start, len(text)):
@@ -288,7 +299,7 @@ def main():
         new_text = new_code + (" " + comment if comment else "")
         unit = os.path.basename(path)[:-len(".sv")].removeprefix("hem_")
         folder = os.path.basename(os.path.dirname(path))
-        test = next((name for name in (unit, folder, "top") if name in tests), "-")
+        test = next((name for name in (UNIT_TESTS.get(unit), unit, folder, "top") if name in tests), "-")
         new_rows.append([f"m{next_id:02d}", path, number, text.strip(), new_text.strip(), test])
         next_id += 1
 
