@@ -217,6 +217,8 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
     parser.add_argument("--only", action="append", help="run only these tests")
     parser.add_argument("--results", help="write one line per run: test, simulator, seed, outcome")
+    parser.add_argument("--simulator", action="append", choices=SIMULATORS,
+                        help="run only in these simulators")
     args = parser.parse_args()
 
     try:
@@ -238,7 +240,8 @@ def main():
         print(f"note: known issues name tests that are not listed: {', '.join(stale)}")
 
     runner = Runner(args)
-    runs = [(test, sim, seed) for test in tests for sim in test.sims for seed in test.seeds]
+    runs = [(test, sim, seed) for test in tests for sim in test.sims for seed in test.seeds
+            if not args.simulator or sim in args.simulator]
     counts = {"passed": 0, "failed": 0, "known": 0}
     results = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:

@@ -106,7 +106,7 @@ def swap_ternary(code, span):
     depth, stop = 0, len(part)
     for index in range(colon + 1, len(part)):
         depth += (part[index] == "(") - (part[index] == ")")
-        if depth < 0 or depth == 0 and part[index] == ",":
+        if depth < 0 or depth == 0 and part[index] in ",;":
             stop = index
             break
     first, second = part[question + 1:colon].strip(), part[colon + 1:stop].strip()
@@ -161,6 +161,7 @@ def split_comment(line):
 def candidates(path):
     """Yield (line number, text, is_control) for each line that some fault applies to."""
     in_assertions = 0
+    in_function = False
     in_block_comment = False
     always_depth = None
     with open(path) as handle:
@@ -183,6 +184,13 @@ def candidates(path):
                 in_assertions += 1
             elif re.match(r"`endif", stripped):
                 in_assertions -= 1
+            continue
+
+        # Constant functions size the design and are not drawn.
+        if re.match(r"function\b", stripped):
+            in_function = True
+        if in_function:
+            in_function = not re.match(r"endfunction\b", stripped)
             continue
 
         starts_always = re.search(r"\balways_(ff|comb)\b", stripped) is not None

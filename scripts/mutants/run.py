@@ -37,9 +37,12 @@ def apply(dest, row):
         return "file gone"
     with open(path) as handle:
         lines = handle.read().split("\n")
-    index = int(row[2]) - 1
-    if index >= len(lines) or lines[index].strip() != row[3]:
+    # Edits above a drawn line move it, so the line is found by its text,
+    # nearest to where it was drawn.
+    places = [number for number, line in enumerate(lines) if line.strip() == row[3]]
+    if not places:
         return "line gone"
+    index = min(places, key=lambda number: abs(number - (int(row[2]) - 1)))
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row[4]
     with open(path, "w") as handle:
@@ -60,7 +63,8 @@ def run_mutant(root, out, row, jobs):
     log = os.path.join(dest, "test.log")
     with open(log, "w") as handle:
         subprocess.run([sys.executable, RUNNER, "--root", dest, "--known", "/dev/null",
-                        "--only", test, "--out", os.path.join(dest, "build", "test"),
+                        "--only", test, "--simulator", "sim",
+                        "--out", os.path.join(dest, "build", "test"),
                         "--jobs", str(jobs), "--results", results],
                        stdout=handle, stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL)
     if not os.path.exists(results):
