@@ -79,7 +79,6 @@ module hem_lane_result
   // MERGE REGISTER
   // Only IPv6 lookups can match in the overflow table.
   logic                     merge_valid_q;
-  logic                     merge_probe_q;
   logic         [TAG_W-1:0] merge_tag_q;
   logic                     merge_error_q;
   logic                     merge_ovf_hit_q;
@@ -92,7 +91,6 @@ module hem_lane_result
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       merge_valid_q      <= 1'b0;
-      merge_probe_q      <= 1'b0;
       merge_tag_q        <= '0;
       merge_error_q      <= 1'b0;
       merge_ovf_hit_q    <= 1'b0;
@@ -102,21 +100,25 @@ module hem_lane_result
       merge_cand_q       <= '0;
       merge_dflt_q       <= '0;
     end else begin
-      merge_valid_q      <= pipe_i.valid;
-      merge_probe_q      <= pipe_i.probe;
-      merge_tag_q        <= side_tag_q;
-      merge_error_q      <= pipe_i.error;
-      merge_ovf_hit_q    <= pipe_i.valid && (pipe_i.family == FAM_V6) && ovf_result_i.hit;
-      merge_ovf_len_q    <= ovf_result_i.len;
-      merge_ovf_nh_q     <= ovf_result_i.next_hop;
+      merge_valid_q <= pipe_i.valid;
+      merge_tag_q <= side_tag_q;
+      merge_error_q <= pipe_i.error;
+      merge_ovf_hit_q <= pipe_i.valid && (pipe_i.family == FAM_V6) && ovf_result_i.hit;
+      merge_ovf_len_q <= ovf_result_i.len;
+      merge_ovf_nh_q <= ovf_result_i.next_hop;
       merge_cand_valid_q <= pipe_i.cand_valid;
-      merge_cand_q       <= pipe_i.cand;
+      merge_cand_q <= pipe_i.cand;
       merge_dflt_q       <= (pipe_i.valid || pipe_i.probe) && 32'(pipe_i.vrf) < CFG.vrfs
           ? dflt_rdata : '0;
     end
   end
 
-  assign tap_default_o = '{valid: merge_probe_q, dflt: merge_probe_q ? merge_dflt_q : '0};
+  // The default tap leaves with the probe response, straight from the RAM, so
+  // the engine has every tap of a wave by the wave's last cycle.
+  assign tap_default_o = '{
+          valid: pipe_i.probe,
+          dflt: pipe_i.probe && 32'(pipe_i.vrf) < CFG.vrfs ? dflt_rdata : '0
+      };
 
   // STATUS
   logic                        decide_valid;
