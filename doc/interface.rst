@@ -310,7 +310,9 @@ ring may change the VRF. After init every VRF belongs to partition 0.
 A write of ``MAP_PARTITION`` moves the VRF selected by ``MAP_VRF`` to
 another partition. The write is refused, and nothing changes, unless the
 VRF is empty (no route of any length in either family) and no command for
-it is queued, suspended or running. A refused write sets
+it is queued, suspended or running. A write naming a VRF or a partition at
+or above the configured number is refused too, and a read of such a VRF
+returns 0. A refused write sets
 ``MAP_STATUS.REFUSED`` and ``IRQ_STATUS.MAP_REFUSED``. A taken write clears
 ``MAP_STATUS.REFUSED``. The write response is returned after the decision
 is made.

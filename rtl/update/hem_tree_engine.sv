@@ -597,7 +597,7 @@ module hem_tree_engine
   always_comb begin
     state_next = state_q;
     case (state_q)
-      S_IDLE:       if (grant_valid_i) state_next = S_SETUP;
+      S_IDLE:       if (grant_valid_i && grant_ready_o) state_next = S_SETUP;
       S_SETUP:      state_next = S_PREP;
       S_PREP:       state_next = bad_q ? S_CPL : S_PROBE;
       S_PROBE:      if (wave_ready_i) state_next = S_PROBE_WAIT;
@@ -673,9 +673,21 @@ module hem_tree_engine
     adm_o.count[alloc_class_q] = 3'd1;
   end
 
-  assign adm_valid_o   = state_q == S_ADMIT;
+  // Admission and pop requests are single-cycle pulses, sent on entering
+  // their state. The allocator starts a new request in every cycle it sees one.
+  state_e state_last_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_last_q <= S_IDLE;
+    end else begin
+      state_last_q <= state_q;
+    end
+  end
+
+  assign adm_valid_o   = state_q == S_ADMIT && state_last_q != S_ADMIT;
   assign adm_release_o = release_q;
-  assign pop_valid_o   = state_q == S_POP;
+  assign pop_valid_o   = state_q == S_POP && state_last_q != S_POP;
   assign pop_class_o   = alloc_class_q;
   assign free_valid_o  = state_q == S_WRITE_WAIT && wave_done_i && free_pending_q;
   assign free_o        = free_q;
@@ -810,17 +822,17 @@ module hem_tree_engine
   assert property (@(posedge clk) disable iff (!rst_n) cpl_valid_o |-> !wave_busy_q)
   else $error("hem_tree_engine: completion before the last wave is done");
 
-  assert property (@(posedge clk) disable iff (!rst_n)
-      adm_valid_o && !adm_done_i |=> adm_valid_o && $stable(
-      adm_o
-  ))
-  else $error("hem_tree_engine: admission request dropped");
+  assert property (@(posedge clk) disable iff (!rst_n) adm_valid_o |=> !adm_valid_o)
+  else $error("hem_tree_engine: admission request longer than one cycle");
+
+  assert property (@(posedge clk) disable iff (!rst_n) pop_valid_o |=> !pop_valid_o)
+  else $error("hem_tree_engine: pop request longer than one cycle");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      pop_valid_o && !pop_done_i |=> pop_valid_o && $stable(
-      pop_class_o
+      state_q == S_ADMIT && state_last_q == S_ADMIT |-> adm_o == $past(
+      adm_o
   ))
-  else $error("hem_tree_engine: pop request dropped");
+  else $error("hem_tree_engine: admission request changed while it is decided");
 
   assert property (@(posedge clk) disable iff (!rst_n)
       part_query_o.valid && !part_answer_i.valid |=> part_query_o.valid && $stable(

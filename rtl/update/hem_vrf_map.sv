@@ -250,10 +250,15 @@ module hem_vrf_map
   map_word_t ram_rdata;
   logic write_ok;
 
-  assign write_ok   = op_valid_q && op_src_q == SRC_WRITE && ram_rdata.routes == '0 && !vrf_busy;
-  assign delta_pop  = op_valid_q && op_src_q == SRC_DELTA;
+  // A VRF or partition beyond the configuration would alias onto another one.
+  logic op_in_range;
+
+  assign op_in_range = 32'(op_vrf_q) < V && 32'(write_part_q) < P;
+  assign write_ok    = op_valid_q && op_src_q == SRC_WRITE && ram_rdata.routes == '0 && !vrf_busy
+      && op_in_range;
+  assign delta_pop = op_valid_q && op_src_q == SRC_DELTA;
   assign query_done = op_valid_q && op_src_q == SRC_QUERY;
-  assign read_done  = op_valid_q && op_src_q == SRC_READ;
+  assign read_done = op_valid_q && op_src_q == SRC_READ;
   assign write_done = op_valid_q && op_src_q == SRC_WRITE;
 
   always_comb begin
@@ -304,8 +309,12 @@ module hem_vrf_map
       map_wr_o      <= '0;
     end else begin
       part_answer_o <= '{valid: query_done, ok: 1'b1, partition: ram_rdata.partition};
-      map_rd_o      <= '{valid: read_done, ok: 1'b1, partition: ram_rdata.partition};
-      map_wr_o      <= '{valid: write_done, ok: write_ok, partition: write_part_q};
+      map_rd_o <= '{
+          valid: read_done,
+          ok: 1'b1,
+          partition: 32'(op_vrf_q) < V ? ram_rdata.partition : '0
+      };
+      map_wr_o <= '{valid: write_done, ok: write_ok, partition: write_part_q};
     end
   end
 
