@@ -85,6 +85,17 @@ module tb;
   int cycle = 0;
   always @(posedge clk) cycle <= cycle + 1;
 
+  // Cycle watchdog: a wait that never ends fails the run.
+  localparam int WATCHDOG_CYCLES = 2_000_000;
+
+  always @(posedge clk) begin
+    if (cycle == WATCHDOG_CYCLES) begin
+      $display("watchdog: no end after %0d cycles", WATCHDOG_CYCLES);
+      $display("%0d passed, %0d failed", passed, failed + 1);
+      $fatal(1, "tb_alloc watchdog");
+    end
+  end
+
   // word state per class: 0 free, 1 tree, 2 deferred
   int state[C][int];
   int owner[C][int];
