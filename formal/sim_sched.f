@@ -1,0 +1,6 @@
+rtl/pkg/hem_pkg.sv
+rtl/common/hem_ram_sp.sv
+rtl/update/hem_sched.sv
+formal/hem_sched_check.sv
+formal/hem_sched_bind.sv
+dv/unit/sched/tb_sched.sv

@@ -1,0 +1,157 @@
+// Proof harness of the VRF map with free requests, deltas and uses.
+module tb_formal_vrf_map
+  import hem_pkg::*;
+#(
+    parameter hem_cfg_t CFG = HEM_CFG_PROOF,
+    parameter bit CHECK_REMAP = 1'b1,
+    localparam int unsigned P = CFG.partitions,
+    localparam int unsigned QD = CFG.queue_depth,
+    localparam int unsigned V = CFG.vrfs
+) (
+    input logic                             clk,
+    input logic                             rst_n,
+    input hem_map_req_t                     map_wr_i,
+    input hem_map_req_t                     map_rd_i,
+    input hem_map_req_t                     part_query_i,
+    input hem_route_delta_t                 route_delta_i,
+    input hem_vrf_use_t     [P-1:0][QD-1:0] queue_vrf_i,
+    input hem_vrf_use_t     [P-1:0]         suspended_vrf_i,
+    input hem_vrf_use_t                     engine_vrf_i
+);
+
+  // Route counts are kept small so the shadow and the map word stay narrow
+  // in the proof. The map's own counter is 20 bits wide.
+  localparam int unsigned ROUTES_LIMIT = 3;
+
+  hem_map_rsp_t map_wr_o;
+
+  // Reads and queries only load the arbiter, so their answers are left open.
+  // verilator lint_off PINCONNECTEMPTY
+  hem_vrf_map #(
+      .CFG(CFG)
+  ) u_dut (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .map_wr_i       (map_wr_i),
+      .map_wr_o       (map_wr_o),
+      .map_rd_i       (map_rd_i),
+      .map_rd_o       (),
+      .part_query_i   (part_query_i),
+      .part_answer_o  (),
+      .route_delta_i  (route_delta_i),
+      .queue_vrf_i    (queue_vrf_i),
+      .suspended_vrf_i(suspended_vrf_i),
+      .engine_vrf_i   (engine_vrf_i)
+  );
+  // verilator lint_on PINCONNECTEMPTY
+
+  hem_vrf_map_check #(
+      .CFG        (CFG),
+      .ROUTES_W   (2),
+      .CHECK_REMAP(CHECK_REMAP)
+  ) u_check (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .map_wr_i       (map_wr_i),
+      .map_wr_o       (map_wr_o),
+      .route_delta_i  (route_delta_i),
+      .queue_vrf_i    (queue_vrf_i),
+      .suspended_vrf_i(suspended_vrf_i),
+      .engine_vrf_i   (engine_vrf_i)
+  );
+
+  // RESET
+  // The proof starts from this register's initial value, which holds the
+  // reset for the first cycle only.
+  // verilator lint_off PROCASSINIT
+  logic started_q = 1'b0;
+
+  always_ff @(posedge clk) begin
+    started_q <= 1'b1;
+  end
+  // verilator lint_on PROCASSINIT
+
+  // ENVIRONMENT
+  always_comb begin
+    assume (rst_n == started_q);
+    assume (!map_wr_i.valid || (int'(map_wr_i.vrf) < V && int'(map_wr_i.partition) < P));
+    assume (!map_rd_i.valid || int'(map_rd_i.vrf) < V);
+    assume (!part_query_i.valid || int'(part_query_i.vrf) < V);
+    assume (!route_delta_i.valid || !u_dut.delta_slot_valid[3] || u_dut.delta_pop);
+    assume (u_check.rule_delta);
+    assume (!route_delta_i.valid || !u_dut.init_q);
+    assume (u_check.rule_hold);
+    assume (!route_delta_i.valid || route_delta_i.decrement
+            || int'(u_check.routes_q[route_delta_i.vrf[1:0]]) < ROUTES_LIMIT);
+  end
+
+  // INDUCTION HELPERS
+  // Map word counts equal the shadow counts less the deltas still queued,
+  // and the pipeline registers agree with the requests they carry.
+  localparam int unsigned VRF_IDX_W = (V > 1) ? $clog2(V) : 1;
+
+  logic [V-1:0] count_match;
+  logic slots_ok;
+  logic [19:0] slot_sum[V];
+
+  always_comb begin
+    slots_ok = 1'b1;
+    for (int unsigned v = 0; v < V; v++) begin
+      slot_sum[v] = 20'(u_check.routes_q[v]);
+    end
+    for (int unsigned d = 0; d < 4; d++) begin
+      if (u_dut.delta_slot_valid[d]) begin
+        if (int'(u_dut.delta_slot[d].vrf) >= V) begin
+          slots_ok = 1'b0;
+        end
+        if (u_dut.delta_slot[d].decrement) begin
+          slot_sum[VRF_IDX_W'(u_dut.delta_slot[d].vrf)] =
+              slot_sum[VRF_IDX_W'(u_dut.delta_slot[d].vrf)] + 1'b1;
+        end else begin
+          slot_sum[VRF_IDX_W'(u_dut.delta_slot[d].vrf)] =
+              slot_sum[VRF_IDX_W'(u_dut.delta_slot[d].vrf)] - 1'b1;
+        end
+      end
+      if (d > 0 && u_dut.delta_slot_valid[d] && !u_dut.delta_slot_valid[d-1]) begin
+        slots_ok = 1'b0;
+      end
+    end
+    for (int unsigned v = 0; v < V; v++) begin
+      if (u_dut.init_q) begin
+        count_match[v] = u_check.routes_q[v] == '0
+            && (v >= int'(u_dut.init_idx_q) || u_dut.u_map_ram.g_flops.mem[v][19:0] == '0);
+      end else begin
+        count_match[v] = u_dut.u_map_ram.g_flops.mem[v][19:0] == slot_sum[v];
+      end
+    end
+  end
+
+  // The helpers are sampled only out of reset.
+  // verilator lint_off SYNCASYNCNET
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      assert (count_match == '1);
+      assert (slots_ok);
+      assert (!u_dut.init_q || u_dut.delta_slot_valid == '0);
+      assert (!u_dut.delta_issued_q || u_dut.delta_slot_valid[0]);
+      assert (u_dut.delta_issued_q == (u_dut.op_valid_q && u_dut.op_src_q == 2'd3));
+      assert (!u_dut.op_valid_q || int'(u_dut.op_vrf_q) < V);
+      assert (!u_dut.op_valid_q || u_dut.op_src_q != 2'd3
+              || (u_dut.delta_issued_q && u_dut.op_vrf_q == u_dut.delta_slot[0].vrf));
+      assert (!u_dut.op_valid_q || u_dut.op_src_q != 2'd2
+              || (u_dut.write_pend_q && u_dut.op_vrf_q == u_dut.write_vrf_q));
+      assert (!u_dut.op_valid_q
+              || u_dut.ram_rdata == u_dut.u_map_ram.g_flops.mem[VRF_IDX_W'(u_dut.op_vrf_q)]);
+      assert (u_check.pend_q == (u_dut.write_pend_q || map_wr_o.valid));
+      assert (!(u_dut.write_pend_q && map_wr_o.valid));
+      assert (!map_wr_o.valid || !u_dut.op_valid_q || u_dut.op_src_q != 2'd2);
+      assert (!u_check.pend_q || u_check.pend_vrf_q == u_dut.write_vrf_q);
+      assert (!u_dut.write_pend_q || int'(u_dut.write_vrf_q) < V);
+      assert (!u_dut.read_pend_q || int'(u_dut.read_vrf_q) < V);
+      assert (!u_dut.query_pend_q || int'(u_dut.query_vrf_q) < V);
+      assert (!u_dut.init_q || !u_dut.op_valid_q);
+    end
+  end
+  // verilator lint_on SYNCASYNCNET
+
+endmodule
