@@ -1,7 +1,7 @@
 // Binds the allocator's proof checker into it for simulation.
 bind hem_alloc hem_alloc_check #(
     .CFG   (CFG),
-    .LIST_W(CNT_W)
+    .LIST_W(WORD_COUNT_W)
 ) u_alloc_check (
     .release_i       (any_push),
     .release_class_i (rel_class_q),

@@ -56,24 +56,24 @@ module hem_alloc
   endfunction
 
   localparam int unsigned INIT_LEN = deepest();
-  localparam int unsigned CNT_W = $clog2(INIT_LEN + 1);
-  localparam int unsigned PW = CFG.ptr_w;
-  localparam int unsigned PART_IDX_W = (P > 1) ? $clog2(P) : 1;
-  localparam int unsigned AVAIL_W = CNT_W + 2;
+  localparam int unsigned WORD_COUNT_W = $clog2(INIT_LEN + 1);
+  localparam int unsigned NODE_PTR_W = CFG.ptr_w;
+  localparam int unsigned PARTITION_IDX_W = (P > 1) ? $clog2(P) : 1;
+  localparam int unsigned AVAILABLE_W = WORD_COUNT_W + 2;
 
   // DEFERRED FREE
   // A word handed over in cycle t is pushed on its free list in cycle
   // t + RELEASE_DELAY or later, when no lookup can still hold its address.
   localparam int unsigned RELEASE_DELAY = lookup_latency(CFG) + CFG.frame_len;
   localparam int unsigned STAMP_W = $clog2(RELEASE_DELAY + 1) + 3;
-  localparam int unsigned DEFER_DEPTH = 32;
-  localparam int unsigned DEFER_IDX_W = $clog2(DEFER_DEPTH);
+  localparam int unsigned DEFERRED_DEPTH = 32;
+  localparam int unsigned DEFERRED_IDX_W = $clog2(DEFERRED_DEPTH);
 
-  typedef logic [CNT_W-1:0] count_t;
-  typedef logic signed [AVAIL_W-1:0] avail_t;
-  typedef logic [PW-1:0] ptr_t;
+  typedef logic [WORD_COUNT_W-1:0] count_t;
+  typedef logic signed [AVAILABLE_W-1:0] available_t;
+  typedef logic [NODE_PTR_W-1:0] ptr_t;
   typedef logic [STAMP_W-1:0] stamp_t;
-  typedef logic [C-1:0][CNT_W-1:0] usage_t;
+  typedef logic [C-1:0][WORD_COUNT_W-1:0] usage_t;
 
   typedef struct packed {
     logic [CLASS_W-1:0] class_id;
@@ -86,12 +86,12 @@ module hem_alloc
   localparam int unsigned USAGE_W = $bits(usage_t);
 
   typedef enum logic [2:0] {
-    A_IDLE   = 3'd0,
-    A_WB     = 3'd1,
-    A_LOAD   = 3'd2,
-    A_FILL   = 3'd3,
-    A_DECIDE = 3'd4
-  } adm_state_e;
+    ADMIT_IDLE       = 3'd0,
+    ADMIT_WRITE_BACK = 3'd1,
+    ADMIT_LOAD       = 3'd2,
+    ADMIT_FILL       = 3'd3,
+    ADMIT_DECIDE     = 3'd4
+  } admission_state_e;
 
   // INIT
   logic   init_q;
@@ -126,31 +126,32 @@ module hem_alloc
   end
 
   // ADMISSION STATE
-  adm_state_e adm_state_q;
-  hem_adm_req_t adm_q;
-  logic [C-1:0][CNT_W-1:0] promised_q;
+  admission_state_e admission_state_q;
+  hem_adm_req_t admission_q;
+  logic [C-1:0][WORD_COUNT_W-1:0] promised_q;
   count_t free_q[C];
-  avail_t [C-1:0] avail_q;
-  logic adm_ok;
+  available_t [C-1:0] available_q;
+  logic admission_ok;
 
   // Admission compares against the words left one cycle earlier. A pop in
   // that cycle takes a free and a promised word together and a release only
   // adds free words, so the old figure is never too high.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      avail_q <= '0;
+      available_q <= '0;
     end else begin
       for (int unsigned c = 0; c < C; c++) begin
-        avail_q[c] <= avail_t'(free_q[c]) - avail_t'(promised_q[c]) - avail_t'(class_reserve(c));
+        available_q[c] <= available_t'(free_q[c]) - available_t'(promised_q[c]) - available_t'(class_reserve(
+            c));
       end
     end
   end
 
   always_comb begin
-    adm_ok = init_done_q;
+    admission_ok = init_done_q;
     for (int unsigned c = 0; c < C; c++) begin
-      if (avail_t'(adm_q.count[c]) > avail_q[c]) begin
-        adm_ok = 1'b0;
+      if (available_t'(admission_q.count[c]) > available_q[c]) begin
+        admission_ok = 1'b0;
       end
     end
   end
@@ -169,11 +170,11 @@ module hem_alloc
   logic [PART_W-1:0] rel_write_part_q;
   logic usage_en;
   logic usage_write;
-  logic [PART_IDX_W-1:0] usage_addr;
+  logic [PARTITION_IDX_W-1:0] usage_addr;
   usage_t usage_wdata;
   usage_t usage_rdata;
   logic [USAGE_W-1:0] usage_rdata_flat;
-  logic adm_port;
+  logic admission_port;
   logic rel_read;
 
   // DEFERRED QUEUE AND RELEASE STAGE
@@ -188,11 +189,11 @@ module hem_alloc
   logic push_fire[C];
   logic any_push;
 
-  assign adm_port = (adm_state_q == A_WB || adm_state_q == A_LOAD) && !rel_write_q;
+  assign admission_port = (admission_state_q == ADMIT_WRITE_BACK || admission_state_q == ADMIT_LOAD) && !rel_write_q;
   assign head_due = head_valid_q && (now_q - head_q.stamp) >= stamp_t'(RELEASE_DELAY);
   assign head_hit = cache_valid_q && cache_part_q == head_q.partition;
-  assign dequeue = head_due && !rel_valid_q && !rel_write_q && !adm_port
-      && adm_state_q != A_FILL && !init_q;
+  assign dequeue = head_due && !rel_valid_q && !rel_write_q && !admission_port
+      && admission_state_q != ADMIT_FILL && !init_q;
   assign rel_read = dequeue && !head_hit;
 
   always_comb begin
@@ -203,23 +204,23 @@ module hem_alloc
     if (init_q) begin
       usage_en    = int'(init_idx_q) < P;
       usage_write = 1'b1;
-      usage_addr  = PART_IDX_W'(init_idx_q);
+      usage_addr  = PARTITION_IDX_W'(init_idx_q);
     end else if (rel_write_q) begin
       usage_en    = 1'b1;
       usage_write = 1'b1;
-      usage_addr  = rel_write_part_q[PART_IDX_W-1:0];
+      usage_addr  = rel_write_part_q[PARTITION_IDX_W-1:0];
       for (int unsigned c = 0; c < C; c++) begin
         usage_wdata[c] = usage_rdata[c] - count_t'(rel_write_class_q == CLASS_W'(c));
       end
-    end else if (adm_port) begin
+    end else if (admission_port) begin
       usage_en = 1'b1;
-      usage_write = adm_state_q == A_WB;
-      usage_addr  = (adm_state_q == A_WB) ? cache_part_q[PART_IDX_W-1:0]
-          : adm_q.partition[PART_IDX_W-1:0];
+      usage_write = admission_state_q == ADMIT_WRITE_BACK;
+      usage_addr  = (admission_state_q == ADMIT_WRITE_BACK) ? cache_part_q[PARTITION_IDX_W-1:0]
+          : admission_q.partition[PARTITION_IDX_W-1:0];
       usage_wdata = cache_q;
     end else if (rel_read) begin
       usage_en   = 1'b1;
-      usage_addr = head_q.partition[PART_IDX_W-1:0];
+      usage_addr = head_q.partition[PARTITION_IDX_W-1:0];
     end
   end
 
@@ -252,51 +253,51 @@ module hem_alloc
   // ADMISSION SEQUENCE
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      adm_state_q   <= A_IDLE;
-      adm_q         <= '0;
-      adm_done_o    <= 1'b0;
-      adm_rsp_o     <= '0;
-      cache_valid_q <= 1'b0;
-      cache_part_q  <= '0;
-      cache_q       <= '0;
+      admission_state_q <= ADMIT_IDLE;
+      admission_q       <= '0;
+      adm_done_o        <= 1'b0;
+      adm_rsp_o         <= '0;
+      cache_valid_q     <= 1'b0;
+      cache_part_q      <= '0;
+      cache_q           <= '0;
     end else begin
       adm_done_o <= 1'b0;
-      case (adm_state_q)
-        A_IDLE: begin
+      case (admission_state_q)
+        ADMIT_IDLE: begin
           if (adm_valid_i) begin
-            adm_q <= adm_i;
+            admission_q <= adm_i;
             if (cache_valid_q && cache_part_q == adm_i.partition) begin
-              adm_state_q <= A_DECIDE;
+              admission_state_q <= ADMIT_DECIDE;
             end else if (cache_valid_q) begin
-              adm_state_q <= A_WB;
+              admission_state_q <= ADMIT_WRITE_BACK;
             end else begin
-              adm_state_q <= A_LOAD;
+              admission_state_q <= ADMIT_LOAD;
             end
           end
         end
-        A_WB: begin
-          if (adm_port) begin
+        ADMIT_WRITE_BACK: begin
+          if (admission_port) begin
             cache_valid_q <= 1'b0;
-            adm_state_q   <= A_LOAD;
+            admission_state_q <= ADMIT_LOAD;
           end
         end
-        A_LOAD: begin
-          if (adm_port) begin
-            adm_state_q <= A_FILL;
+        ADMIT_LOAD: begin
+          if (admission_port) begin
+            admission_state_q <= ADMIT_FILL;
           end
         end
-        A_FILL: begin
+        ADMIT_FILL: begin
           cache_valid_q <= 1'b1;
-          cache_part_q  <= adm_q.partition;
-          adm_state_q   <= A_DECIDE;
+          cache_part_q <= admission_q.partition;
+          admission_state_q <= ADMIT_DECIDE;
         end
-        A_DECIDE: begin
-          adm_done_o       <= 1'b1;
-          adm_rsp_o.ok     <= adm_ok;
-          adm_rsp_o.status <= adm_ok ? ST_SUCCESS : ST_NO_SPACE;
-          adm_state_q      <= A_IDLE;
+        ADMIT_DECIDE: begin
+          adm_done_o        <= 1'b1;
+          adm_rsp_o.ok      <= admission_ok;
+          adm_rsp_o.status  <= admission_ok ? ST_SUCCESS : ST_NO_SPACE;
+          admission_state_q <= ADMIT_IDLE;
         end
-        default: adm_state_q <= A_IDLE;
+        default: admission_state_q <= ADMIT_IDLE;
       endcase
 
       // usage counts of the cached partition
@@ -305,7 +306,7 @@ module hem_alloc
         logic down;
         up   = pop_valid_i && pop_class_i == CLASS_W'(c);
         down = dequeue && head_hit && head_q.class_id == CLASS_W'(c);
-        if (adm_state_q == A_FILL) begin
+        if (admission_state_q == ADMIT_FILL) begin
           cache_q[c] <= usage_rdata[c];
         end else if (up && !down) begin
           cache_q[c] <= cache_q[c] + 1'b1;
@@ -326,8 +327,8 @@ module hem_alloc
         take = pop_valid_i && pop_class_i == CLASS_W'(c);
         if (adm_release_i) begin
           promised_q[c] <= '0;
-        end else if (adm_state_q == A_DECIDE && adm_ok) begin
-          promised_q[c] <= promised_q[c] + count_t'(adm_q.count[c]) - count_t'(take);
+        end else if (admission_state_q == ADMIT_DECIDE && admission_ok) begin
+          promised_q[c] <= promised_q[c] + count_t'(admission_q.count[c]) - count_t'(take);
         end else if (take) begin
           promised_q[c] <= promised_q[c] - 1'b1;
         end
@@ -338,34 +339,34 @@ module hem_alloc
   // DEFERRED QUEUE
   // Handovers always write. The head is read ahead into a register, and only
   // from slots written in an earlier cycle.
-  logic [DEFER_IDX_W-1:0] wr_ptr_q;
-  logic [DEFER_IDX_W-1:0] rd_ptr_q;
-  logic [DEFER_IDX_W:0] stored_q;  // written and not yet read
+  logic [DEFERRED_IDX_W-1:0] wr_ptr_q;
+  logic [DEFERRED_IDX_W-1:0] rd_ptr_q;
+  logic [DEFERRED_IDX_W:0] stored_q;  // written and not yet read
   logic read_inflight_q;
-  logic defer_read;
-  deferred_t defer_wdata;
-  deferred_t defer_rdata;
+  logic deferred_read;
+  deferred_t deferred_wdata;
+  deferred_t deferred_rdata;
 
-  assign defer_read = stored_q != '0 && !read_inflight_q && (!head_valid_q || dequeue);
+  assign deferred_read = stored_q != '0 && !read_inflight_q && (!head_valid_q || dequeue);
 
   always_comb begin
-    defer_wdata.class_id  = free_i.class_id;
-    defer_wdata.ptr       = ptr_t'(free_i.ptr);
-    defer_wdata.partition = free_i.partition;
-    defer_wdata.stamp     = now_q;
+    deferred_wdata.class_id  = free_i.class_id;
+    deferred_wdata.ptr       = ptr_t'(free_i.ptr);
+    deferred_wdata.partition = free_i.partition;
+    deferred_wdata.stamp     = now_q;
   end
 
   hem_ram_1r1w #(
       .WIDTH(DEFERRED_W),
-      .DEPTH(DEFER_DEPTH)
-  ) u_defer_ram (
+      .DEPTH(DEFERRED_DEPTH)
+  ) u_deferred_ram (
       .clk      (clk),
-      .rd_en_i  (defer_read),
+      .rd_en_i  (deferred_read),
       .rd_addr_i(rd_ptr_q),
-      .rd_data_o(defer_rdata),
+      .rd_data_o(deferred_rdata),
       .wr_en_i  (free_valid_i),
       .wr_addr_i(wr_ptr_q),
-      .wr_data_i(defer_wdata)
+      .wr_data_i(deferred_wdata)
   );
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -380,14 +381,14 @@ module hem_alloc
       if (free_valid_i) begin
         wr_ptr_q <= wr_ptr_q + 1'b1;
       end
-      if (defer_read) begin
+      if (deferred_read) begin
         rd_ptr_q <= rd_ptr_q + 1'b1;
       end
-      stored_q <= stored_q + (DEFER_IDX_W + 1)'(free_valid_i) - (DEFER_IDX_W + 1)'(defer_read);
-      read_inflight_q <= defer_read;
+      stored_q <= stored_q + (DEFERRED_IDX_W + 1)'(free_valid_i) - (DEFERRED_IDX_W + 1)'(deferred_read);
+      read_inflight_q <= deferred_read;
       if (read_inflight_q) begin
         head_valid_q <= 1'b1;
-        head_q       <= defer_rdata;
+        head_q       <= deferred_rdata;
       end else if (dequeue) begin
         head_valid_q <= 1'b0;
       end
@@ -455,7 +456,7 @@ module hem_alloc
       end
 
       hem_ram_sp #(
-          .WIDTH(PW),
+          .WIDTH(NODE_PTR_W),
           .DEPTH(DEPTH)
       ) u_stack (
           .clk    (clk),
@@ -522,8 +523,8 @@ module hem_alloc
   // verilator lint_off SYNCASYNCNET
 `ifndef SYNTHESIS
   initial begin
-    assert (PW <= PTR_W && (1 << PW) >= INIT_LEN)
-    else $error("hem_alloc: pointer width %0d does not cover the deepest class", PW);
+    assert (NODE_PTR_W <= PTR_W && (1 << NODE_PTR_W) >= INIT_LEN)
+    else $error("hem_alloc: pointer width %0d does not cover the deepest class", NODE_PTR_W);
     assert (P <= (1 << PART_W))
     else $error("hem_alloc: too many partitions");
   end
@@ -531,10 +532,10 @@ module hem_alloc
   assert property (@(posedge clk) disable iff (!rst_n) adm_valid_i |-> init_done_q)
   else $error("hem_alloc: admission before init done");
 
-  assert property (@(posedge clk) disable iff (!rst_n) adm_valid_i |-> adm_state_q == A_IDLE)
+  assert property (@(posedge clk) disable iff (!rst_n) adm_valid_i |-> admission_state_q == ADMIT_IDLE)
   else $error("hem_alloc: admission while another is decided");
 
-  assert property (@(posedge clk) disable iff (!rst_n) adm_release_i |-> adm_state_q == A_IDLE)
+  assert property (@(posedge clk) disable iff (!rst_n) adm_release_i |-> admission_state_q == ADMIT_IDLE)
   else $error("hem_alloc: release while an admission is decided");
 
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -542,7 +543,7 @@ module hem_alloc
   else $error("hem_alloc: pop of class %0d without an admitted word", pop_class_i);
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      pop_valid_i |-> cache_valid_q && adm_state_q == A_IDLE)
+      pop_valid_i |-> cache_valid_q && admission_state_q == ADMIT_IDLE)
   else $error("hem_alloc: pop outside an admission");
 
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -554,7 +555,7 @@ module hem_alloc
   else $error("hem_alloc: free of a word outside every class");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      free_valid_i |-> int'(stored_q) + (head_valid_q ? 1 : 0) + (read_inflight_q ? 1 : 0) < DEFER_DEPTH)
+      free_valid_i |-> int'(stored_q) + (head_valid_q ? 1 : 0) + (read_inflight_q ? 1 : 0) < DEFERRED_DEPTH)
   else $error("hem_alloc: deferred queue overflow");
 
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -5,6 +5,7 @@ module hem_cmd_range
     parameter hem_cfg_t CFG = HEM_CFG_FULL
 ) (
     input  logic                  clk,
+    input  logic                  rst_n,
     input  hem_cmd_t              cmd_i,          // held from setup_i on
     input  logic                  setup_i,
     input  logic                  prep_i,         // the cycle after setup_i
@@ -81,5 +82,35 @@ module hem_cmd_range
 
   logic unused_cmd;
   assign unused_cmd = ^{cmd_i.cookie, cmd_i.next_hop, cmd_i.rsvd0, cmd_i.rsvd1, cmd_i.rsvd2};
+
+  // The reset serves the assertions only.
+  logic unused_reset;
+  assign unused_reset = rst_n;
+
+  // ASSERTIONS
+  // Lint reads the reset in disable iff as a synchronous use of rst_n.
+  // verilator lint_off SYNCASYNCNET
+`ifndef SYNTHESIS
+  logic [ADDR_W-1:0] family_mask;
+
+  assign family_mask = cmd_i.family ? V6_ADDR_MASK : V4_ADDR_MASK;
+
+  assert property (@(posedge clk) disable iff (!rst_n) prep_i |-> $past(setup_i))
+  else $error("hem_cmd_range: prep without setup in the cycle before");
+
+  // A range that ends at the all-ones address has no e+1 inside the key, so
+  // its bound must be marked invalid.
+  assert property (@(posedge clk) disable iff (!rst_n)
+      prep_i && !bad_o && !overflow_o |=> bound_valid_o == ((bound_o & family_mask) != '0))
+  else $error("hem_cmd_range: bound valid disagrees with the end of the range");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      prep_i && !bad_o && !overflow_o |=> !bound_valid_o || bound_o > start_o)
+  else $error("hem_cmd_range: bound not above the start");
+
+  assert property (@(posedge clk) disable iff (!rst_n) setup_i |=> !(default_o && overflow_o))
+  else $error("hem_cmd_range: command both default and overflow");
+`endif
+  // verilator lint_on SYNCASYNCNET
 
 endmodule

@@ -24,7 +24,7 @@ module hem_sched
 );
 
   // WIDTHS AND BOUNDS
-  // Deficits stay within [DEF_MIN, DEF_MAX]. A grant needs a positive
+  // Deficits stay within [DEFICIT_MIN, DEFICIT_MAX]. A grant needs a positive
   // deficit and a step costs at most 255 frames times a weight of 255, so a
   // deficit never drops below -65024. A fast-forward of 2^k rounds stays
   // below twice the rounds that the neediest eligible partition lacked,
@@ -32,15 +32,15 @@ module hem_sched
   // saturate, so a largest weight set below a weight cannot wrap them.
   localparam int unsigned IDX_W = (P > 1) ? $clog2(P) : 1;
   localparam int unsigned CHARGE_W = FRAMES_W + WEIGHT_W;
-  localparam int unsigned DEF_W = CHARGE_W + 2;
+  localparam int unsigned DEFICIT_W = CHARGE_W + 2;
   localparam int unsigned NEED_W = CHARGE_W + 1;
   localparam int unsigned MSB_W = $clog2(NEED_W);
   localparam int unsigned SHIFT_W = $clog2(NEED_W + 1);
   localparam int unsigned SUM_W = WEIGHT_W + NEED_W + 2;
-  localparam int unsigned FF_STAGES = 4;  // settle cycles before a fast-forward
-  localparam int unsigned SETTLE_W = $clog2(FF_STAGES + 1);
+  localparam int unsigned FAST_FORWARD_STAGES = 4;  // settle cycles before a fast-forward
+  localparam int unsigned SETTLE_W = $clog2(FAST_FORWARD_STAGES + 1);
 
-  typedef logic signed [DEF_W-1:0] deficit_t;
+  typedef logic signed [DEFICIT_W-1:0] deficit_t;
   typedef logic signed [SUM_W-1:0] sum_t;
   typedef logic [IDX_W-1:0] idx_t;
   typedef logic [WEIGHT_W-1:0] weight_t;
@@ -48,8 +48,8 @@ module hem_sched
   typedef logic [SHIFT_W-1:0] shift_t;
   typedef logic [RING_IDX_W-1:0] places_t;
 
-  localparam deficit_t DEF_MIN = deficit_t'(-(2 ** CHARGE_W));
-  localparam deficit_t DEF_MAX = deficit_t'(2 ** CHARGE_W - 1);
+  localparam deficit_t DEFICIT_MIN = deficit_t'(-(2 ** CHARGE_W));
+  localparam deficit_t DEFICIT_MAX = deficit_t'(2 ** CHARGE_W - 1);
 
   typedef struct packed {
     hem_cmd_t cmd;
@@ -70,8 +70,8 @@ module hem_sched
   function automatic deficit_t credit(deficit_t deficit, weight_t weight, shift_t rounds_log2);
     sum_t sum;
     sum = sum_t'(deficit) + (sum_t'(weight) << rounds_log2);
-    if (sum > sum_t'(DEF_MAX)) begin
-      return DEF_MAX;
+    if (sum > sum_t'(DEFICIT_MAX)) begin
+      return DEFICIT_MAX;
     end
     return deficit_t'(sum);
   endfunction
@@ -79,8 +79,8 @@ module hem_sched
   function automatic deficit_t charge(deficit_t deficit, logic [CHARGE_W-1:0] amount);
     sum_t sum;
     sum = sum_t'(deficit) - sum_t'(amount);
-    if (sum < sum_t'(DEF_MIN)) begin
-      return DEF_MIN;
+    if (sum < sum_t'(DEFICIT_MIN)) begin
+      return DEFICIT_MIN;
     end
     return deficit_t'(sum);
   endfunction
@@ -135,7 +135,7 @@ module hem_sched
   weight_t max_weight_q;
   logic weight_change;
   logic cpl_valid_q;
-  idx_t cpl_part_q;
+  idx_t cpl_partition_q;
 
   weight_t [P-1:0] weight_in;
 
@@ -150,15 +150,15 @@ module hem_sched
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      weight_q     <= '0;
-      max_weight_q <= '0;
-      cpl_valid_q  <= 1'b0;
-      cpl_part_q   <= '0;
+      weight_q        <= '0;
+      max_weight_q    <= '0;
+      cpl_valid_q     <= 1'b0;
+      cpl_partition_q <= '0;
     end else begin
-      weight_q     <= weight_in;
-      max_weight_q <= max_weight_i;
-      cpl_valid_q  <= cpl_valid_i;
-      cpl_part_q   <= idx_t'(cpl_partition_i);
+      weight_q        <= weight_in;
+      max_weight_q    <= max_weight_i;
+      cpl_valid_q     <= cpl_valid_i;
+      cpl_partition_q <= idx_t'(cpl_partition_i);
     end
   end
 
@@ -177,12 +177,12 @@ module hem_sched
   hem_grant_t grant_q;
   idx_t grant_idx;
 
-  logic chg1_valid_q;
-  idx_t chg1_part_q;
-  logic [FRAMES_W-1:0] chg1_frames_q;
-  logic chg2_valid_q;
-  idx_t chg2_part_q;
-  logic [CHARGE_W-1:0] chg2_amount_q;
+  logic charge_frames_valid_q;
+  idx_t charge_frames_partition_q;
+  logic [FRAMES_W-1:0] charge_frames_q;
+  logic charge_amount_valid_q;
+  idx_t charge_amount_partition_q;
+  logic [CHARGE_W-1:0] charge_amount_q;
 
   assign grant_idx = idx_t'(grant_q.partition);
 
@@ -196,8 +196,8 @@ module hem_sched
   always_comb begin
     for (int unsigned p = 0; p < P; p++) begin
       elig_d[p] = susp_q[p] || (queue_valid_i[p] && !active_q[p] && cpl_free_i[p] > started_q[p]);
-      charge_pending[p] = (chg1_valid_q && chg1_part_q == idx_t'(p))
-          || (chg2_valid_q && chg2_part_q == idx_t'(p));
+      charge_pending[p] = (charge_frames_valid_q && charge_frames_partition_q == idx_t'(p))
+          || (charge_amount_valid_q && charge_amount_partition_q == idx_t'(p));
       idle[p] = !queue_valid_i[p] && !active_q[p] && !charge_pending[p];
     end
   end
@@ -206,8 +206,8 @@ module hem_sched
   // Stage 1 holds one round of credit for every partition. Stages 2 to 4
   // find the smallest power-of-two number of rounds that makes an eligible
   // partition positive and hold every deficit advanced by that many rounds.
-  deficit_t [P-1:0] sum1_q;
-  logic [P-1:0] pos1_q;
+  deficit_t [P-1:0] one_round_q;
+  logic [P-1:0] one_round_positive_q;
   need_t [P-1:0] need_q;
   logic [P-1:0][MSB_W-1:0] need_msb_q;
   logic [P-1:0][MSB_W-1:0] weight_msb_q;
@@ -215,9 +215,9 @@ module hem_sched
   logic [P-1:0] shift_valid_q;
   shift_t shift_min_q;
   logic shift_min_valid_q;
-  deficit_t [P-1:0] sum_ff_q;
-  logic [P-1:0] pos_ff_q;
-  logic pos_ff_valid_q;
+  deficit_t [P-1:0] advanced_q;
+  logic [P-1:0] advanced_positive_q;
+  logic advanced_valid_q;
 
   deficit_t [P-1:0] one_round;
   need_t [P-1:0] need;
@@ -261,33 +261,33 @@ module hem_sched
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sum1_q            <= '0;
-      pos1_q            <= '0;
-      need_q            <= '0;
-      need_msb_q        <= '0;
-      weight_msb_q      <= '0;
-      shift_q           <= '0;
-      shift_valid_q     <= '0;
-      shift_min_q       <= '0;
-      shift_min_valid_q <= 1'b0;
-      sum_ff_q          <= '0;
-      pos_ff_q          <= '0;
-      pos_ff_valid_q    <= 1'b0;
+      one_round_q          <= '0;
+      one_round_positive_q <= '0;
+      need_q               <= '0;
+      need_msb_q           <= '0;
+      weight_msb_q         <= '0;
+      shift_q              <= '0;
+      shift_valid_q        <= '0;
+      shift_min_q          <= '0;
+      shift_min_valid_q    <= 1'b0;
+      advanced_q           <= '0;
+      advanced_positive_q  <= '0;
+      advanced_valid_q     <= 1'b0;
     end else begin
       for (int unsigned p = 0; p < P; p++) begin
-        sum1_q[p]        <= one_round[p];
-        pos1_q[p]        <= one_round[p] > 0;
-        need_q[p]        <= need[p];
-        need_msb_q[p]    <= msb_need(need[p]);
-        weight_msb_q[p]  <= msb_weight(weight_q[p]);
-        shift_q[p]       <= shift[p];
-        shift_valid_q[p] <= weight_q[p] != '0;
-        sum_ff_q[p]      <= advanced[p];
-        pos_ff_q[p]      <= advanced[p] > 0;
+        one_round_q[p]          <= one_round[p];
+        one_round_positive_q[p] <= one_round[p] > 0;
+        need_q[p]               <= need[p];
+        need_msb_q[p]           <= msb_need(need[p]);
+        weight_msb_q[p]         <= msb_weight(weight_q[p]);
+        shift_q[p]              <= shift[p];
+        shift_valid_q[p]        <= weight_q[p] != '0;
+        advanced_q[p]           <= advanced[p];
+        advanced_positive_q[p]  <= advanced[p] > 0;
       end
       shift_min_q       <= shift_min;
       shift_min_valid_q <= shift_min_valid;
-      pos_ff_valid_q    <= shift_min_valid_q;
+      advanced_valid_q  <= shift_min_valid_q;
     end
   end
 
@@ -303,11 +303,11 @@ module hem_sched
   // most one step, so it lasts at most (P - 1) * C engine frames, which is
   // below the sum over the others of (w_q + C) in frames of quantum. Rounds
   // in which no eligible partition would turn positive are skipped by the
-  // fast-forward, which costs FF_STAGES + 1 cycles.
+  // fast-forward, which costs FAST_FORWARD_STAGES + 1 cycles.
   logic [P-1:0] cand_round;
   logic charge_busy;
   logic start_normal;
-  logic start_ff;
+  logic start_fast_forward;
   logic round_start;
   logic [P-1:0] new_set;
   logic [P-1:0] pick_set;
@@ -315,13 +315,13 @@ module hem_sched
   idx_t pick_idx;
 
   assign cand_round = round_q & elig_q;
-  assign charge_busy = chg1_valid_q || chg2_valid_q;
+  assign charge_busy = charge_frames_valid_q || charge_amount_valid_q;
   assign start_normal = state_q == S_PICK && cand_round == '0 && !charge_busy
-      && settle_q >= SETTLE_W'(1) && (elig_q & pos1_q) != '0;
-  assign start_ff = state_q == S_PICK && cand_round == '0 && !charge_busy
-      && settle_q >= SETTLE_W'(FF_STAGES) && (elig_q & pos1_q) == '0 && pos_ff_valid_q;
-  assign round_start = start_normal || start_ff;
-  assign new_set = start_normal ? (elig_q & pos1_q) : (elig_q & pos_ff_q);
+      && settle_q >= SETTLE_W'(1) && (elig_q & one_round_positive_q) != '0;
+  assign start_fast_forward = state_q == S_PICK && cand_round == '0 && !charge_busy
+      && settle_q >= SETTLE_W'(FAST_FORWARD_STAGES) && (elig_q & one_round_positive_q) == '0 && advanced_valid_q;
+  assign round_start = start_normal || start_fast_forward;
+  assign new_set = start_normal ? (elig_q & one_round_positive_q) : (elig_q & advanced_positive_q);
   assign pick_set = round_start ? new_set : cand_round;
   assign pick_fire = state_q == S_PICK && pick_set != '0;
   assign pick_idx = rotate_first(pick_set, rr_q);
@@ -456,7 +456,7 @@ module hem_sched
         logic take;
         logic give;
         take = first_grant && grant_idx == idx_t'(p);
-        give = cpl_valid_q && cpl_part_q == idx_t'(p);
+        give = cpl_valid_q && cpl_partition_q == idx_t'(p);
         if (take && !give) begin
           started_q[p] <= started_q[p] + 1'b1;
         end else if (give && !take) begin
@@ -476,19 +476,19 @@ module hem_sched
   // adders.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      chg1_valid_q  <= 1'b0;
-      chg1_part_q   <= '0;
-      chg1_frames_q <= '0;
-      chg2_valid_q  <= 1'b0;
-      chg2_part_q   <= '0;
-      chg2_amount_q <= '0;
+      charge_frames_valid_q <= 1'b0;
+      charge_frames_partition_q <= '0;
+      charge_frames_q <= '0;
+      charge_amount_valid_q <= 1'b0;
+      charge_amount_partition_q <= '0;
+      charge_amount_q <= '0;
     end else begin
-      chg1_valid_q  <= step_fire;
-      chg1_part_q   <= idx_t'(step_i.partition);
-      chg1_frames_q <= step_i.frames;
-      chg2_valid_q  <= chg1_valid_q;
-      chg2_part_q   <= chg1_part_q;
-      chg2_amount_q <= chg1_frames_q * max_weight_q;
+      charge_frames_valid_q <= step_fire;
+      charge_frames_partition_q <= idx_t'(step_i.partition);
+      charge_frames_q <= step_i.frames;
+      charge_amount_valid_q <= charge_frames_valid_q;
+      charge_amount_partition_q <= charge_frames_partition_q;
+      charge_amount_q <= charge_frames_q * max_weight_q;
     end
   end
 
@@ -496,7 +496,7 @@ module hem_sched
   logic deficit_change;
 
   always_comb begin
-    deficit_change = round_start || chg2_valid_q || weight_change;
+    deficit_change = round_start || charge_amount_valid_q || weight_change;
     for (int unsigned p = 0; p < P; p++) begin
       if (idle[p] && deficit_q[p] != '0) begin
         deficit_change = 1'b1;
@@ -511,16 +511,16 @@ module hem_sched
     end else begin
       for (int unsigned p = 0; p < P; p++) begin
         if (round_start && elig_q[p]) begin
-          deficit_q[p] <= start_normal ? sum1_q[p] : sum_ff_q[p];
-        end else if (chg2_valid_q && chg2_part_q == idx_t'(p)) begin
-          deficit_q[p] <= charge(deficit_q[p], chg2_amount_q);
+          deficit_q[p] <= start_normal ? one_round_q[p] : advanced_q[p];
+        end else if (charge_amount_valid_q && charge_amount_partition_q == idx_t'(p)) begin
+          deficit_q[p] <= charge(deficit_q[p], charge_amount_q);
         end else if (idle[p]) begin
           deficit_q[p] <= '0;
         end
       end
       if (deficit_change) begin
         settle_q <= '0;
-      end else if (settle_q != SETTLE_W'(FF_STAGES)) begin
+      end else if (settle_q != SETTLE_W'(FAST_FORWARD_STAGES)) begin
         settle_q <= settle_q + 1'b1;
       end
     end
@@ -567,7 +567,7 @@ module hem_sched
   // in the last cycle has left the ring's count but not yet the started one.
   assert property (@(posedge clk) disable iff (!rst_n)
       first_grant |-> queue_valid_i[grant_idx] && 32'(cpl_free_i[grant_idx])
-      + ((cpl_valid_q && cpl_part_q == grant_idx) ? 32'd1 : 32'd0) > 32'(started_q[grant_idx]))
+      + ((cpl_valid_q && cpl_partition_q == grant_idx) ? 32'd1 : 32'd0) > 32'(started_q[grant_idx]))
   else $error("hem_sched: first grant to partition %0d without a command or a place", grant_idx);
 
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -581,12 +581,12 @@ module hem_sched
   assert property (@(posedge clk) disable iff (!rst_n) cpl_valid_i |-> int'(cpl_partition_i) < P)
   else $error("hem_sched: completion of partition %0d out of range", cpl_partition_i);
 
-  assert property (@(posedge clk) disable iff (!rst_n) cpl_valid_q |-> started_q[cpl_part_q] != '0)
-  else $error("hem_sched: completion of partition %0d with no started command", cpl_part_q);
+  assert property (@(posedge clk) disable iff (!rst_n) cpl_valid_q |-> started_q[cpl_partition_q] != '0)
+  else $error("hem_sched: completion of partition %0d with no started command", cpl_partition_q);
 
   for (genvar p = 0; p < P; p++) begin : g_assert
     assert property (@(posedge clk) disable iff (!rst_n)
-        deficit_q[p] >= DEF_MIN && deficit_q[p] <= DEF_MAX)
+        deficit_q[p] >= DEFICIT_MIN && deficit_q[p] <= DEFICIT_MAX)
     else $error("hem_sched: deficit of partition %0d out of bounds: %0d", p, deficit_q[p]);
 
     // Grant bound as a bounded liveness check. While p stays eligible and

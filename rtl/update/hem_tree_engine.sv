@@ -42,11 +42,6 @@ module hem_tree_engine
     input  hem_ovf_probe_rsp_t                                    ovf_probe_rsp_i
 );
 
-  // LIMITS
-  localparam int unsigned LEAF_STAGE = CFG.stages - 1;
-  localparam logic [CLASS_W-1:0] V4_LEAF_CLASS = CLASS_W'(class_of(FAM_V4, LEAF_STAGE));
-  localparam logic [CLASS_W-1:0] V6_LEAF_CLASS = CLASS_W'(class_of(FAM_V6, LEAF_STAGE));
-
   typedef enum logic [3:0] {
     S_IDLE       = 4'd0,
     S_SETUP      = 4'd1,
@@ -105,6 +100,7 @@ module hem_tree_engine
       .CFG(CFG)
   ) u_cmd_range (
       .clk          (clk),
+      .rst_n        (rst_n),
       .cmd_i        (cmd_q),
       .setup_i      (state_q == S_SETUP),
       .prep_i       (state_q == S_PREP),
@@ -322,48 +318,7 @@ module hem_tree_engine
       .bound_slot_o      (edit_bound_slot)
   );
 
-  // NEW ENTRIES
-  // The start entry takes the value already at s when a longer route starts
-  // there. Its covering route is that route's, or else the predecessor's
-  // value. The boundary takes the value in force at e+1 before the command.
-  hem_entry_t start_entry;
-  hem_entry_t bound_entry;
-  hem_node_t  new_leaf;
-
-  always_comb begin
-    start_entry.addr = start_q;
-    start_entry.code = len_q;
-    if (edit_longer_found) begin
-      start_entry.value = edit_longer_value;
-      start_entry.aux   = edit_longer_under;
-    end else begin
-      start_entry.value = '{len: len_q, next_hop: cmd_q.next_hop};
-      start_entry.aux   = rsp[0].cand_valid ? rsp[0].cand : '0;
-    end
-
-    bound_entry.addr = bound_q;
-    bound_entry.code = '0;
-    if (edit_bound_addr_found) begin
-      bound_entry.value = edit_bound_value;
-    end else begin
-      bound_entry.value = rsp[1].cand_valid ? rsp[1].cand : '0;
-    end
-    bound_entry.aux = VALUE_W'(1);
-
-    new_leaf.count    = edit_count[COUNT_W-1:0];
-    new_leaf.children = '0;
-    for (int unsigned j = 0; j < MAX_ENTRIES; j++) begin
-      if (edit_start_slot[j]) begin
-        new_leaf.entries[j] = start_entry;
-      end else if (edit_bound_slot[j]) begin
-        new_leaf.entries[j] = bound_entry;
-      end else begin
-        new_leaf.entries[j] = edit_entries[j];
-      end
-    end
-  end
-
-  // DECISION
+  // OUTCOME
   logic                      decide_ready;
   hem_status_e               decide_status;
   logic                      decide_alloc;
@@ -377,113 +332,65 @@ module hem_tree_engine
   logic        [CLASS_W-1:0] decide_free_class;
   logic        [  PTR_W-1:0] decide_free_ptr;
   logic                      decide_delta;
-  logic        [CLASS_W-1:0] leaf_class;
-  logic                      root_is_leaf;
-  logic                      leaf_shared;
-  logic                      room_ok;
-  logic                      fill_ok;
+  hem_node_t                 new_leaf;
 
   assign decide_ready = map_done_q &&
       (kind != KIND_TREE || (edit_started_q && edit_done && !inner_busy[0]));
-  assign leaf_class = cmd_q.family ? V6_LEAF_CLASS : V4_LEAF_CLASS;
-  assign root_is_leaf = 32'(root[0].stage) == LEAF_STAGE;
-  assign leaf_shared = leaf_seen[0] && leaf_seen[1] && leaf_ptr[0] == leaf_ptr[1];
-  assign room_ok = 32'(edit_count) <= max_entries(CFG, cmd_q.family);
-  assign fill_ok = root_is_leaf || 32'(edit_count) >= min_entries(CFG, cmd_q.family);
 
-  always_comb begin
-    decide_status     = ST_SUCCESS;
-    decide_alloc      = 1'b0;
-    decide_class      = leaf_class;
-    decide_node       = 1'b0;
-    decide_root       = 1'b0;
-    decide_root_valid = 1'b0;
-    decide_default    = 1'b0;
-    decide_ovf        = 1'b0;
-    decide_free       = 1'b0;
-    decide_free_class = leaf_class;
-    decide_free_ptr   = leaf_ptr[0];
-    decide_delta      = 1'b0;
-
-    if (!map_ok_q) begin
-      decide_status = ST_BAD_CMD;
-    end else begin
-      case (kind)
-        KIND_DEFAULT: begin
-          if (!default_seen[0]) begin
-            decide_status = ST_UNSUPPORTED;
-          end else if (remove_q && !dflt[0].valid) begin
-            decide_status = ST_NOT_FOUND;
-          end else begin
-            decide_default = 1'b1;
-            decide_delta   = remove_q || !dflt[0].valid;
-          end
-        end
-
-        KIND_OVF: begin
-          if (!ovf_seen_q) begin
-            decide_status = ST_UNSUPPORTED;
-          end else if (ovf_rsp_q.hit) begin
-            decide_ovf   = 1'b1;
-            decide_free  = remove_q;
-            decide_delta = remove_q;
-          end else if (remove_q) begin
-            decide_status = ST_NOT_FOUND;
-          end else begin
-            decide_alloc = 1'b1;
-            decide_ovf   = 1'b1;
-            decide_delta = 1'b1;
-          end
-          decide_class      = CLASS_W'(CLASS_OVF);
-          decide_free_class = CLASS_W'(CLASS_OVF);
-          decide_free_ptr   = PTR_W'(ovf_rsp_q.index);
-        end
-
-        default: begin
-          if (!rsp_seen[0] || !rsp_seen[1] || !root_seen[0]) begin
-            decide_status = ST_UNSUPPORTED;
-          end else if (rsp[0].error || rsp[1].error) begin
-            decide_status = ST_ECC_ERROR;
-          end else if (!root[0].valid) begin
-            if (remove_q) begin
-              decide_status = ST_NOT_FOUND;
-            end else begin
-              decide_alloc      = 1'b1;
-              decide_node       = 1'b1;
-              decide_root       = 1'b1;
-              decide_root_valid = 1'b1;
-              decide_delta      = 1'b1;
-            end
-          end else if (!leaf_seen[0] || inner_match[0]) begin
-            decide_status = ST_UNSUPPORTED;
-          end else if (remove_q && !edit_found) begin
-            decide_status = ST_NOT_FOUND;
-          end else if (!leaf_shared || inner_touch[0]) begin
-            decide_status = ST_UNSUPPORTED;
-          end else if (!remove_q) begin
-            if (edit_found || room_ok) begin
-              decide_node  = 1'b1;
-              decide_delta = !edit_found;
-            end else begin
-              decide_status = ST_UNSUPPORTED;
-            end
-          end else if (bound_valid_q && !edit_bound_found) begin
-            // A route without its boundary: leave the damaged leaf alone.
-            decide_status = ST_UNSUPPORTED;
-          end else if (root_is_leaf && edit_count == '0) begin
-            decide_root  = 1'b1;
-            decide_free  = 1'b1;
-            decide_delta = 1'b1;
-          end else if (fill_ok) begin
-            decide_node  = 1'b1;
-            decide_delta = 1'b1;
-          end else begin
-            decide_status = ST_UNSUPPORTED;
-          end
-        end
-      endcase
-    end
-  end
+  hem_cmd_outcome #(
+      .CFG(CFG)
+  ) u_outcome (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .default_i              (default_q),
+      .overflow_i             (overflow_q),
+      .remove_i               (remove_q),
+      .map_ok_i               (map_ok_q),
+      .family_i               (cmd_q.family),
+      .len_i                  (len_q),
+      .next_hop_i             (cmd_q.next_hop),
+      .start_i                (start_q),
+      .bound_i                (bound_q),
+      .bound_valid_i          (bound_valid_q),
+      .root_seen_i            (root_seen[0]),
+      .tree_root_valid_i      (root[0].valid),
+      .tree_root_stage_i      (root[0].stage),
+      .default_seen_i         (default_seen[0]),
+      .default_present_i      (dflt[0].valid),
+      .leaf_seen_i            (leaf_seen),
+      .leaf_ptr_i             (leaf_ptr),
+      .inner_touch_i          (inner_touch[0]),
+      .inner_match_i          (inner_match[0]),
+      .rsp_seen_i             (rsp_seen),
+      .rsp_i                  (rsp),
+      .ovf_seen_i             (ovf_seen_q),
+      .ovf_hit_i              (ovf_rsp_q.hit),
+      .ovf_index_i            (ovf_rsp_q.index),
+      .edit_found_i           (edit_found),
+      .edit_bound_found_i     (edit_bound_found),
+      .edit_longer_found_i    (edit_longer_found),
+      .edit_longer_value_i    (edit_longer_value),
+      .edit_longer_under_i    (edit_longer_under),
+      .edit_bound_addr_found_i(edit_bound_addr_found),
+      .edit_bound_value_i     (edit_bound_value),
+      .edit_count_i           (edit_count),
+      .edit_entries_i         (edit_entries),
+      .edit_start_slot_i      (edit_start_slot),
+      .edit_bound_slot_i      (edit_bound_slot),
+      .status_o               (decide_status),
+      .alloc_o                (decide_alloc),
+      .class_o                (decide_class),
+      .write_node_o           (decide_node),
+      .write_root_o           (decide_root),
+      .root_valid_o           (decide_root_valid),
+      .write_default_o        (decide_default),
+      .write_ovf_o            (decide_ovf),
+      .free_o                 (decide_free),
+      .free_class_o           (decide_free_class),
+      .free_ptr_o             (decide_free_ptr),
+      .delta_o                (decide_delta),
+      .new_leaf_o             (new_leaf)
+  );
 
   // WRITE SET
   hem_status_e                 status_q;
@@ -696,6 +603,8 @@ module hem_tree_engine
   hem_wave_build #(
       .CFG(CFG)
   ) u_wave_build (
+      .clk            (clk),
+      .rst_n          (rst_n),
       .probe_i        (state_q == S_PROBE),
       .default_i      (default_q),
       .overflow_i     (overflow_q),

@@ -26,7 +26,7 @@ module hem_vrf_map
   localparam int unsigned ROUTES_W = 20;
   localparam int unsigned V = CFG.vrfs;
   localparam int unsigned VRF_IDX_W = (V > 1) ? $clog2(V) : 1;
-  localparam int unsigned QD = CFG.queue_depth;
+  localparam int unsigned QUEUE_DEPTH = CFG.queue_depth;
   localparam int unsigned DELTA_DEPTH = 4;
 
   typedef struct packed {
@@ -43,13 +43,13 @@ module hem_vrf_map
 
   // Requesters, in arbitration order.
   typedef enum logic [1:0] {
-    SRC_QUERY = 2'd0,
-    SRC_READ  = 2'd1,
-    SRC_WRITE = 2'd2,
-    SRC_DELTA = 2'd3
+    SOURCE_QUERY = 2'd0,
+    SOURCE_READ  = 2'd1,
+    SOURCE_WRITE = 2'd2,
+    SOURCE_DELTA = 2'd3
   } source_e;
 
-  localparam int unsigned NUM_SRC = 4;
+  localparam int unsigned NUM_SOURCES = 4;
 
   // INIT WALK
   // Every VRF starts in partition 0 with no route. Requests wait until the
@@ -78,7 +78,7 @@ module hem_vrf_map
   logic [VRF_W-1:0] read_vrf_q;
   logic write_pend_q;
   logic [VRF_W-1:0] write_vrf_q;
-  logic [PART_W-1:0] write_part_q;
+  logic [PART_W-1:0] write_partition_q;
   logic query_done;
   logic read_done;
   logic write_done;
@@ -86,12 +86,12 @@ module hem_vrf_map
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       query_pend_q <= 1'b0;
-      query_vrf_q  <= '0;
-      read_pend_q  <= 1'b0;
-      read_vrf_q   <= '0;
+      query_vrf_q <= '0;
+      read_pend_q <= 1'b0;
+      read_vrf_q <= '0;
       write_pend_q <= 1'b0;
-      write_vrf_q  <= '0;
-      write_part_q <= '0;
+      write_vrf_q <= '0;
+      write_partition_q <= '0;
     end else begin
       if (query_done) begin
         query_pend_q <= 1'b0;
@@ -109,8 +109,8 @@ module hem_vrf_map
         write_pend_q <= 1'b0;
       end else if (map_wr_i.valid && !write_pend_q && !map_wr_o.valid) begin
         write_pend_q <= 1'b1;
-        write_vrf_q  <= map_wr_i.vrf;
-        write_part_q <= map_wr_i.partition;
+        write_vrf_q <= map_wr_i.vrf;
+        write_partition_q <= map_wr_i.partition;
       end
     end
   end
@@ -161,10 +161,10 @@ module hem_vrf_map
   // ARBITER
   // Round robin over the four requesters. A read-modify-write keeps the port
   // for its write in the next cycle, so every access sees the one before it.
-  logic [NUM_SRC-1:0] want;
+  logic [NUM_SOURCES-1:0] want;
   logic [1:0] rr_q;
   logic issue;
-  source_e issue_src;
+  source_e issue_source;
   logic [VRF_W-1:0] issue_vrf;
   logic op_valid_q;
   source_e op_src_q;
@@ -172,27 +172,27 @@ module hem_vrf_map
   logic op_rmw;
   logic delta_issued_q;
 
-  assign want[SRC_QUERY] = query_pend_q && !(op_valid_q && op_src_q == SRC_QUERY);
-  assign want[SRC_READ] = read_pend_q && !(op_valid_q && op_src_q == SRC_READ);
-  assign want[SRC_WRITE] = write_pend_q && !(op_valid_q && op_src_q == SRC_WRITE);
-  assign want[SRC_DELTA] = delta_valid && !delta_issued_q;
-  assign op_rmw = op_valid_q && (op_src_q == SRC_WRITE || op_src_q == SRC_DELTA);
+  assign want[SOURCE_QUERY] = query_pend_q && !(op_valid_q && op_src_q == SOURCE_QUERY);
+  assign want[SOURCE_READ] = read_pend_q && !(op_valid_q && op_src_q == SOURCE_READ);
+  assign want[SOURCE_WRITE] = write_pend_q && !(op_valid_q && op_src_q == SOURCE_WRITE);
+  assign want[SOURCE_DELTA] = delta_valid && !delta_issued_q;
+  assign op_rmw = op_valid_q && (op_src_q == SOURCE_WRITE || op_src_q == SOURCE_DELTA);
   assign issue = !init_q && !op_rmw && want != '0;
 
   always_comb begin
-    issue_src = SRC_QUERY;
-    for (int unsigned i = NUM_SRC; i > 0; i--) begin
+    issue_source = SOURCE_QUERY;
+    for (int unsigned i = NUM_SOURCES; i > 0; i--) begin
       logic [1:0] candidate;
       candidate = rr_q + 2'(i - 1);
       if (want[candidate]) begin
-        issue_src = source_e'(candidate);
+        issue_source = source_e'(candidate);
       end
     end
-    case (issue_src)
-      SRC_QUERY: issue_vrf = query_vrf_q;
-      SRC_READ:  issue_vrf = read_vrf_q;
-      SRC_WRITE: issue_vrf = write_vrf_q;
-      default:   issue_vrf = delta_head.vrf;
+    case (issue_source)
+      SOURCE_QUERY: issue_vrf = query_vrf_q;
+      SOURCE_READ: issue_vrf = read_vrf_q;
+      SOURCE_WRITE: issue_vrf = write_vrf_q;
+      default: issue_vrf = delta_head.vrf;
     endcase
   end
 
@@ -200,17 +200,17 @@ module hem_vrf_map
     if (!rst_n) begin
       rr_q           <= '0;
       op_valid_q     <= 1'b0;
-      op_src_q       <= SRC_QUERY;
+      op_src_q       <= SOURCE_QUERY;
       op_vrf_q       <= '0;
       delta_issued_q <= 1'b0;
     end else begin
       op_valid_q <= issue;
       if (issue) begin
-        rr_q     <= 2'(issue_src) + 2'd1;
-        op_src_q <= issue_src;
+        rr_q     <= 2'(issue_source) + 2'd1;
+        op_src_q <= issue_source;
         op_vrf_q <= issue_vrf;
       end
-      if (issue && issue_src == SRC_DELTA) begin
+      if (issue && issue_source == SOURCE_DELTA) begin
         delta_issued_q <= 1'b1;
       end else if (delta_pop) begin
         delta_issued_q <= 1'b0;
@@ -229,7 +229,7 @@ module hem_vrf_map
       if (suspended_vrf_i[p].valid && suspended_vrf_i[p].vrf == op_vrf_q) begin
         vrf_busy = 1'b1;
       end
-      for (int unsigned q = 0; q < QD; q++) begin
+      for (int unsigned q = 0; q < QUEUE_DEPTH; q++) begin
         if (queue_vrf_i[p][q].valid && queue_vrf_i[p][q].vrf == op_vrf_q) begin
           vrf_busy = 1'b1;
         end
@@ -253,13 +253,13 @@ module hem_vrf_map
   // A VRF or partition beyond the configuration would alias onto another one.
   logic op_in_range;
 
-  assign op_in_range = 32'(op_vrf_q) < V && 32'(write_part_q) < P;
-  assign write_ok    = op_valid_q && op_src_q == SRC_WRITE && ram_rdata.routes == '0 && !vrf_busy
+  assign op_in_range = 32'(op_vrf_q) < V && 32'(write_partition_q) < P;
+  assign write_ok    = op_valid_q && op_src_q == SOURCE_WRITE && ram_rdata.routes == '0 && !vrf_busy
       && op_in_range;
-  assign delta_pop = op_valid_q && op_src_q == SRC_DELTA;
-  assign query_done = op_valid_q && op_src_q == SRC_QUERY;
-  assign read_done = op_valid_q && op_src_q == SRC_READ;
-  assign write_done = op_valid_q && op_src_q == SRC_WRITE;
+  assign delta_pop = op_valid_q && op_src_q == SOURCE_DELTA;
+  assign query_done = op_valid_q && op_src_q == SOURCE_QUERY;
+  assign read_done = op_valid_q && op_src_q == SOURCE_READ;
+  assign write_done = op_valid_q && op_src_q == SOURCE_WRITE;
 
   always_comb begin
     ram_en    = 1'b0;
@@ -274,7 +274,7 @@ module hem_vrf_map
     end else if (write_ok) begin
       ram_en    = 1'b1;
       ram_write = 1'b1;
-      ram_wdata = '{partition: write_part_q, routes: '0};
+      ram_wdata = '{partition: write_partition_q, routes: '0};
     end else if (delta_pop) begin
       ram_en    = 1'b1;
       ram_write = 1'b1;
@@ -314,7 +314,7 @@ module hem_vrf_map
           ok: 1'b1,
           partition: 32'(op_vrf_q) < V ? ram_rdata.partition : '0
       };
-      map_wr_o <= '{valid: write_done, ok: write_ok, partition: write_part_q};
+      map_wr_o <= '{valid: write_done, ok: write_ok, partition: write_partition_q};
     end
   end
 

@@ -4,6 +4,8 @@ module hem_wave_build
 #(
     parameter hem_cfg_t CFG = HEM_CFG_FULL
 ) (
+    input  logic                      clk,
+    input  logic                      rst_n,
     input  logic                      probe_i,          // build the probe wave
     input  logic                      default_i,
     input  logic                      overflow_i,
@@ -118,5 +120,39 @@ module hem_wave_build
       end
     end
   end
+
+  // The clock and reset serve the assertions only.
+  logic unused_clock;
+  assign unused_clock = ^{clk, rst_n};
+
+  // ASSERTIONS
+  // Lint reads the reset in disable iff as a synchronous use of rst_n.
+  // verilator lint_off SYNCASYNCNET
+`ifndef SYNTHESIS
+  // Op 0 takes one of the node, default and overflow writes, so a second one
+  // would be dropped without a trace.
+  assert property (@(posedge clk) disable iff (!rst_n) !probe_i |-> $onehot0(
+      {write_node_i, write_default_i, write_ovf_i}
+  ))
+  else $error("hem_wave_build: more than one write for operation 0");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(wave_o.ops[0].valid && wave_o.ops[1].valid && wave_o.ops[0].target == wave_o.ops[1].target)
+      && !wave_o.ops[WAVE_WRITES-1].valid)
+  else $error("hem_wave_build: two operations on one memory");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !probe_i |-> !wave_o.probe[0].valid && !wave_o.probe[1].valid && !wave_o.ovf_probe.valid)
+  else $error("hem_wave_build: probe in a write wave");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      probe_i |-> !wave_o.ops[0].valid && !wave_o.ops[1].valid)
+  else $error("hem_wave_build: write in a probe wave");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !probe_i && write_root_i && root_valid_i |-> write_node_i)
+  else $error("hem_wave_build: new root without its leaf in the same wave");
+`endif
+  // verilator lint_on SYNCASYNCNET
 
 endmodule
