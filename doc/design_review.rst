@@ -46,7 +46,8 @@ missing.
      - serious
      - A map write is refused and flagged unless the VRF is empty and no
        command for it is queued, suspended or running.
-     - VRF map unit test and the top-level map refusal test.
+     - VRF map unit test, the top-level map refusal test, and an unbounded
+       proof of the refusal rule at the proof size (``make formal``).
    * - R5
      - An uncorrectable error found after a delete's walk has written is
        reported as nothing written.
@@ -79,8 +80,10 @@ missing.
      - serious
      - The bound counts ``ceil(C / w)`` rounds, the round length and the
        scrubber's frames.
-     - Scheduler unit test checks every grant against the bound. The formal
-       proof is not yet written.
+     - Scheduler unit test checks every grant against the bound in rounds.
+       A bounded proof at depth 34 (``make formal``) reaches about three
+       steps. Scrubber frames are not modelled, because the scrubber is not
+       built.
    * - R9
      - Seven IPv6 levels fill at about 19K routes in one VRF loaded in
        address order.
@@ -95,7 +98,8 @@ missing.
      - The reserve is a floor on the free list. A word counts as tree from
        allocation to unlink.
      - Allocator unit test checks free plus deferred plus allocated equals
-       the class depth. The formal proof is not yet written.
+       the class depth. A bounded proof at depth 30 (``make formal``) covers
+       admission and pops but not a return from deferred free.
    * - R11
      - A walk costs about three frames per leaf, not two.
      - minor
