@@ -52,10 +52,6 @@ module hem_cpl_writer
     logic [COOKIE_W-1:0] cookie;
   } entry_t;
 
-  function automatic logic [RING_IDX_W-1:0] ring_mask(logic [RING_LOG2_W-1:0] size_log2);
-    return RING_IDX_W'((32'd1 << size_log2) - 1);
-  endfunction
-
   // PORT OPEN
   logic open_q;
 

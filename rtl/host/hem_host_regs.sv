@@ -353,7 +353,7 @@ module hem_host_regs
             REG_CMD_SIZE: begin
               if (!locked) cmd_size_q[p] <= part_new[RING_LOG2_W-1:0];
             end
-            REG_CMD_PROD: cmd_prod_q[p] <= part_new[RING_IDX_W-1:0];
+            REG_CMD_PROD: cmd_prod_q[p] <= part_new[RING_IDX_W-1:0] & ring_mask(cmd_size_q[p]);
             REG_CPL_BASE_LO: begin
               if (!locked) cpl_base_q[p][31:0] <= {part_new[31:CPL_ALIGN_W], CPL_ALIGN_W'(0)};
             end
@@ -363,7 +363,7 @@ module hem_host_regs
             REG_CPL_SIZE: begin
               if (!locked) cpl_size_q[p] <= part_new[RING_LOG2_W-1:0];
             end
-            REG_CPL_CONS: cpl_cons_q[p] <= part_new[RING_IDX_W-1:0];
+            REG_CPL_CONS: cpl_cons_q[p] <= part_new[RING_IDX_W-1:0] & ring_mask(cpl_size_q[p]);
             REG_WEIGHT:   weight_q[p] <= part_new[WEIGHT_W-1:0];
             REG_CTRL:     enable_q[p] <= part_new[0];
             default:      ;

@@ -42,10 +42,6 @@ module hem_ring_fetch
   localparam logic [2:0] SIZE_16B = 3'd4;
   localparam logic [1:0] BURST_INCR = 2'b01;
 
-  function automatic logic [RING_IDX_W-1:0] ring_mask(logic [RING_LOG2_W-1:0] size_log2);
-    return RING_IDX_W'((32'd1 << size_log2) - 1);
-  endfunction
-
   // PORT OPEN
   logic open_q;
 

@@ -35,7 +35,7 @@ module hem_frame
   assert property (@(posedge clk) disable iff (!rst_n) slot_o <= LAST_SLOT)
   else $error("hem_frame: slot %0d past the frame", slot_o);
 
-  assert property (@(posedge clk) disable iff (!rst_n) slot_o != LAST_SLOT |=> slot_o == $past(
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && slot_o != LAST_SLOT |=> slot_o == $past(
       slot_o
   ) + 1'b1)
   else $error("hem_frame: slot skipped");

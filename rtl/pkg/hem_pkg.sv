@@ -539,6 +539,11 @@ package hem_pkg;
     logic                  error_event;  // pulse, fetching stopped
   } hem_ring_status_t;
 
+  // Index mask of a ring of 2^n entries.
+  function automatic logic [RING_IDX_W-1:0] ring_mask(logic [RING_LOG2_W-1:0] size_log2);
+    return RING_IDX_W'((32'd1 << size_log2) - 1);
+  endfunction
+
   // VRF TO PARTITION MAP ACCESS
   typedef struct packed {
     logic              valid;

@@ -932,7 +932,8 @@ module tb;
       expect_reg(preg(p, R_CMD_SIZE), 32'h7, "CMD_SIZE");
       pattern = $urandom;
       axil_write(preg(p, R_CMD_PROD), pattern, 4'b0001);
-      expect_reg(preg(p, R_CMD_PROD), pattern & 32'hFF, "CMD_PROD low byte");
+      // An index is kept modulo the ring size, here 2^7 entries.
+      expect_reg(preg(p, R_CMD_PROD), pattern & 32'h7F, "CMD_PROD low byte");
       pattern = $urandom;
       axil_write(preg(p, R_CPL_BASE_LO), pattern);
       expect_reg(preg(p, R_CPL_BASE_LO), pattern & 32'hFFFF_FFF0, "CPL_BASE_LO");
@@ -943,7 +944,7 @@ module tb;
       expect_reg(preg(p, R_CPL_SIZE), 32'hF, "CPL_SIZE");
       pattern = $urandom;
       axil_write(preg(p, R_CPL_CONS), pattern);
-      expect_reg(preg(p, R_CPL_CONS), pattern & 32'hFFFF, "CPL_CONS");
+      expect_reg(preg(p, R_CPL_CONS), pattern & 32'h7FFF, "CPL_CONS");
       axil_write(preg(p, R_WEIGHT), 32'h0000_0000);
       expect_reg(preg(p, R_WEIGHT), 32'h0, "WEIGHT 0");
       check(weight[p] == 8'd1, "WEIGHT 0 is taken as 1");
