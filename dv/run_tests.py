@@ -2,6 +2,7 @@
 """Run the tests of a test list in the simulator and in Verilator, in parallel."""
 
 import argparse
+import hashlib
 import concurrent.futures
 import os
 import re
@@ -141,12 +142,16 @@ class Runner:
         return None if shutil.which(program) else f"{program} not found"
 
     def verilator_build(self, test):
-        """Build once per invocation; Verilator's own make keeps what has not changed."""
+        """Build once per sources, top and options, so that tests which differ only
+        in their run options share one build. Verilator's own make keeps what has
+        not changed."""
+        key = (test.files, test.top, tuple(test.compile["verilator"]))
         with self.lock:
-            entry = self.builds.setdefault(test.name, [threading.Lock(), None])
+            entry = self.builds.setdefault(key, [threading.Lock(), None])
+            name = hashlib.sha1(repr(key).encode()).hexdigest()[:12]
         with entry[0]:
             if entry[1] is None:
-                folder = os.path.join(self.out, test.name, "verilator")
+                folder = os.path.join(self.out, "verilator-builds", name)
                 os.makedirs(folder, exist_ok=True)
                 log = os.path.join(folder, "build.log")
                 command = VERILATOR_BUILD + [

@@ -1,0 +1,366 @@
+Top-level test plan
+===================
+
+The top-level testbench drives ``hem_top`` in the reduced configuration
+(256 VRFs, 4 partitions) through its ports only. Every expected value comes
+from a transaction-level reference model written from the interface
+specification, never from the design. Each test starts from reset with a
+random initial state in every flop and runs the whole init (22,103 cycles),
+so the suite stays at a few minutes per simulator.
+
+Testbench
+---------
+
+.. list-table:: Testbench parts
+   :header-rows: 1
+
+   * - Part
+     - File
+     - Role
+   * - Reference model
+     - ``dv/tb/hem_ref_pkg.sv``
+     - route list per VRF and family, linear longest match, command status
+       rules, VRF-to-partition map
+   * - Host memory
+     - ``dv/tb/hem_tb_axi_mem.sv``
+     - AXI4 subordinate holding both rings of every partition, with random
+       ready, random read and write latency and SLVERR injection
+   * - Stimulus
+     - ``dv/tb/hem_tb_pkg.sv``
+     - commands, lookup keys on and around route ends, random routes from
+       the benchmark length histogram
+   * - Register driver
+     - ``dv/tb/hem_tb_axil.sv``
+     - AXI4-Lite manager with random channel delays, and the address phase
+       leading the data phase by a cycle in one write of four
+   * - Lanes
+     - ``dv/tb/hem_tb_lanes.svh``
+     - request drivers with random gaps or full rate, response checker,
+       ready pattern, accept rate and latency measurement
+   * - Host software and monitor
+     - ``dv/tb/hem_tb_host.svh``
+     - ring setup, doorbells, completion polling by phase bit, and a monitor
+       of every host memory access
+   * - Tests
+     - ``dv/tests/hem_top_tests.svh``
+     - directed and random tests
+
+The file list is ``dv/tb/tb.f``, with paths from the repository root, and the
+top module is ``tb_hem_top``. ``+TEST=all`` (the default) runs every test in
+one simulation, each from its own reset, and ``+TEST=name`` runs one. A run
+ends with ``TEST PASSED`` and the line ``N passed, N failed``. Any failure
+prints its reason and the same count line, and ends in ``$fatal``.
+
+.. list-table:: Plusargs
+   :header-rows: 1
+
+   * - Plusarg
+     - Default
+     - Effect
+   * - ``+TEST=name``
+     - all
+     - test to run
+   * - ``+COMMANDS=n``
+     - 150
+     - commands per partition in ``random``
+   * - ``+MAX_ERRORS=n``
+     - 10
+     - errors before the run stops
+   * - ``+MAX_CYCLES=n``
+     - 3,000,000
+     - cycle limit of the whole run
+   * - ``+TRACE_HOST``
+     - off
+     - prints every ring read, command write, ``CMD_CONS`` read and
+       completion
+
+Software runs as threads inside the testbench. Register accesses are queued
+to one thread that drives the AXI4-Lite port, so accesses from parallel
+threads keep their order. Commands are queued per partition to a producer
+thread that writes them into the ring when it has room and rings the
+doorbell, and a poller per partition reads completions.
+
+Reference model
+~~~~~~~~~~~~~~~
+
+Both families are kept left aligned in 128 bits, so one containment rule
+serves IPv4 and IPv6. A lookup takes the longest route of the VRF and family
+that contains the key, and answers hit, default (only the /0 matches) or
+miss. A VRF at or above the configured number always misses.
+
+A command is checked when its completion is stored in host memory. The model
+predicts the status against its committed table: bad command (opcode,
+length, VRF range, foreign VRF), not found, overflow full at 512 overflow
+entries, or success. Success changes the table; every other status leaves
+it as it was.
+
+The design has a documented temporary limit: a command that needs a node
+split, merge or borrow, or a range rewrite over more than one node,
+completes with status 9 (unsupported) and writes nothing. The model accepts
+status 9 in place of success only for a tree insert or delete whose table
+could need more than its root node, that is when the entries after the
+command (one start entry per tree route, one boundary per distinct end plus
+one) exceed 15 for IPv4 or 7 for IPv6, or the table already had more. A
+table kept within one node never needs a split, so status 9 there is a
+failure. Every test prints how many status 9 completions it saw.
+
+Lookup checks
+~~~~~~~~~~~~~
+
+- Every accepted request is answered exactly 30 cycles after its accept
+  cycle, on its lane, with its tag. A response with nothing outstanding, a
+  late or missing response and a wrong tag each fail the test.
+- ``req_ready_o`` is equal on both lanes, low during reset and init, and
+  after init low in exactly one cycle of every ten.
+- While a command is in progress (from the read of its ring entry until its
+  completion is stored) a lookup on its VRF and family may see the old or
+  the new table. The checker computes the answer under the committed table
+  with every subset of the commands in progress applied in ring order
+  (prefixes only past six commands that contain the key) and accepts any of
+  them. Otherwise exactly one answer is accepted.
+- A completion stored in the same cycle as a lookup is accepted still
+  counts as in progress for that lookup.
+
+Host checks
+~~~~~~~~~~~
+
+- Reads fall inside an enabled command ring and do not run past its end.
+  Writes fall inside an enabled completion ring, one beat with every strobe,
+  at the next index, with the right phase, partition and zero reserved bits.
+- Completions of a partition come in ring order, one per command, and only
+  for commands that were rung and read. A completion is never written into
+  a full ring (the check uses the last ``CPL_CONS`` software wrote).
+- Software reads completions by phase bit and must find the same cookie and
+  status that the monitor saw written.
+- ``CMD_CONS`` always reads an index inside the ring. Software reuses an
+  entry as soon as ``CMD_CONS`` has passed it, so a command that the block
+  reads again later shows up as a lost or out-of-order completion.
+- The memory checks INCR bursts of 16-byte beats, no 4 KB crossing,
+  ``AxCACHE`` and ``AxPROT`` of 0, ``WLAST`` on the last beat, and that
+  every valid holds with a stable payload until its handshake.
+
+Reset checks
+~~~~~~~~~~~~
+
+While reset is asserted, and until the second rising edge after it is
+released, no ready, response valid, manager valid or ``irq_o`` may be high.
+Reset is asserted and released between clock edges. A flop whose reset net
+starts low at time 0 sees no falling edge in simulation, so the very first
+edge is not checked. Requests are held valid across reset and init, and the
+first accept must fall in the first cycle that the lanes are ready.
+
+Watchdog
+~~~~~~~~
+
+A test fails when no lookup response and no completion has been seen for
+40,000 cycles (waits for init and for a stalled ring restart the count), or
+when it runs past 3,000,000 cycles (``+MAX_CYCLES``). Every wait for
+commands or lookups has its own limit.
+
+Tests
+-----
+
+.. list-table:: Lookup path
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Checks and cover points
+   * - ``lookup_empty``
+     - requests held valid through reset and init, then random lookups with
+       random gaps on empty VRFs and VRFs above 255
+     - first accept in the first ready cycle, miss everywhere, ready pattern
+   * - ``lookup_default``
+     - /0 routes in both families, a /0 whose prefix bits are not zero, a /8
+       over a default
+     - default status and next hop, hit over default, other family misses
+   * - ``lookup_host32``
+     - /32 host routes at 0.0.0.0, 255.255.255.255 and two adjacent hosts
+       under a /24
+     - host hits, neighbours fall back to the /24 or miss
+   * - ``lookup_v6_64``
+     - IPv6 /64 routes under a /48, a /64 at the top and the bottom of the
+       space, an IPv4 route in the same VRF
+     - /64 hits, families kept apart
+   * - ``lookup_ovf``
+     - /128, /96 and /65 overflow routes over a /32 tree route, the same
+       /128 in a second VRF, a /65 alone and the all-ones /128
+     - the longer overflow route beats the tree route, VRFs kept apart in
+       the overflow table
+   * - ``lookup_adjacent``
+     - /25 pairs and a /24 and /23 whose end plus one is the next start,
+       adjacent IPv6 /64 and /63
+     - shared boundary entries, keys on both sides of each boundary
+   * - ``lookup_all_ones``
+     - routes ending at 255.255.255.255 and at the IPv6 all-ones address,
+       tree and overflow
+     - no boundary beyond the end of the space
+   * - ``lookup_nested``
+     - /8, /16, /24, /32 sharing a start with a /25 and /9 inside, IPv6 /32,
+       /48, /64 and /80 sharing a start
+     - nested start entries at one address
+   * - ``lookup_rate``
+     - both lanes at full rate for 4,000 cycles on 8 populated VRFs
+     - accept rate exactly 900 per mille per lane and one latency of 30
+       cycles, both printed
+
+Every lookup test except ``lookup_empty`` and ``lookup_rate`` then runs the
+same route cycle: insert with lookups running, sweep, replace every next
+hop, sweep, delete in random order with a sweep after each delete, and a
+final delete that must be not found. A sweep sends the start, end, start
+minus one, end plus one and a key inside every route of the VRFs, plus
+random keys, over both lanes. The route sets are chosen to stay within one
+node, so none of these commands may complete with status 9.
+
+.. list-table:: Command path
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Checks and cover points
+   * - ``cmd_basic``
+     - insert into an empty VRF and into a leaf with room, replace with
+       host bits set, deletes of absent routes, bad opcodes 0, 3 and 15,
+       lengths 33, 129 and 255, VRFs 256 and 4095, commands for a VRF of
+       another partition
+     - not found three times, bad command eleven times, tables unchanged
+   * - ``cpl_full``
+     - partition 1 with three usable completion entries that software does
+       not read, partition 2 running ten commands
+     - partition 2 completes; partition 1 writes exactly three completions
+       and then none for 2,000 cycles; after draining every command
+       completes in order (design review R3)
+   * - ``map``
+     - map writes to an empty idle VRF, to a VRF with a route, and to a VRF
+       whose command waits in a queue behind a full completion ring
+     - taken or refused as specified, ``MAP_STATUS.REFUSED``,
+       ``IRQ_STATUS.MAP_REFUSED`` and ``irq_o`` set and cleared, a command
+       from the old partition is a bad command afterwards (design review R4)
+   * - ``ring_wrap``
+     - 40 commands through an 8-entry command ring and a 4-entry completion
+       ring, 40 through 2-entry rings
+     - phases over many passes, doorbells of random batch size
+   * - ``axi_read_error``
+     - SLVERR on the second read of partition 1's ring while partition 2
+       runs
+     - ``STATUS.STOPPED``, ``ERROR_RESP`` 2, ``RING_STOPPED``,
+       ``IRQ_STATUS.RING_ERROR`` and ``irq_o``; ``CMD_CONS`` at the failed
+       command; earlier commands complete; after ``RESTART`` every command
+       completes once, in order
+   * - ``axi_write_error``
+     - SLVERR on partition 1's third completion write while partition 2
+       runs
+     - two completions stored, none after them until ``RESTART``, then the
+       kept completion and the rest in order
+   * - ``random``
+     - 150 random commands per partition on 32 VRFs spread over all four
+       partitions, lengths from the benchmark histogram, prefixes that share
+       starts and ends with existing routes, /0 and overflow routes, random
+       batches and pauses, host memory with 70% ready and 2 to 24 cycles of
+       latency, both lanes at full rate
+     - old-or-new acceptance, accept rate at least 899 per mille on both
+       lanes while commands run, insert latency median and 99th percentile
+       printed (doorbell to completion, and command read to completion)
+   * - ``cmd_latency``
+     - 48 inserts and 48 deletes, one at a time, lanes at full rate
+     - median and 99th percentile of insert and delete latency, printed
+       against the target median of 100 cycles
+   * - ``reset``
+     - reset in the middle of commands and full-rate lookups, then again
+       during init
+     - outputs quiet in reset, a register read and write and lane requests
+       in the first cycle after each reset, registers back at their reset
+       values, tables empty, rings work again
+   * - ``regs``
+     - every register read at reset, read-back, byte strobes, low base bits,
+       unmapped addresses, index modulo the ring size, writes while enabled
+     - reset values, ``INIT_DONE`` timing of 22,103 cycles plus at most 100
+   * - ``isolation``
+     - partition 1 floods its ring while partition 2 sends one command at a
+       time, at weights 16 and 16, then 255 and 1
+     - victim median under flood against twice the unloaded median (printed,
+       design review R7); at 255 and 1 every victim command within the grant
+       bound of the specification (design review R8)
+   * - ``weight_idle``
+     - one partition alone at weight 1 with ``MAX_WEIGHT`` 1, then 100
+     - median at ``MAX_WEIGHT`` 100 at most twice the median at 1
+   * - ``many_vrfs``
+     - one IPv4 and one IPv6 route in each of the 256 VRFs
+     - every insert succeeds, so class depths hold roots spread over every
+       VRF
+   * - ``ovf_full``
+     - 512 overflow routes, one more, a replace, a delete and the insert
+       again
+     - overflow full exactly at the 513th route, a replace still succeeds
+
+The latency and isolation figures are measurements. They are printed with
+"met" or "MISSED" against the targets and do not fail a test, except the
+grant bound and the idle weight check, which are rules of the specification
+and of the design review.
+
+Design review cases
+-------------------
+
+.. list-table:: Design review coverage at the top level
+   :header-rows: 1
+
+   * - Case
+     - Test or plan
+   * - R1 per-VRF counters
+     - Planned. The specification has no counter registers, so counters
+       cannot be read at the ports yet. The test will run both lanes at full
+       rate on one VRF and then on alternating VRFs and compare the counts
+       with the model.
+   * - R2 walk chunk bound
+     - Planned. A covering insert whose walk writes almost nothing needs a
+       range rewrite over many nodes, which completes with status 9 in this
+       release. The test will time a second partition's commands against
+       the grant bound.
+   * - R3 full completion ring
+     - ``cpl_full``
+   * - R4 map refusal
+     - ``map``
+   * - R5 uncorrectable error after the first write
+     - Planned. No port can inject a memory error. The test needs an
+       error-injection hook on the RAM wrapper, bound from the testbench.
+   * - R6 two insertions on one path
+     - Planned. The case needs splits, which complete with status 9 in this
+       release. The full-size analogue will be built from ordered inserts.
+   * - R7 isolation
+     - ``isolation`` (measurement)
+   * - R8 grant bound at extreme weights
+     - ``isolation`` (check against the bound, with the longest unloaded
+       command as the step cost)
+   * - R9 tree full at the stated entry count
+     - Planned. Filling one VRF needs splits.
+   * - R10 word ownership
+     - Formal proof, not a top-level test.
+   * - R11 walk cost
+     - ``cmd_latency`` measures the single-node case; multi-node walks are
+       planned with R2.
+
+.. list-table:: Cases concerning ports
+   :header-rows: 1
+
+   * - Case
+     - Test or plan
+   * - AXI error stops fetching only; fetched commands run to their end;
+       completions are kept; ``RESTART`` resumes at ``CMD_CONS``
+     - ``axi_read_error`` and ``axi_write_error``. An error during a
+       suspended command is planned, because suspension needs multi-chunk
+       walks, which this release does not perform.
+   * - Class depths sized for routes spread over many VRFs
+     - ``many_vrfs``
+   * - A low-weight partition alone is not throttled while the engine is
+       idle
+     - ``weight_idle``
+   * - Reservation writes refused when unused reservations plus the reserve
+       would exceed the free words
+     - Planned. The specification names no reservation registers yet.
+
+Seeds and simulators
+--------------------
+
+Every test runs in both simulators with assertions on. The random test runs
+on fixed seeds, and every flop starts from a random value set by the
+simulator's options.

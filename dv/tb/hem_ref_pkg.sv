@@ -1,0 +1,445 @@
+// Transaction-level reference model of the route tables and command rules.
+// Testbench code: bookkeeping in clocked blocks is blocking on purpose,
+// variables start from their declared values, counters are int and widen
+// narrower port fields, and records keep fields that only messages use.
+/* verilator lint_off BLKSEQ */
+/* verilator lint_off PROCASSINIT */
+/* verilator lint_off WIDTHEXPAND */
+/* verilator lint_off UNUSEDSIGNAL */
+// The package holds the model and its record classes.
+/* verilator lint_off DECLFILENAME */
+package hem_ref_pkg;
+  import hem_pkg::*;
+
+  // ADDRESSES
+  // Both families are held left aligned in 128 bits, so one prefix rule
+  // serves IPv4 and IPv6.
+  typedef logic [127:0] addr_t;
+  typedef logic [LEN_W+127:0] route_key_t;  // {length, masked prefix}
+
+  localparam int unsigned V4_BITS = 32;
+  localparam int unsigned V6_BITS = 128;
+  localparam int unsigned V6_TREE_BITS = 64;
+
+  typedef struct packed {
+    hem_rsp_status_e  status;
+    logic [LEN_W-1:0] length;
+    logic [NH_W-1:0]  next_hop;
+  } answer_t;
+
+  function automatic int unsigned family_bits(logic family);
+    return family ? V6_BITS : V4_BITS;
+  endfunction
+
+  function automatic addr_t len_mask(int unsigned len);
+    if (len == 0) return '0;
+    return ~({128{1'b1}} >> len);
+  endfunction
+
+  // Request key or command prefix to the left-aligned form.
+  function automatic addr_t to_addr(logic family, logic [KEY_W-1:0] key);
+    if (family == FAM_V6) return key;
+    return {key[31:0], 96'd0};
+  endfunction
+
+  // Left-aligned address back to a request key. Bits outside the family's
+  // address are filled with the given junk, which the block must ignore.
+  function automatic logic [KEY_W-1:0] to_key(logic family, addr_t address, logic [95:0] junk);
+    if (family == FAM_V6) return address;
+    return {junk, address[127:96]};
+  endfunction
+
+  function automatic bit contains(addr_t prefix, int unsigned len, addr_t address);
+    addr_t mask = len_mask(len);
+    return (prefix & mask) == (address & mask);
+  endfunction
+
+  // Last address of a route, left aligned, with the family's unused low bits
+  // clear.
+  function automatic addr_t route_end(logic family, addr_t prefix, int unsigned len);
+    addr_t last = prefix | ~len_mask(len);
+    return last & len_mask(family_bits(family));
+  endfunction
+
+  function automatic addr_t family_step(logic family);
+    return family ? 128'd1 : (128'd1 << 96);
+  endfunction
+
+  function automatic bit is_tree_route(logic family, int unsigned len);
+    return len >= 1 && len <= (family ? V6_TREE_BITS : V4_BITS);
+  endfunction
+
+  function automatic bit is_ovf_route(logic family, int unsigned len);
+    return family == FAM_V6 && len > V6_TREE_BITS && len <= V6_BITS;
+  endfunction
+
+  function automatic string status_name(int status);
+    case (status)
+      0: return "success";
+      1: return "not found";
+      2: return "cap exceeded";
+      3: return "no space";
+      4: return "tree full";
+      5: return "overflow full";
+      6: return "bad command";
+      7: return "ECC error";
+      8: return "partly applied";
+      9: return "unsupported";
+      default: return $sformatf("code %0d", status);
+    endcase
+  endfunction
+
+  function automatic string answer_str(answer_t answer);
+    return $sformatf("{status %0d, length %0d, next hop 0x%05h}", answer.status, answer.length,
+                     answer.next_hop);
+  endfunction
+
+  function automatic string cmd_str(hem_cmd_t cmd);
+    return $sformatf(
+        "op %0d fam %0d vrf %0d %032h/%0d nh 0x%05h cookie 0x%016h",
+        cmd.opcode,
+        cmd.family,
+        cmd.vrf,
+        cmd.prefix,
+        cmd.len,
+        cmd.next_hop,
+        cmd.cookie
+    );
+  endfunction
+
+  // Longest route among a set of matching routes.
+  function automatic answer_t best_answer(logic [NH_W-1:0] candidates[route_key_t]);
+    answer_t answer;
+    int best = -1;
+    answer = '{status: RSP_MISS, length: '0, next_hop: '0};
+    foreach (candidates[key]) begin
+      int len = int'(key[LEN_W+127:128]);
+      if (len > best) begin
+        best = len;
+        answer.length = LEN_W'(len);
+        answer.next_hop = candidates[key];
+        answer.status = (len == 0) ? RSP_DEFAULT : RSP_HIT;
+      end
+    end
+    if (answer.status == RSP_DEFAULT) answer.length = '0;
+    return answer;
+  endfunction
+
+  // STATISTICS
+  function automatic int percentile(int values[$], int unsigned pct);
+    int sorted[$];
+    int index;
+    if (values.size() == 0) return -1;
+    sorted = values;
+    sorted.sort();
+    index = (sorted.size() * pct + 99) / 100 - 1;
+    if (index < 0) index = 0;
+    return sorted[index];
+  endfunction
+
+  // ROUTE TABLE OF ONE VRF AND FAMILY
+  class hem_ref_table;
+    logic family;
+    logic [NH_W-1:0] routes[route_key_t];
+    bit multi_node;  // may hold more than one node, so status 9 is possible
+
+    function new(logic table_family);
+      family = table_family;
+    endfunction
+
+    function automatic route_key_t key_of(addr_t prefix, int unsigned len);
+      return {LEN_W'(len), prefix & len_mask(len)};
+    endfunction
+
+    function automatic void matching(addr_t address, ref logic [NH_W-1:0] found[route_key_t]);
+      foreach (routes[key]) begin
+        if (contains(key[127:0], int'(key[LEN_W+127:128]), address)) found[key] = routes[key];
+      end
+    endfunction
+
+    // Tree entries: one start entry per tree route and one shared boundary
+    // entry per distinct end plus one, none for a route ending at all ones.
+    // An extra route may be counted as if it were inserted.
+    function automatic int unsigned tree_entries(bit with_extra = 1'b0, route_key_t extra = '0);
+      bit boundaries[addr_t];
+      bit starts[route_key_t];
+      route_key_t keys[$];
+      foreach (routes[key]) keys.push_back(key);
+      if (with_extra) keys.push_back(extra);
+      foreach (keys[i]) begin
+        int unsigned len = int'(keys[i][LEN_W+127:128]);
+        addr_t last;
+        if (!is_tree_route(family, len)) continue;
+        starts[keys[i]] = 1'b1;
+        last = route_end(family, keys[i][127:0], len);
+        if (last != len_mask(family_bits(family))) boundaries[last+family_step(family)] = 1'b1;
+      end
+      return starts.num() + boundaries.num();
+    endfunction
+  endclass
+
+  // HOST MEMORY EVENTS
+  typedef enum int {
+    EV_READ_ADDR,   // read address accepted
+    EV_READ_DONE,   // last read beat delivered
+    EV_WRITE,       // write beat stored
+    EV_WRITE_ERROR  // write beat answered with an error and not stored
+  } mem_event_kind_e;
+
+  typedef struct {
+    mem_event_kind_e kind;
+    logic [63:0]     addr;
+    int unsigned     beats;
+    logic [1:0]      resp;
+    longint unsigned cycle;
+    logic [127:0]    data;
+    logic [15:0]     strb;
+  } mem_event_t;
+
+  // COMMAND AND LOOKUP RECORDS
+  class hem_ref_cmd;
+    int unsigned index;  // command ring index
+    hem_cmd_t cmd;
+    longint unsigned doorbell_cycle;
+    longint unsigned data_cycle;  // read data delivered
+    longint unsigned done_cycle;  // completion stored in host memory
+    bit rung;
+    bit fetched;
+    bit read_ok;
+    int status;
+
+    function new(int unsigned ring_index, hem_cmd_t command);
+      index = ring_index;
+      cmd   = command;
+    endfunction
+  endclass
+
+  class hem_ref_lookup;
+    hem_req_t req;
+    longint unsigned accept_cycle;
+    answer_t answers[$];
+
+    function new(hem_req_t request, longint unsigned cycle);
+      req = request;
+      accept_cycle = cycle;
+    endfunction
+
+    function automatic bit allows(answer_t answer);
+      foreach (answers[i]) if (answers[i] == answer) return 1'b1;
+      return 1'b0;
+    endfunction
+
+    function automatic string expected_str();
+      string text = "";
+      foreach (answers[i]) text = {text, (i == 0) ? "" : " or ", answer_str(answers[i])};
+      return text;
+    endfunction
+  endclass
+
+  // MODEL
+  class hem_ref_model;
+    int unsigned num_vrfs;
+    int unsigned ovf_capacity;
+    int unsigned tree_node_entries[2];  // entries that fit one node, per family
+
+    hem_ref_table tables[int];
+    int unsigned partition_of[];
+    int unsigned ovf_used;
+    int unsigned route_count[int];
+    int unsigned unsupported_count;
+
+    function new(hem_cfg_t cfg);
+      num_vrfs = cfg.vrfs;
+      ovf_capacity = cfg.ovf_entries;
+      tree_node_entries[0] = cfg.fanout4 - 1;
+      tree_node_entries[1] = cfg.fanout6 - 1;
+      clear();
+    endfunction
+
+    // State after reset and init.
+    function automatic void clear();
+      tables.delete();
+      route_count.delete();
+      partition_of = new[num_vrfs];
+      foreach (partition_of[v]) partition_of[v] = 0;
+      ovf_used = 0;
+    endfunction
+
+    function automatic int table_id(int unsigned vrf, logic family);
+      return int'(vrf) * 2 + int'(family);
+    endfunction
+
+    function automatic hem_ref_table get_table(int unsigned vrf, logic family);
+      int id = table_id(vrf, family);
+      if (!tables.exists(id)) tables[id] = new(family);
+      return tables[id];
+    endfunction
+
+    function automatic bit vrf_empty(int unsigned vrf);
+      return !route_count.exists(int'(vrf)) || route_count[int'(vrf)] == 0;
+    endfunction
+
+    function automatic bit route_exists(int unsigned vrf, logic family, addr_t prefix,
+                                        int unsigned len);
+      hem_ref_table t;
+      if (!tables.exists(table_id(vrf, family))) return 1'b0;
+      t = tables[table_id(vrf, family)];
+      return t.routes.exists(t.key_of(prefix, len));
+    endfunction
+
+    // LOOKUP
+    function automatic answer_t lookup(int unsigned vrf, logic family, logic [KEY_W-1:0] key);
+      logic [NH_W-1:0] found[route_key_t];
+      if (vrf >= num_vrfs || !tables.exists(table_id(vrf, family))) return '0;
+      tables[table_id(vrf, family)].matching(to_addr(family, key), found);
+      return best_answer(found);
+    endfunction
+
+    // Answers a lookup may give while the listed commands of its VRF and
+    // family are in progress: the committed table with any subset of them
+    // applied in order, because each may still end refused or unsupported.
+    // Past six relevant commands only their prefixes in order are taken.
+    function automatic void answer_set(int unsigned vrf, logic family, logic [KEY_W-1:0] key,
+                                       hem_cmd_t pending[$], ref answer_t answers[$]);
+      logic [NH_W-1:0] base[route_key_t];
+      hem_cmd_t relevant[$];
+      addr_t address = to_addr(family, key);
+      int unsigned combos;
+
+      answers.delete();
+      if (vrf >= num_vrfs) begin
+        answers.push_back('0);
+        return;
+      end
+      if (tables.exists(table_id(vrf, family))) begin
+        tables[table_id(vrf, family)].matching(address, base);
+      end
+
+      foreach (pending[i]) begin
+        if (contains(to_addr(family, pending[i].prefix), int'(pending[i].len), address)) begin
+          relevant.push_back(pending[i]);
+        end
+      end
+
+      combos = (relevant.size() <= 6) ? (1 << relevant.size()) : relevant.size() + 1;
+      for (int unsigned c = 0; c < combos; c++) begin
+        logic [NH_W-1:0] trial[route_key_t];
+        answer_t answer;
+        bit seen = 1'b0;
+        trial = base;
+        foreach (relevant[i]) begin
+          bit chosen = (relevant.size() <= 6) ? c[i] : (i < c);
+          route_key_t key_i;
+          if (!chosen) continue;
+          key_i = {
+            relevant[i].len, to_addr(family, relevant[i].prefix) & len_mask(int'(relevant[i].len))
+          };
+          if (relevant[i].opcode == OP_INSERT) trial[key_i] = relevant[i].next_hop;
+          else if (trial.exists(key_i)) trial.delete(key_i);
+        end
+        answer = best_answer(trial);
+        foreach (answers[j]) if (answers[j] == answer) seen = 1'b1;
+        if (!seen) answers.push_back(answer);
+      end
+    endfunction
+
+    // COMMANDS
+    // True when a command could change its table if it succeeded.
+    function automatic bit may_change(int unsigned partition, hem_cmd_t cmd);
+      return predict_bad(partition, cmd) == 0;
+    endfunction
+
+    function automatic int predict_bad(int unsigned partition, hem_cmd_t cmd);
+      if (cmd.opcode != OP_INSERT && cmd.opcode != OP_DELETE) return ST_BAD_CMD;
+      if (cmd.len > family_bits(cmd.family)) return ST_BAD_CMD;
+      if (cmd.vrf >= num_vrfs) return ST_BAD_CMD;
+      if (partition_of[cmd.vrf] != partition) return ST_BAD_CMD;
+      return 0;
+    endfunction
+
+    // Status the specification gives for the command against the committed
+    // table.
+    function automatic int predict(int unsigned partition, hem_cmd_t cmd);
+      addr_t prefix = to_addr(cmd.family, cmd.prefix);
+      bit present;
+      int bad = predict_bad(partition, cmd);
+      if (bad != 0) return bad;
+      present = route_exists(int'(cmd.vrf), cmd.family, prefix, int'(cmd.len));
+      if (cmd.opcode == OP_DELETE) return present ? ST_SUCCESS : ST_NOT_FOUND;
+      if (present) return ST_SUCCESS;
+      if (is_ovf_route(cmd.family, int'(cmd.len)) && ovf_used >= ovf_capacity) return ST_OVF_FULL;
+      return ST_SUCCESS;
+    endfunction
+
+    // Status 9 is possible only for a tree insert or delete on a table that
+    // may hold several nodes or would need a split to take the insert. A
+    // table kept within one root node never needs a split, merge or borrow.
+    function automatic bit may_be_unsupported(hem_cmd_t cmd);
+      hem_ref_table t;
+      int unsigned  after;
+      if (!is_tree_route(cmd.family, int'(cmd.len))) return 1'b0;
+      t = get_table(int'(cmd.vrf), cmd.family);
+      if (t.multi_node) return 1'b1;
+      if (cmd.opcode == OP_INSERT) begin
+        after = t.tree_entries(1'b1, t.key_of(to_addr(cmd.family, cmd.prefix), int'(cmd.len)));
+      end else begin
+        after = t.tree_entries();
+      end
+      return after > tree_node_entries[cmd.family];
+    endfunction
+
+    // Checks a completion status and applies the command when it took
+    // effect. Returns an empty string when the status is acceptable.
+    function automatic string complete(int unsigned partition, hem_cmd_t cmd, int status);
+      int expected = predict(partition, cmd);
+      hem_ref_table t;
+      route_key_t key;
+      if (status == ST_UNSUPPORTED && expected == ST_SUCCESS && may_be_unsupported(cmd)) begin
+        unsupported_count++;
+        return "";
+      end
+      if (status != expected) begin
+        return $sformatf(
+            "status %0d (%s), expected %0d (%s)",
+            status,
+            status_name(
+                status
+            ),
+            expected,
+            status_name(
+                expected
+            )
+        );
+      end
+      if (status != ST_SUCCESS) return "";
+
+      t   = get_table(int'(cmd.vrf), cmd.family);
+      key = t.key_of(to_addr(cmd.family, cmd.prefix), int'(cmd.len));
+      if (cmd.opcode == OP_INSERT) begin
+        if (!t.routes.exists(key)) begin
+          route_count[int'(cmd.vrf)] = vrf_empty(int'(cmd.vrf)) ? 1 :
+              route_count[int'(cmd.vrf)] + 1;
+          if (is_ovf_route(cmd.family, int'(cmd.len))) ovf_used++;
+        end
+        t.routes[key] = cmd.next_hop;
+        if (t.tree_entries() > tree_node_entries[cmd.family]) t.multi_node = 1'b1;
+      end else begin
+        t.routes.delete(key);
+        route_count[int'(cmd.vrf)]--;
+        if (is_ovf_route(cmd.family, int'(cmd.len))) ovf_used--;
+      end
+      return "";
+    endfunction
+
+    // PARTITION MAP
+    // The testbench adds the rule on queued and running commands, which it
+    // tracks itself.
+    function automatic bit map_write(int unsigned vrf, int unsigned partition, bit busy);
+      if (vrf >= num_vrfs) return 1'b0;
+      if (!vrf_empty(vrf) || busy) return 1'b0;
+      partition_of[vrf] = partition;
+      return 1'b1;
+    endfunction
+  endclass
+
+endpackage
