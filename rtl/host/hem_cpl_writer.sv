@@ -106,7 +106,9 @@ module hem_cpl_writer
 
   // RING SPACE
   // Free places are the ring's free entries not yet claimed by buffered
-  // completions, and never more than the buffer can still take.
+  // completions, and never more than the buffer can still take. The write in
+  // flight is counted as produced because the host can see it, and move
+  // CPL_CONS past prod_q, before its response returns.
   logic [P-1:0][RING_IDX_W-1:0] prod_q;
   logic [P-1:0]                 phase_q;
   logic [P-1:0]                 busy_q;
@@ -119,13 +121,15 @@ module hem_cpl_writer
       logic [RING_IDX_W-1:0] used;
       logic [RING_IDX_W-1:0] ring_free;
       logic [RING_IDX_W-1:0] buffered;
+      logic [RING_IDX_W-1:0] unwritten;
       logic [RING_IDX_W-1:0] unclaimed;
       logic [RING_IDX_W-1:0] buffer_free;
       mask          = ring_mask(ring_cfg_i[p].cpl_size_log2);
-      used          = (prod_q[p] - ring_cfg_i[p].cpl_cons) & mask;
+      used          = (prod_q[p] + RING_IDX_W'(busy_q[p]) - ring_cfg_i[p].cpl_cons) & mask;
       ring_free     = mask - used;
       buffered      = RING_IDX_W'(buf_count[p]);
-      unclaimed     = (ring_free > buffered) ? ring_free - buffered : '0;
+      unwritten     = buffered - RING_IDX_W'(busy_q[p]);
+      unclaimed     = (ring_free > unwritten) ? ring_free - unwritten : '0;
       buffer_free   = RING_IDX_W'(BUF_DEPTH) - buffered;
       cpl_free_o[p] = (unclaimed < buffer_free) ? unclaimed : buffer_free;
       ring_room[p]  = (((prod_q[p] + 1'b1) ^ ring_cfg_i[p].cpl_cons) & mask) != '0;
