@@ -45,14 +45,21 @@ module hem_lane_ingress
   logic              acc_family_q;
   logic [ KEY_W-1:0] acc_key_q;
   logic [CODE_W-1:0] acc_code_q;
+  logic [WAVE_ID_W-1:0] acc_wave_q;
 
+  // The bubble keeps its wave id whether or not it carries a probe, so that
+  // maintenance reads along it can be told apart.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       acc_valid_q <= 1'b0;
       acc_probe_q <= 1'b0;
+      acc_wave_q  <= '0;
     end else begin
       acc_valid_q <= accept;
       acc_probe_q <= take_probe;
+      if (slot_i == '0) begin
+        acc_wave_q <= probe_i.wave;
+      end
     end
   end
 
@@ -118,14 +125,17 @@ module hem_lane_ingress
   logic              wait_family_q;
   logic [ADDR_W-1:0] wait_key_q;
   logic [CODE_W-1:0] wait_code_q;
+  logic [WAVE_ID_W-1:0] wait_wave_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wait_valid_q <= 1'b0;
       wait_probe_q <= 1'b0;
+      wait_wave_q  <= '0;
     end else begin
       wait_valid_q <= acc_valid_q;
       wait_probe_q <= acc_probe_q;
+      wait_wave_q  <= acc_wave_q;
     end
   end
 
@@ -157,6 +167,7 @@ module hem_lane_ingress
 
   always_comb begin
     pipe_next = '0;
+    pipe_next.wave = wait_wave_q;
     if (wait_any) begin
       pipe_next.valid      = wait_valid_q;
       pipe_next.probe      = wait_probe_q;
@@ -179,7 +190,12 @@ module hem_lane_ingress
     end else begin
       pipe_o     <= pipe_next;
       tag_o      <= wait_any ? wait_tag_q : '0;
-      tap_root_o <= '{valid: wait_probe_q, root: wait_probe_q ? root_rdata : '0};
+      tap_root_o <= '{
+          valid: wait_probe_q,
+          wave: wait_wave_q,
+          ecc: ECC_CLEAN,
+          root: wait_probe_q ? root_rdata : '0
+      };
     end
   end
 

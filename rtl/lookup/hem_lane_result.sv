@@ -70,6 +70,7 @@ module hem_lane_result
   // PROBE RESPONSE
   assign probe_rsp_o = '{
           valid: pipe_i.probe,
+          wave: pipe_i.wave,
           root_valid: pipe_i.root_valid,
           cand_valid: pipe_i.cand_valid,
           cand: pipe_i.cand,
@@ -117,6 +118,8 @@ module hem_lane_result
   // the engine has every tap of a wave by the wave's last cycle.
   assign tap_default_o = '{
           valid: pipe_i.probe,
+          wave: pipe_i.wave,
+          ecc: ECC_CLEAN,
           dflt: pipe_i.probe && 32'(pipe_i.vrf) < CFG.vrfs ? dflt_rdata : '0
       };
 

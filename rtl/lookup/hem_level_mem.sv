@@ -84,6 +84,21 @@ module hem_level_mem
   end
 
 
+  // TESTBENCH VIEW
+  // A copy of every written node, read by the testbench's structural checks
+  // through the hierarchy. Macro tiles are not read back.
+`ifndef SYNTHESIS
+  /* verilator lint_off UNUSEDSIGNAL */
+  hem_node_t mirror[DEPTH];
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_ff @(posedge clk) begin
+    if (en_i && write_i) begin
+      mirror[addr_i[RAM_ADDR_W-1:0]] <= node_i;
+    end
+  end
+`endif
+
   // ASSERTIONS
 `ifndef SYNTHESIS
   initial begin

@@ -116,7 +116,13 @@ module hem_level_stage
   end
 
   for (genvar f = 0; f < FAMILIES; f++) begin : g_tap
-    assign tap_o[f] = '{valid: tap_q2[f], ptr: tap_ptr_q2[f], node: node_q2[f]};
+    assign tap_o[f] = '{
+            valid: tap_q2[f],
+            wave: pipe_q2.wave,
+            ecc: ECC_CLEAN,
+            ptr: tap_ptr_q2[f],
+            node: node_q2[f]
+        };
   end
 
   // COMPARE AND SELECT

@@ -173,6 +173,7 @@ module hem_ovf_table
     probe_rsp_o = '0;
     if (probe_out.valid) begin
       probe_rsp_o.valid = 1'b1;
+      probe_rsp_o.wave  = probe_out.wave;
       probe_rsp_o.hit   = port_result[0].hit;
       if (port_result[0].hit) begin
         probe_rsp_o.index = port_index[0];

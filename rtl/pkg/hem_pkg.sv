@@ -22,6 +22,7 @@ package hem_pkg;
   localparam int unsigned STATUS_W = 8;
   localparam int unsigned FRAMES_W = 8;  // engine frames charged for one step
   localparam int unsigned WEIGHT_W = 8;
+  localparam int unsigned WAVE_ID_W = 2;  // tells apart the waves in flight
 
   // FAMILIES
   localparam logic FAM_V4 = 1'b0;
@@ -233,6 +234,13 @@ package hem_pkg;
     return rank;
   endfunction
 
+  // Outcome of the SECDED check of one stored word.
+  typedef enum logic [1:0] {
+    ECC_CLEAN         = 2'd0,
+    ECC_CORRECTED     = 2'd1,
+    ECC_UNCORRECTABLE = 2'd2
+  } hem_ecc_e;
+
   // ROOT, DEFAULT AND OVERFLOW RECORDS
   typedef struct packed {
     logic               valid;
@@ -288,6 +296,7 @@ package hem_pkg;
   typedef struct packed {
     logic               valid;  // lookup
     logic               probe;
+    logic [WAVE_ID_W-1:0] wave;  // wave of the bubble, kept with or without a probe
     logic [VRF_W-1:0]   vrf;
     logic               family;
     logic [ADDR_W-1:0]  key;  // tree key, right aligned
@@ -337,25 +346,35 @@ package hem_pkg;
     hem_ovf_entry_t       entry;
   } hem_mnt_ovf_t;
 
+  // A tap shows a word read by a probe or a maintenance read, after
+  // correction, with the wave of the bubble that read it.
   typedef struct packed {
-    logic             valid;
-    logic [PTR_W-1:0] ptr;
-    hem_node_t        node;
+    logic                 valid;
+    logic [WAVE_ID_W-1:0] wave;
+    hem_ecc_e             ecc;
+    logic [PTR_W-1:0]     ptr;
+    hem_node_t            node;
   } hem_tap_node_t;
 
   typedef struct packed {
-    logic      valid;
-    hem_root_t root;
+    logic                 valid;
+    logic [WAVE_ID_W-1:0] wave;
+    hem_ecc_e             ecc;
+    hem_root_t            root;
   } hem_tap_root_t;
 
   typedef struct packed {
-    logic         valid;
-    hem_default_t dflt;
+    logic                 valid;
+    logic [WAVE_ID_W-1:0] wave;
+    hem_ecc_e             ecc;
+    hem_default_t         dflt;
   } hem_tap_default_t;
 
-  // Probe injected in the bubble of slot 0, one per lane.
+  // Probe injected in the bubble of slot 0, one per lane. The wave is given
+  // in every slot-0 cycle, with or without a probe.
   typedef struct packed {
     logic              valid;
+    logic [WAVE_ID_W-1:0] wave;
     logic [VRF_W-1:0]  vrf;
     logic              family;
     logic [KEY_W-1:0]  key;  // same alignment as a request key
@@ -365,6 +384,7 @@ package hem_pkg;
   // Probe leaving the last stage: the greatest entry not above its key.
   typedef struct packed {
     logic       valid;
+    logic [WAVE_ID_W-1:0] wave;
     logic       root_valid;
     logic       cand_valid;
     hem_value_t cand;
@@ -374,6 +394,7 @@ package hem_pkg;
   // Exact-match search of the overflow table in the bubble.
   typedef struct packed {
     logic             valid;
+    logic [WAVE_ID_W-1:0] wave;
     logic [VRF_W-1:0] vrf;
     logic [KEY_W-1:0] prefix;
     logic [LEN_W-1:0] len;
@@ -381,6 +402,7 @@ package hem_pkg;
 
   typedef struct packed {
     logic                 valid;
+    logic [WAVE_ID_W-1:0] wave;
     logic                 hit;
     logic [OVF_IDX_W-1:0] index;
     hem_ovf_entry_t       entry;
@@ -495,10 +517,14 @@ package hem_pkg;
     hem_status_e         status;
   } hem_cpl_req_t;
 
-  // Admission asks for every word a command can need, per class, at once.
+  // Admission asks for every word a command will pop, per class, at once.
+  // Of those, shadow words replace words that the same command unlinks. They
+  // are not charged to the partition and may come from the maintenance
+  // reserve, which no other request can reach.
   typedef struct packed {
     logic [PART_W-1:0]               partition;
     logic [NUM_CLASSES-1:0][2:0]     count;
+    logic [NUM_CLASSES-1:0][2:0]     shadow;  // at most count
   } hem_adm_req_t;
 
   typedef struct packed {

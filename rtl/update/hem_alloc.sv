@@ -516,7 +516,7 @@ module hem_alloc
 
   // Partition bits above the usage table index are only checked below.
   logic unused_release_partition;
-  assign unused_release_partition = ^rel_write_part_q;
+  assign unused_release_partition = ^{rel_write_part_q, admission_q.shadow};
 
   // ASSERTIONS
   // The lint reads the reset in disable iff as a synchronous use of rst_n.

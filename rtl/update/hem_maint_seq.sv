@@ -106,10 +106,24 @@ module hem_maint_seq
 
   assign wave_done_o = done_q;
 
+  // WAVE ID
+  // Every slot-0 bubble is numbered, whether or not it takes a wave, and the
+  // lanes mark their taps with it.
+  logic [WAVE_ID_W-1:0] wave_id_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wave_id_q <= '0;
+    end else if (slot_i == '0) begin
+      wave_id_q <= wave_id_q + 1'b1;
+    end
+  end
+
   always_comb begin
     probe_o = wave_i.probe;
     for (int unsigned lane = 0; lane < 2; lane++) begin
       probe_o[lane].valid = wave_i.probe[lane].valid && accept;
+      probe_o[lane].wave  = wave_id_q;
     end
   end
 
@@ -121,6 +135,7 @@ module hem_maint_seq
     if (accept) begin
       held_q <= wave_i.ops;
       held_ovf_probe_q <= wave_i.ovf_probe;
+      held_ovf_probe_q.wave <= wave_id_q;
     end
   end
 

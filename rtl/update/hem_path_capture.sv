@@ -188,7 +188,8 @@ module hem_path_capture
   end
 
   logic unused_tap;
-  assign unused_tap = leaf_word.valid;
+  assign unused_tap = ^{leaf_word.valid, leaf_word.wave, leaf_word.ecc, tap_root_i.wave,
+                        tap_root_i.ecc, tap_default_i.wave, tap_default_i.ecc};
 
   // ASSERTIONS
   // Lint reads the reset in disable iff as a synchronous use of rst_n.

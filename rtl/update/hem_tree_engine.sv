@@ -255,7 +255,7 @@ module hem_tree_engine
 
   // The entry is rewritten from the command, so only hit and index are kept.
   logic unused_ovf;
-  assign unused_ovf = ^{ovf_rsp_q.valid, ovf_rsp_q.entry};
+  assign unused_ovf = ^{ovf_rsp_q.valid, ovf_rsp_q.wave, ovf_rsp_q.entry};
 
   // LEAF EDIT
   // The edit starts in the cycle of lane 0's leaf tap, so that it is done

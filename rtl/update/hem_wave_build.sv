@@ -57,12 +57,13 @@ module hem_wave_build
       // Lane 1 repeats lane 0's probe when the route ends at the top of
       // the address space.
       if (default_i) begin
-        wave_o.probe[0] = '{valid: 1'b1, vrf: vrf_i, family: family_i, key: '0, code: '0};
+        wave_o.probe[0] = '{valid: 1'b1, wave: '0, vrf: vrf_i, family: family_i, key: '0, code: '0};
       end else if (overflow_i) begin
-        wave_o.ovf_probe = '{valid: 1'b1, vrf: vrf_i, prefix: ovf_prefix_i, len: len_i};
+        wave_o.ovf_probe = '{valid: 1'b1, wave: '0, vrf: vrf_i, prefix: ovf_prefix_i, len: len_i};
       end else begin
         wave_o.probe[0] = '{
             valid: 1'b1,
+            wave: '0,
             vrf: vrf_i,
             family: family_i,
             key: start_key,
@@ -70,6 +71,7 @@ module hem_wave_build
         };
         wave_o.probe[1] = '{
             valid: 1'b1,
+            wave: '0,
             vrf: vrf_i,
             family: family_i,
             key: bound_key,

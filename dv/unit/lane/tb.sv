@@ -391,7 +391,7 @@ module tb
       for (int unsigned s = 32'(root.stage); s < CFG.stages; s++) begin
         node = model_node[p.family][s][ptr];
         expect_node_tap[p.family][s].push_back(
-            '{due: wave + PROBE_CYCLE, tap: '{valid: 1'b1, ptr: PTR_W'(ptr), node: node}});
+            '{due: wave + PROBE_CYCLE, tap: '{valid: 1'b1, wave: '0, ecc: ECC_CLEAN, ptr: PTR_W'(ptr), node: node}});
         rank = node_rank(node, key, p.code);
         ptr  = 32'(node.children[rank]);
       end
@@ -449,7 +449,7 @@ module tb
         sched_node[f][s][wave+off_stage(s)] = '{op: MNT_READ, addr: PTR_W'(ptr),
                                                 node: hem_node_t'({$urandom, $urandom})};
         expect_node_tap[f][s].push_back('{due: wave + PROBE_CYCLE,
-                                        tap: '{valid: 1'b1, ptr: PTR_W'(ptr), node: node}});
+                                        tap: '{valid: 1'b1, wave: '0, ecc: ECC_CLEAN, ptr: PTR_W'(ptr), node: node}});
       end
     end
     waves_mnt++;

@@ -218,6 +218,8 @@ module tb
         if (busy && rec.probe) begin
           expect_tap[f][cycle+TAP_DELAY] = '{
               valid: 1'b1,
+              wave: rec.wave,
+              ecc: ECC_CLEAN,
               ptr: rec.ptr,
               node: stored_view(1'(f), model_mem[f][32'(rec.ptr)])
           };
@@ -228,6 +230,8 @@ module tb
           mnt[f] = '{op: MNT_READ, addr: PTR_W'(addr), node: hem_node_t'({$urandom, $urandom})};
           expect_tap[f][cycle+TAP_DELAY] = '{
               valid: 1'b1,
+              wave: rec.wave,
+              ecc: ECC_CLEAN,
               ptr: PTR_W'(addr),
               node: stored_view(1'(f), model_mem[f][addr])
           };

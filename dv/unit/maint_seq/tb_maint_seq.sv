@@ -338,7 +338,10 @@ module tb;
     end
 
     if (wave_active && cycle == wave_start + OFF_OVF && wave_held.ovf_probe.valid) begin
-      check(ovf_probe == wave_held.ovf_probe, "overflow probe");
+      hem_ovf_probe_t expect_ovf;
+      expect_ovf = wave_held.ovf_probe;
+      expect_ovf.wave = ovf_probe.wave;
+      check(ovf_probe == expect_ovf, "overflow probe");
     end else begin
       check(!ovf_probe.valid, "overflow probe outside its slot");
     end
@@ -358,7 +361,10 @@ module tb;
           "wave ready %0b, expected %0b (slot %0d)", wave_ready, eligible, slot));
     for (int lane = 0; lane < 2; lane++) begin
       if (wave_valid && wave_ready) begin
-        check(probe[lane] == wave.probe[lane], $sformatf("lane %0d probe at accept", lane));
+        hem_probe_t seen;
+        seen = probe[lane];
+        seen.wave = wave.probe[lane].wave;
+        check(seen == wave.probe[lane], $sformatf("lane %0d probe at accept", lane));
       end else begin
         check(!probe[lane].valid, $sformatf("lane %0d probe outside an accept", lane));
       end

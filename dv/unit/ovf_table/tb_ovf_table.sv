@@ -212,7 +212,7 @@ module tb;
     int pick;
     int bit_index;
     pick = ($urandom_range(1) == 0) ? focus : int'($urandom_range(N - 1));
-    p = '{valid: 1'b1, vrf: ref_vrf[pick], prefix: ref_prefix[pick], len: ref_len[pick]};
+    p = '{valid: 1'b1, wave: '0, vrf: ref_vrf[pick], prefix: ref_prefix[pick], len: ref_len[pick]};
     case ($urandom_range(
         5
     ))

@@ -1263,7 +1263,7 @@ package tb_tree_engine_env_pkg;
         if (!probe_live[lane]) continue;
         probe_root[lane] = root_read(probe.family, probe.vrf);
         probe_ptr[lane] = probe_root[lane].ptr;
-        drv_tap_root[lane] = '{valid: 1'b1, root: probe_root[lane]};
+        drv_tap_root[lane] = '{valid: 1'b1, wave: '0, ecc: ECC_CLEAN, root: probe_root[lane]};
       end
     end
     if (k == OFF_OVF && wave_cur.ovf_probe.valid) ovf_probe_search(wave_cur.ovf_probe);
@@ -1294,6 +1294,8 @@ package tb_tree_engine_env_pkg;
         node = node_read(probe.family, stage, probe_ptr[lane]);
         drv_tap_node[lane][probe.family][stage] = '{
             valid: 1'b1,
+            wave: '0,
+            ecc: ECC_CLEAN,
             ptr: probe_ptr[lane],
             node: node
         };
@@ -1326,6 +1328,8 @@ package tb_tree_engine_env_pkg;
           for (int lane = 0; lane < 2; lane++) begin
             drv_tap_node[lane][wave_cur.ops[i].family][stage] = '{
                 valid: 1'b1,
+                wave: '0,
+                ecc: ECC_CLEAN,
                 ptr: wave_cur.ops[i].addr,
                 node: node
             };
@@ -1339,7 +1343,7 @@ package tb_tree_engine_env_pkg;
       for (int lane = 0; lane < 2; lane++) begin
         probe = wave_cur.probe[lane];
         if (!probe_live[lane]) continue;
-        drv_tap_default[lane] = '{valid: 1'b1, dflt: default_read(probe.family, probe.vrf)};
+        drv_tap_default[lane] = '{valid: 1'b1, wave: '0, ecc: ECC_CLEAN, dflt: default_read(probe.family, probe.vrf)};
       end
       foreach (wave_cur.ops[i])
       if (wave_cur.ops[i].target == TGT_DEFAULT) apply_op(wave_cur.ops[i]);
@@ -1352,6 +1356,7 @@ package tb_tree_engine_env_pkg;
         if (!probe_live[lane]) continue;
         drv_probe_rsp[lane] = '{
             valid: 1'b1,
+            wave: '0,
             root_valid: probe_root[lane].valid,
             cand_valid: probe_cand_valid[lane],
             cand: probe_cand[lane],
