@@ -200,6 +200,21 @@ module hem_lane_ingress
   end
 
 
+  // TESTBENCH VIEW
+  // Every written root record at {family, vrf}, read by the testbench's
+  // structural checks through the hierarchy.
+`ifndef SYNTHESIS
+  /* verilator lint_off UNUSEDSIGNAL */
+  hem_root_t root_mirror[2**TABLE_ADDR_W];
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_ff @(posedge clk) begin
+    if (root_mnt_write) begin
+      root_mirror[root_addr] <= mnt_root_i.root;
+    end
+  end
+`endif
+
   // ASSERTIONS
   // The reset in disable iff looks like a synchronous use of rst_n to lint.
   // verilator lint_off SYNCASYNCNET
