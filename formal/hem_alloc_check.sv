@@ -22,13 +22,16 @@ module hem_alloc_check
     input logic                         pop_done_o,
     input logic         [    PTR_W-1:0] pop_ptr_o,
     input logic                         free_valid_i,
+    input logic                         free_ready_o,
     input hem_free_t                    free_i,
     // allocator internals
     input logic                         release_i,            // word enters its free list
     input logic         [  CLASS_W-1:0] release_class_i,
     input logic         [CFG.ptr_w-1:0] release_ptr_i,
     input logic         [   LIST_W-1:0] free_count_i    [C],
-    input logic         [         31:0] deferred_count_i      // queue, head and release stage
+    input logic         [         31:0] deferred_count_i,     // queue, head and release stage
+    input logic         [C-1:0][     1:0] borrowed_i,  // reserve words lent to shadow words
+    input logic         [C-1:0][LIST_W-1:0] promised_i
 );
 
   // CLASS GEOMETRY
@@ -44,6 +47,11 @@ module hem_alloc_check
     ) ? depth(
         CFG, FAM_V4, class_id - MAX_STAGES
     ) : 0;
+  endfunction
+
+  // Two words of every tree class are kept for shadow words.
+  function automatic int unsigned class_reserve(int unsigned class_id);
+    return (class_id != CLASS_OVF && class_depth(class_id) != 0) ? 2 : 0;
   endfunction
 
   function automatic int unsigned deepest();
@@ -100,7 +108,7 @@ module hem_alloc_check
       if (pop_done_o) begin
         owner_q[pop_class_q[1]][pop_word] <= OWN_TREE;
       end
-      if (free_valid_i) begin
+      if (free_valid_i && free_ready_o) begin
         owner_q[free_i.class_id][free_word] <= OWN_DEFERRED;
       end
       if (release_i) begin
@@ -189,6 +197,7 @@ module hem_alloc_check
   logic pop_ok;
   logic release_ok;
   logic [C-1:0] count_ok;
+  logic [C-1:0] floor_ok;
 
   assign pop_ok = !pop_done_o || (pop_in_range && owner_q[pop_class_q[1]][pop_word] == OWN_FREE);
   assign release_ok = !release_i || (32'(release_ptr_i) < class_depth(
@@ -198,6 +207,8 @@ module hem_alloc_check
   always_comb begin
     for (int unsigned c = 0; c < C; c++) begin
       count_ok[c] = !init_done_o || cnt_t'(free_count_i[c]) + in_flight[c] == free_words[c];
+      floor_ok[c] = !init_done_o || 32'(free_count_i[c]) + 32'(borrowed_i[c])
+          >= 32'(promised_i[c]) + class_reserve(c);
     end
   end
 
@@ -236,6 +247,10 @@ module hem_alloc_check
   // The free lists and the deferred queue hold exactly the shadow's words
   assert property (@(posedge clk) !rst_n || count_ok == '1)
   else $error("hem_alloc_check: free list length differs from its free words (%b)", count_ok);
+
+  // The reserve is a floor on the free list, less the words lent to shadow words
+  assert property (@(posedge clk) !rst_n || floor_ok == '1)
+  else $error("hem_alloc_check: free list below its promise and reserve (%b)", floor_ok);
 
   assert property (@(posedge clk) !rst_n || !init_done_o || deferred_count_i == 32'(deferred_words))
   else

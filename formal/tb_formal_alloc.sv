@@ -16,10 +16,8 @@ module tb_formal_alloc
     input hem_free_t                  free_i
 );
 
-  // The deferred queue holds 32 words and the proof size has 40, so frees
-  // stop while it is nearly full. The engine frees at most a few words per
-  // command, far below this.
-  localparam int unsigned DEFER_LIMIT = 30;
+  // Account registers are left at their reset values, which admit every
+  // partition to the whole class. Their rule has its own unit test.
 
   // Admissions ask for words of these classes only: the first IPv6 class,
   // which has a maintenance reserve, and the overflow class, which has none.
@@ -32,6 +30,14 @@ module tb_formal_alloc
   hem_adm_rsp_t adm_rsp_o;
   logic pop_done_o;
   logic [PTR_W-1:0] pop_ptr_o;
+  logic free_ready_o;
+  logic acct_write_done_o;
+  logic acct_write_refused_o;
+  logic [16:0] acct_reservation_o;
+  logic [16:0] acct_cap_o;
+  logic [16:0] acct_used_o;
+  logic [16:0] class_free_o;
+  logic [16:0] class_deferred_o;
 
   hem_alloc #(
       .CFG(CFG)
@@ -49,15 +55,30 @@ module tb_formal_alloc
       .pop_done_o   (pop_done_o),
       .pop_ptr_o    (pop_ptr_o),
       .free_valid_i (free_valid_i),
-      .free_i       (free_i)
+      .free_ready_o (free_ready_o),
+      .free_i       (free_i),
+      .acct_partition_i('0),
+      .acct_class_i('0),
+      .acct_write_valid_i(1'b0),
+      .acct_write_cap_i(1'b0),
+      .acct_write_value_i('0),
+      .acct_write_done_o(acct_write_done_o),
+      .acct_write_refused_o(acct_write_refused_o),
+      .acct_reservation_o(acct_reservation_o),
+      .acct_cap_o(acct_cap_o),
+      .acct_used_o(acct_used_o),
+      .class_free_o(class_free_o),
+      .class_deferred_o(class_deferred_o)
   );
 
   logic [31:0] free_count[C];
   logic [31:0] deferred_count;
+  logic [C-1:0][31:0] promised;
 
   always_comb begin
     for (int unsigned c = 0; c < C; c++) begin
       free_count[c] = 32'(u_dut.free_q[c]);
+      promised[c]   = 32'(u_dut.promised_q[c]);
     end
     deferred_count = 32'(u_dut.stored_q) + 32'(u_dut.head_valid_q) + 32'(u_dut.read_inflight_q)
         + 32'(u_dut.rel_valid_q);
@@ -79,12 +100,15 @@ module tb_formal_alloc
       .pop_done_o      (pop_done_o),
       .pop_ptr_o       (pop_ptr_o),
       .free_valid_i    (free_valid_i),
+      .free_ready_o    (free_ready_o),
       .free_i          (free_i),
       .release_i       (u_dut.any_push),
       .release_class_i (u_dut.rel_class_q),
       .release_ptr_i   (u_dut.rel_ptr_q),
       .free_count_i    (free_count),
-      .deferred_count_i(deferred_count)
+      .deferred_count_i(deferred_count),
+      .borrowed_i      (u_dut.borrowed_q),
+      .promised_i      (promised)
   );
 
   // RESET
@@ -107,7 +131,6 @@ module tb_formal_alloc
     end
     assume (u_check.rule_pop);
     assume (u_check.rule_free);
-    assume (!free_valid_i || 32'(u_check.deferred_words) < DEFER_LIMIT);
   end
 
 endmodule

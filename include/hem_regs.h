@@ -34,6 +34,29 @@
 #define HEM_MAP_PARTITION_MASK     0xFu
 #define HEM_MAP_STATUS_REFUSED     (1u << 1)
 
+/* ACCOUNT REGISTERS */
+#define HEM_ACCT_SELECT            0x040u
+#define HEM_ACCT_RESERVATION       0x044u
+#define HEM_ACCT_CAP               0x048u
+#define HEM_ACCT_USED              0x04Cu
+#define HEM_CLASS_FREE             0x050u
+#define HEM_CLASS_DEFERRED         0x054u
+#define HEM_ACCT_STATUS            0x058u
+
+#define HEM_ACCT_SELECT_PARTITION_MASK  0xFu
+#define HEM_ACCT_SELECT_CLASS_SHIFT     8u
+#define HEM_ACCT_SELECT_CLASS_MASK      (0x1Fu << HEM_ACCT_SELECT_CLASS_SHIFT)
+#define HEM_ACCT_SELECT(p, c) \
+    (((uint32_t)(p) & HEM_ACCT_SELECT_PARTITION_MASK) | \
+     (((uint32_t)(c) << HEM_ACCT_SELECT_CLASS_SHIFT) & HEM_ACCT_SELECT_CLASS_MASK))
+#define HEM_ACCT_VALUE_MASK        0x1FFFFu
+#define HEM_ACCT_STATUS_REFUSED    (1u << 0)
+
+#define HEM_CLASS_IPV6(stage)      ((uint32_t)(stage))
+#define HEM_CLASS_IPV4(stage)      (8u + (uint32_t)(stage))
+#define HEM_CLASS_OVF              16u
+#define HEM_TREE_CLASS_RESERVE     2u
+
 /* PARTITION REGISTERS */
 #define HEM_PART_BASE              0x100u
 #define HEM_PART_STRIDE            0x40u

@@ -8,6 +8,7 @@ module hem_host_regs
     /* verilator lint_off VARHIDDEN */
     parameter int unsigned ADDR_W = 16,
     /* verilator lint_on VARHIDDEN */
+    parameter int unsigned ACCT_W = 17,
     localparam int unsigned P = CFG.partitions
 ) (
     input  logic                                          clk,
@@ -41,6 +42,19 @@ module hem_host_regs
     input  hem_map_rsp_t                                  map_wr_i,
     output hem_map_req_t                                  map_rd_o,
     input  hem_map_rsp_t                                  map_rd_i,
+    output logic             [         7:0]               scrub_period_o,
+    output logic             [  PART_W-1:0]               acct_partition_o,
+    output logic             [ CLASS_W-1:0]               acct_class_o,
+    output logic                                          acct_write_valid_o,
+    output logic                                          acct_write_cap_o,
+    output logic             [        31:0]               acct_write_value_o,
+    input  logic                                          acct_write_done_i,
+    input  logic                                          acct_write_refused_i,
+    input  logic             [ACCT_W-1:0]                 acct_reservation_i,
+    input  logic             [ACCT_W-1:0]                 acct_cap_i,
+    input  logic             [ACCT_W-1:0]                 acct_used_i,
+    input  logic             [ACCT_W-1:0]                 class_free_i,
+    input  logic             [ACCT_W-1:0]                 class_deferred_i,
     output logic                                          irq_o
 );
 
@@ -66,6 +80,16 @@ module hem_host_regs
   localparam logic [GLOBAL_OFF_W-1:0] REG_MAP_PARTITION = 8'h24;
   localparam logic [GLOBAL_OFF_W-1:0] REG_MAP_STATUS = 8'h28;
   localparam logic [GLOBAL_OFF_W-1:0] REG_RING_STOPPED = 8'h2C;
+
+  // ACCOUNT REGISTERS
+  localparam logic [GLOBAL_OFF_W-1:0] REG_ACCT_SELECT = 8'h40;
+  localparam logic [GLOBAL_OFF_W-1:0] REG_ACCT_RESERVATION = 8'h44;
+  localparam logic [GLOBAL_OFF_W-1:0] REG_ACCT_CAP = 8'h48;
+  localparam logic [GLOBAL_OFF_W-1:0] REG_ACCT_USED = 8'h4C;
+  localparam logic [GLOBAL_OFF_W-1:0] REG_CLASS_FREE = 8'h50;
+  localparam logic [GLOBAL_OFF_W-1:0] REG_CLASS_DEFERRED = 8'h54;
+  localparam logic [GLOBAL_OFF_W-1:0] REG_ACCT_STATUS = 8'h58;
+  localparam int unsigned ACCT_CLASS_LSB = 8;
 
   localparam logic [PART_OFF_W-1:0] REG_CMD_BASE_LO = 6'h00;
   localparam logic [PART_OFF_W-1:0] REG_CMD_BASE_HI = 6'h04;
@@ -146,6 +170,10 @@ module hem_host_regs
   decode_t                   write_decode;
   logic                      map_write;
   logic         [ VRF_W-1:0] map_vrf_q;
+  logic                      acct_write;
+  logic                      acct_wr_valid_q;
+  logic                      acct_wr_cap_q;
+  logic         [WORD_W-1:0] acct_wr_value_q;
 
   assign s_axil_awready = open_q && !aw_held_q;
   assign s_axil_wready = open_q && !w_held_q;
@@ -153,9 +181,11 @@ module hem_host_regs
   assign s_axil_bresp = RESP_OKAY;
 
   assign write_decode = decode(aw_addr_q[ADDR_W-1:2]);
-  assign write_go = aw_held_q && w_held_q && !bvalid_q && !map_wr_q.valid;
+  assign write_go = aw_held_q && w_held_q && !bvalid_q && !map_wr_q.valid && !acct_wr_valid_q;
   assign map_write    = write_decode.global_hit && write_decode.global_offset == REG_MAP_PARTITION
       && w_strb_q[0];
+  assign acct_write   = write_decode.global_hit && (write_decode.global_offset == REG_ACCT_RESERVATION
+      || write_decode.global_offset == REG_ACCT_CAP);
   assign write_done = bvalid_q && s_axil_bready;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -192,7 +222,8 @@ module hem_host_regs
         map_wr_q.valid <= 1'b0;
       end
 
-      if ((write_go && !map_write) || (map_wr_q.valid && map_wr_i.valid)) begin
+      if ((write_go && !map_write && !acct_write) || (map_wr_q.valid && map_wr_i.valid)
+          || (acct_wr_valid_q && acct_write_done_i)) begin
         bvalid_q <= 1'b1;
       end else if (write_done) begin
         bvalid_q <= 1'b0;
@@ -201,6 +232,30 @@ module hem_host_regs
   end
 
   assign map_wr_o = map_wr_q;
+
+  // The response to a reservation or cap write waits for the allocator's
+  // answer, which may refuse it.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      acct_wr_valid_q <= 1'b0;
+      acct_wr_cap_q   <= 1'b0;
+      acct_wr_value_q <= '0;
+    end else if (write_go && acct_write) begin
+      acct_wr_valid_q <= 1'b1;
+      acct_wr_cap_q   <= write_decode.global_offset == REG_ACCT_CAP;
+      acct_wr_value_q <= merge_bytes(
+          WORD_W'(write_decode.global_offset == REG_ACCT_CAP ? acct_cap_i : acct_reservation_i),
+          w_data_q,
+          w_strb_q
+      );
+    end else if (acct_write_done_i) begin
+      acct_wr_valid_q <= 1'b0;
+    end
+  end
+
+  assign acct_write_valid_o = acct_wr_valid_q;
+  assign acct_write_cap_o   = acct_wr_cap_q;
+  assign acct_write_value_o = acct_wr_value_q;
 
   // GLOBAL REGISTERS
   logic [   IRQ_W-1:0] irq_status_q;
@@ -214,6 +269,10 @@ module hem_host_regs
   logic [  WORD_W-1:0] global_old;
   logic [  WORD_W-1:0] global_new;
   logic                map_answer;
+  logic                acct_answer;
+  logic [  PART_W-1:0] acct_partition_q;
+  logic [ CLASS_W-1:0] acct_class_q;
+  logic                acct_refused_q;
   logic                cpl_any;
   logic                error_any;
 
@@ -227,16 +286,16 @@ module hem_host_regs
   end
 
   assign map_answer   = map_wr_q.valid && map_wr_i.valid;
-  assign global_write = write_go && !map_write && write_decode.global_hit;
+  assign global_write = write_go && !map_write && !acct_write && write_decode.global_hit;
 
-  // ECC and RESV_REFUSED have no source in this release.
+  // ECC has no source in this release.
   always_comb begin
     irq_set                   = '0;
     irq_set[IRQ_CPL]          = cpl_any;
     irq_set[IRQ_RING_ERROR]   = error_any;
     irq_set[IRQ_MAP_REFUSED]  = map_answer && !map_wr_i.ok;
     irq_set[IRQ_ECC]          = 1'b0;
-    irq_set[IRQ_RESV_REFUSED] = 1'b0;
+    irq_set[IRQ_RESV_REFUSED] = acct_answer && acct_write_refused_i;
   end
 
   always_comb begin
@@ -246,6 +305,7 @@ module hem_host_regs
       REG_MAX_WEIGHT:   global_old = WORD_W'(max_weight_q);
       REG_SCRUB_PERIOD: global_old = WORD_W'(scrub_period_q);
       REG_MAP_VRF:      global_old = WORD_W'(map_vrf_q);
+      REG_ACCT_SELECT:  global_old = WORD_W'({acct_class_q, 3'b000, acct_partition_q});
       default:          global_old = '0;
     endcase
   end
@@ -263,6 +323,9 @@ module hem_host_regs
       scrub_period_q <= 8'd16;
       map_vrf_q      <= '0;
       map_refused_q  <= 1'b0;
+      acct_partition_q <= '0;
+      acct_class_q     <= '0;
+      acct_refused_q   <= 1'b0;
     end else begin
       irq_status_q <= (irq_status_q & ~irq_clear) | irq_set;
 
@@ -272,6 +335,10 @@ module hem_host_regs
           REG_MAX_WEIGHT:   max_weight_q <= global_new[WEIGHT_W-1:0];
           REG_SCRUB_PERIOD: scrub_period_q <= global_new[7:0];
           REG_MAP_VRF:      map_vrf_q <= global_new[VRF_W-1:0];
+          REG_ACCT_SELECT: begin
+            acct_partition_q <= global_new[PART_W-1:0];
+            acct_class_q     <= global_new[ACCT_CLASS_LSB+:CLASS_W];
+          end
           default:          ;
         endcase
       end
@@ -279,11 +346,19 @@ module hem_host_regs
       if (map_answer) begin
         map_refused_q <= !map_wr_i.ok;
       end
+
+      if (acct_answer) begin
+        acct_refused_q <= acct_write_refused_i;
+      end
     end
   end
 
   assign irq_o        = |(irq_status_q & irq_enable_q);
   assign max_weight_o = (max_weight_q == '0) ? WEIGHT_W'(1) : max_weight_q;
+  assign scrub_period_o = scrub_period_q;
+  assign acct_answer = acct_wr_valid_q && acct_write_done_i;
+  assign acct_partition_o = acct_partition_q;
+  assign acct_class_o = acct_class_q;
 
   // PARTITION REGISTERS
   logic [     P-1:0][HOST_ADDR_W-1:0] cmd_base_q;
@@ -425,6 +500,13 @@ module hem_host_regs
         REG_MAP_VRF:      read_value = WORD_W'(map_vrf_q);
         REG_MAP_STATUS:   read_value = WORD_W'({map_refused_q, 1'b0});
         REG_RING_STOPPED: read_value = WORD_W'(stopped);
+        REG_ACCT_SELECT:  read_value = WORD_W'({acct_class_q, 3'b000, acct_partition_q});
+        REG_ACCT_RESERVATION: read_value = WORD_W'(acct_reservation_i);
+        REG_ACCT_CAP:     read_value = WORD_W'(acct_cap_i);
+        REG_ACCT_USED:    read_value = WORD_W'(acct_used_i);
+        REG_CLASS_FREE:   read_value = WORD_W'(class_free_i);
+        REG_CLASS_DEFERRED: read_value = WORD_W'(class_deferred_i);
+        REG_ACCT_STATUS:  read_value = WORD_W'(acct_refused_q);
         default:          read_value = '0;
       endcase
     end else if (read_decode.part_hit) begin
@@ -527,6 +609,18 @@ module hem_host_regs
 
   assert property (@(posedge clk) disable iff (!rst_n) map_wr_o.valid |-> !s_axil_bvalid)
   else $error("hem_host_regs: write response before the map answer");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      acct_write_valid_o && !acct_write_done_i |=> acct_write_valid_o && $stable(
+      {acct_write_cap_o, acct_write_value_o, acct_partition_o, acct_class_o}
+  ))
+  else $error("hem_host_regs: account write request not held");
+
+  assert property (@(posedge clk) disable iff (!rst_n) acct_write_done_i |-> acct_write_valid_o)
+  else $error("hem_host_regs: account write answer without a request");
+
+  assert property (@(posedge clk) disable iff (!rst_n) acct_write_valid_o |-> !s_axil_bvalid)
+  else $error("hem_host_regs: write response before the account answer");
 
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0({rvalid_q, map_rd_q.valid}))
   else $error("hem_host_regs: read channel holds two accesses");

@@ -79,6 +79,7 @@ module hem_top
 
   localparam int unsigned P = CFG.partitions;
   localparam int unsigned SLOT_W = $clog2(CFG.frame_len);
+  localparam int unsigned ACCT_W = 17;  // account register fields
 
   // RESET AND FRAME
   logic              rst_sync_n;
@@ -107,7 +108,14 @@ module hem_top
   logic                                  wave_valid;
   logic                                  wave_ready;
   hem_wave_t                             wave;
+  logic [WAVE_ID_W-1:0]                  wave_id;
   logic                                  wave_done;
+  logic [WAVE_ID_W-1:0]                  wave_done_id;
+  logic                                  scrub_valid;
+  logic                                  scrub_ready;
+  hem_wave_t                             scrub_wave;
+  logic [7:0]                            scrub_period;
+  logic                                  scrub_done;
   hem_probe_t [1:0]                      probe;
   hem_mnt_root_t                         mnt_root;
   hem_mnt_default_t                      mnt_default;
@@ -125,7 +133,14 @@ module hem_top
       .wave_valid_i (wave_valid),
       .wave_ready_o (wave_ready),
       .wave_i       (wave),
-      .wave_done_o  (wave_done),
+      .wave_id_o     (wave_id),
+      .wave_done_o   (wave_done),
+      .wave_done_id_o(wave_done_id),
+      .scrub_valid_i (scrub_valid),
+      .scrub_ready_o (scrub_ready),
+      .scrub_wave_i  (scrub_wave),
+      .scrub_period_i(scrub_period),
+      .scrub_done_o  (scrub_done),
       .probe_o      (probe),
       .mnt_root_o   (mnt_root),
       .mnt_default_o(mnt_default),
@@ -133,6 +148,13 @@ module hem_top
       .mnt_ovf_o    (mnt_ovf),
       .ovf_probe_o  (ovf_probe)
   );
+
+  // No scrubber yet, so its port is idle. The engine still waits for each
+  // wave's done and takes no wave ids.
+  logic unused_wave_ok;
+  assign scrub_valid = 1'b0;
+  assign scrub_wave = '0;
+  assign unused_wave_ok = ^{wave_id, wave_done_id, scrub_ready, scrub_done};
 
   // LANES
   hem_ovf_query_t [1:0]                        ovf_query;
@@ -193,10 +215,23 @@ module hem_top
   hem_map_rsp_t             map_wr_rsp;
   hem_map_req_t             map_rd;
   hem_map_rsp_t             map_rd_rsp;
+  logic [PART_W-1:0]        acct_partition;
+  logic [CLASS_W-1:0]       acct_class;
+  logic                     acct_write_valid;
+  logic                     acct_write_cap;
+  logic [31:0]              acct_write_value;
+  logic                     acct_write_done;
+  logic                     acct_write_refused;
+  logic [ACCT_W-1:0]        acct_reservation;
+  logic [ACCT_W-1:0]        acct_cap;
+  logic [ACCT_W-1:0]        acct_used;
+  logic [ACCT_W-1:0]        class_free;
+  logic [ACCT_W-1:0]        class_deferred;
 
   hem_host_regs #(
       .CFG   (CFG),
-      .ADDR_W(AXIL_ADDR_W)
+      .ADDR_W(AXIL_ADDR_W),
+      .ACCT_W(ACCT_W)
   ) u_host_regs (
       .clk           (clk),
       .rst_n         (rst_sync_n),
@@ -229,6 +264,19 @@ module hem_top
       .map_wr_i      (map_wr_rsp),
       .map_rd_o      (map_rd),
       .map_rd_i      (map_rd_rsp),
+      .scrub_period_o(scrub_period),
+      .acct_partition_o(acct_partition),
+      .acct_class_o(acct_class),
+      .acct_write_valid_o(acct_write_valid),
+      .acct_write_cap_o(acct_write_cap),
+      .acct_write_value_o(acct_write_value),
+      .acct_write_done_i(acct_write_done),
+      .acct_write_refused_i(acct_write_refused),
+      .acct_reservation_i(acct_reservation),
+      .acct_cap_i(acct_cap),
+      .acct_used_i(acct_used),
+      .class_free_i(class_free),
+      .class_deferred_i(class_deferred),
       .irq_o         (irq_o)
   );
 
@@ -350,6 +398,7 @@ module hem_top
   logic               pop_done;
   logic [PTR_W-1:0]   pop_ptr;
   logic         free_valid;
+  logic         free_ready;
   hem_free_t    free;
 
   hem_alloc #(
@@ -368,8 +417,25 @@ module hem_top
       .pop_done_o   (pop_done),
       .pop_ptr_o    (pop_ptr),
       .free_valid_i (free_valid),
-      .free_i       (free)
+      .free_ready_o (free_ready),
+      .free_i       (free),
+      .acct_partition_i(acct_partition),
+      .acct_class_i(acct_class),
+      .acct_write_valid_i(acct_write_valid),
+      .acct_write_cap_i(acct_write_cap),
+      .acct_write_value_i(acct_write_value),
+      .acct_write_done_o(acct_write_done),
+      .acct_write_refused_o(acct_write_refused),
+      .acct_reservation_o(acct_reservation),
+      .acct_cap_o(acct_cap),
+      .acct_used_o(acct_used),
+      .class_free_o(class_free),
+      .class_deferred_o(class_deferred)
   );
+
+  // The engine hands over frees without waiting for ready.
+  logic unused_free_ok;
+  assign unused_free_ok = free_ready;
 
   // VRF MAP
   hem_map_req_t     part_query;
@@ -437,6 +503,11 @@ module hem_top
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  // The engine hands over one free per command and does not wait for ready
+  // yet, so a free refused here would be lost.
+  assert property (@(posedge clk) disable iff (!rst_sync_n) free_valid |-> free_ready)
+  else $error("free handed over while the allocator was not ready");
+
   for (genvar lane = 0; lane < 2; lane++) begin : g_lane_assert
     assert property (@(posedge clk) disable iff (!rst_sync_n) !init_done |-> !req_ready_o[lane])
     else $error("lane %0d ready before init done", lane);

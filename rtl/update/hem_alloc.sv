@@ -1,8 +1,9 @@
-// Node allocator: free lists per class, admission and deferred free.
+// Node allocator: free lists per class, admission against partition accounts, and deferred free.
 module hem_alloc
   import hem_pkg::*;
 #(
-    parameter hem_cfg_t CFG = HEM_CFG_FULL
+    parameter hem_cfg_t CFG = HEM_CFG_FULL,
+    localparam int unsigned ACCT_W = 17  // account register fields
 ) (
     input  logic                       clk,
     input  logic                       rst_n,
@@ -17,7 +18,20 @@ module hem_alloc
     output logic                       pop_done_o,
     output logic         [  PTR_W-1:0] pop_ptr_o,
     input  logic                       free_valid_i,
-    input  hem_free_t                  free_i
+    output logic                       free_ready_o,
+    input  hem_free_t                  free_i,
+    input  logic         [ PART_W-1:0] acct_partition_i,
+    input  logic         [CLASS_W-1:0] acct_class_i,
+    input  logic                       acct_write_valid_i,
+    input  logic                       acct_write_cap_i,
+    input  logic         [       31:0] acct_write_value_i,
+    output logic                       acct_write_done_o,
+    output logic                       acct_write_refused_o,
+    output logic         [ACCT_W-1:0] acct_reservation_o,
+    output logic         [ACCT_W-1:0] acct_cap_o,
+    output logic         [ACCT_W-1:0] acct_used_o,
+    output logic         [ACCT_W-1:0] class_free_o,
+    output logic         [ACCT_W-1:0] class_deferred_o
 );
 
   // CLASS GEOMETRY
@@ -58,8 +72,10 @@ module hem_alloc
   localparam int unsigned INIT_LEN = deepest();
   localparam int unsigned WORD_COUNT_W = $clog2(INIT_LEN + 1);
   localparam int unsigned NODE_PTR_W = CFG.ptr_w;
-  localparam int unsigned PARTITION_IDX_W = (P > 1) ? $clog2(P) : 1;
-  localparam int unsigned AVAILABLE_W = WORD_COUNT_W + 2;
+  localparam int unsigned SUM_W = WORD_COUNT_W + 1;
+  localparam int unsigned MARGIN_W = WORD_COUNT_W + 3;  // signed room arithmetic
+  localparam int unsigned RESERVE_W = 2;
+  localparam int unsigned RETRY_CYCLES = 4;  // most frees let in between two tries of a waiting admission
 
   // DEFERRED FREE
   // A word handed over in cycle t is pushed on its free list in cycle
@@ -70,28 +86,37 @@ module hem_alloc
   localparam int unsigned DEFERRED_IDX_W = $clog2(DEFERRED_DEPTH);
 
   typedef logic [WORD_COUNT_W-1:0] count_t;
-  typedef logic signed [AVAILABLE_W-1:0] available_t;
+  typedef logic signed [MARGIN_W-1:0] margin_t;
   typedef logic [NODE_PTR_W-1:0] ptr_t;
   typedef logic [STAMP_W-1:0] stamp_t;
-  typedef logic [C-1:0][WORD_COUNT_W-1:0] usage_t;
+  typedef logic [RESERVE_W-1:0] reserve_t;
 
   typedef struct packed {
     logic [CLASS_W-1:0] class_id;
     ptr_t               ptr;
-    logic [PART_W-1:0]  partition;
     stamp_t             stamp;
   } deferred_t;
 
   localparam int unsigned DEFERRED_W = $bits(deferred_t);
-  localparam int unsigned USAGE_W = $bits(usage_t);
 
-  typedef enum logic [2:0] {
-    ADMIT_IDLE       = 3'd0,
-    ADMIT_WRITE_BACK = 3'd1,
-    ADMIT_LOAD       = 3'd2,
-    ADMIT_FILL       = 3'd3,
-    ADMIT_DECIDE     = 3'd4
+  typedef enum logic [3:0] {
+    ADMIT_IDLE    = 4'd0,
+    ADMIT_LOAD    = 4'd1,
+    ADMIT_PREPARE = 4'd2,
+    ADMIT_JUDGE   = 4'd3,
+    ADMIT_DECIDE  = 4'd4,
+    ADMIT_WAIT    = 4'd5,
+    ACCT_LOAD     = 4'd6,
+    ACCT_PREPARE  = 4'd7,
+    ACCT_APPLY    = 4'd8
   } admission_state_e;
+
+  // Per class outcome of an admission check.
+  typedef struct packed {
+    logic cap_exceeded;
+    logic no_space;
+    logic delay;
+  } verdict_t;
 
   // INIT
   logic   init_q;
@@ -125,194 +150,363 @@ module hem_alloc
     end
   end
 
-  // ADMISSION STATE
+  // SHARED STATE
   admission_state_e admission_state_q;
-  hem_adm_req_t admission_q;
-  logic [C-1:0][WORD_COUNT_W-1:0] promised_q;
+  logic free_fire;
+  logic push_fire[C];
   count_t free_q[C];
-  available_t [C-1:0] available_q;
-  logic admission_ok;
-
-  // Admission compares against the words left one cycle earlier. A pop in
-  // that cycle takes a free and a promised word together and a release only
-  // adds free words, so the old figure is never too high.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      available_q <= '0;
-    end else begin
-      for (int unsigned c = 0; c < C; c++) begin
-        available_q[c] <= available_t'(free_q[c]) - available_t'(promised_q[c]) - available_t'(class_reserve(
-            c));
-      end
-    end
-  end
-
-  always_comb begin
-    admission_ok = init_done_q;
-    for (int unsigned c = 0; c < C; c++) begin
-      if (available_t'(admission_q.count[c]) > available_q[c]) begin
-        admission_ok = 1'b0;
-      end
-    end
-  end
-
-  // USAGE CACHE
-  // The usage word of the partition last admitted stays in flops, so pops
-  // and its own releases count without a memory access. It is written back
-  // when another partition is admitted.
-  logic cache_valid_q;
-  logic [PART_W-1:0] cache_part_q;
-  usage_t cache_q;
-
-  // USAGE MEMORY PORT
-  logic rel_write_q;  // read-modify-write of a release, write half
-  logic [CLASS_W-1:0] rel_write_class_q;
-  logic [PART_W-1:0] rel_write_part_q;
-  logic usage_en;
-  logic usage_write;
-  logic [PARTITION_IDX_W-1:0] usage_addr;
-  usage_t usage_wdata;
-  usage_t usage_rdata;
-  logic [USAGE_W-1:0] usage_rdata_flat;
-  logic admission_port;
-  logic rel_read;
-
-  // DEFERRED QUEUE AND RELEASE STAGE
-  logic head_valid_q;
-  deferred_t head_q;
-  logic head_due;
-  logic head_hit;
-  logic dequeue;
-  logic rel_valid_q;  // word between the queue and its free list
+  logic any_push;
   logic [CLASS_W-1:0] rel_class_q;
   ptr_t rel_ptr_q;
-  logic push_fire[C];
-  logic any_push;
+  logic rel_valid_q;
 
-  assign admission_port = (admission_state_q == ADMIT_WRITE_BACK || admission_state_q == ADMIT_LOAD) && !rel_write_q;
-  assign head_due = head_valid_q && (now_q - head_q.stamp) >= stamp_t'(RELEASE_DELAY);
-  assign head_hit = cache_valid_q && cache_part_q == head_q.partition;
-  assign dequeue = head_due && !rel_valid_q && !rel_write_q && !admission_port
-      && admission_state_q != ADMIT_FILL && !init_q;
-  assign rel_read = dequeue && !head_hit;
+  // ACCOUNTS
+  logic charge;
+  logic refund;
+  logic set_account;
+  logic [PART_W-1:0] window_partition_q;  // partition of the open admission window
+  logic [C-1:0][WORD_COUNT_W-1:0] promised_q;
+  hem_adm_req_t admission_q;
+  count_t [C-1:0] row_used;
+  count_t [C-1:0] row_reservation;
+  count_t [C-1:0] row_cap;
+  logic [C-1:0][SUM_W-1:0] unused_total;
+  logic [C-1:0][SUM_W-1:0] used_total;
+  logic settled;
+  logic [PART_W-1:0] row_partition;
+  logic [PART_W-1:0] acct_partition_q;
+  logic [CLASS_W-1:0] acct_class_q;
+  logic acct_cap_q;
+  count_t acct_value_q;
+  count_t read_used;
+  count_t read_reservation;
+  count_t read_cap;
 
-  always_comb begin
-    usage_en    = 1'b0;
-    usage_write = 1'b0;
-    usage_addr  = '0;
-    usage_wdata = '0;
-    if (init_q) begin
-      usage_en    = int'(init_idx_q) < P;
-      usage_write = 1'b1;
-      usage_addr  = PARTITION_IDX_W'(init_idx_q);
-    end else if (rel_write_q) begin
-      usage_en    = 1'b1;
-      usage_write = 1'b1;
-      usage_addr  = rel_write_part_q[PARTITION_IDX_W-1:0];
-      for (int unsigned c = 0; c < C; c++) begin
-        usage_wdata[c] = usage_rdata[c] - count_t'(rel_write_class_q == CLASS_W'(c));
-      end
-    end else if (admission_port) begin
-      usage_en = 1'b1;
-      usage_write = admission_state_q == ADMIT_WRITE_BACK;
-      usage_addr  = (admission_state_q == ADMIT_WRITE_BACK) ? cache_part_q[PARTITION_IDX_W-1:0]
-          : admission_q.partition[PARTITION_IDX_W-1:0];
-      usage_wdata = cache_q;
-    end else if (rel_read) begin
-      usage_en   = 1'b1;
-      usage_addr = head_q.partition[PARTITION_IDX_W-1:0];
-    end
-  end
+  assign row_partition = (admission_state_q inside {ACCT_LOAD, ACCT_PREPARE, ACCT_APPLY})
+      ? acct_partition_q : admission_q.partition;
 
-  hem_ram_sp #(
-      .WIDTH(USAGE_W),
-      .DEPTH(P)
-  ) u_usage_ram (
-      .clk    (clk),
-      .en_i   (usage_en),
-      .write_i(usage_write),
-      .addr_i (usage_addr),
-      .wdata_i(USAGE_W'(usage_wdata)),
-      .rdata_o(usage_rdata_flat)
+  hem_alloc_accounts #(
+      .CFG       (CFG),
+      .COUNT_BITS(WORD_COUNT_W)
+  ) u_accounts (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .charge_i          (charge),
+      .charge_partition_i(admission_q.partition),
+      .charge_count_i    (admission_q.count),
+      .refund_i          (refund),
+      .refund_partition_i(window_partition_q),
+      .refund_count_i    (promised_q),
+      .credit_i          (free_fire),
+      .credit_partition_i(free_i.partition),
+      .credit_class_i    (free_i.class_id),
+      .set_i             (set_account),
+      .set_cap_i         (acct_cap_q),
+      .set_partition_i   (acct_partition_q),
+      .set_class_i       (acct_class_q),
+      .set_value_i       (acct_value_q),
+      .row_partition_i   (row_partition),
+      .row_used_o        (row_used),
+      .row_reservation_o (row_reservation),
+      .row_cap_o         (row_cap),
+      .unused_total_o    (unused_total),
+      .used_total_o      (used_total),
+      .settled_o         (settled),
+      .read_partition_i  (acct_partition_i),
+      .read_class_i      (acct_class_i),
+      .read_used_o       (read_used),
+      .read_reservation_o(read_reservation),
+      .read_cap_o        (read_cap)
   );
 
-  assign usage_rdata = usage_t'(usage_rdata_flat);
+  // RESERVE AND DEFERRED COUNTS
+  // A class lends its reserve words to shadow words only. Borrowed words
+  // come back with the next words that return to the class.
+  reserve_t [C-1:0] borrowed_q;
+  count_t [C-1:0] deferred_q;
+  reserve_t [C-1:0] take_reserve_q;
+  logic commit;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rel_write_q       <= 1'b0;
-      rel_write_class_q <= '0;
-      rel_write_part_q  <= '0;
+      borrowed_q <= '0;
+      deferred_q <= '0;
     end else begin
-      rel_write_q       <= rel_read;
-      rel_write_class_q <= head_q.class_id;
-      rel_write_part_q  <= head_q.partition;
+      for (int unsigned c = 0; c < C; c++) begin
+        logic [RESERVE_W:0] lent;
+        lent = {1'b0, borrowed_q[c]} + ((commit) ? {1'b0, take_reserve_q[c]} : '0);
+        if (push_fire[c] && lent != '0) begin
+          lent = lent - 1'b1;
+        end
+        if (adm_release_i) begin
+          lent = (32'(lent) > 32'(promised_q[c])) ? lent - (RESERVE_W + 1)'(promised_q[c]) : '0;
+        end
+        borrowed_q[c] <= RESERVE_W'(lent);
+        deferred_q[c] <= deferred_q[c] + count_t'(free_fire && free_i.class_id == CLASS_W'(c))
+            - count_t'(push_fire[c]);
+      end
     end
   end
 
   // ADMISSION SEQUENCE
+  // The partition row and the class sums are read once the sums have
+  // settled. Frees wait from then until the answer, so nothing moves under
+  // the check.
+  logic adm_pending_q;
+  logic pushed_q;  // a word returned since the last check began
+  logic [$clog2(RETRY_CYCLES+1)-1:0] retry_q;
+  logic acct_pending;
+  verdict_t [C-1:0] verdict_q;
+  logic any_cap_exceeded;
+  logic any_no_space;
+  logic any_wait;
+  logic acct_refused;
+
+  assign acct_pending = acct_write_valid_i && !acct_write_done_o;
+
+  always_comb begin
+    any_cap_exceeded = 1'b0;
+    any_no_space     = 1'b0;
+    any_wait         = 1'b0;
+    for (int unsigned c = 0; c < C; c++) begin
+      any_cap_exceeded = any_cap_exceeded || verdict_q[c].cap_exceeded;
+      any_no_space     = any_no_space || verdict_q[c].no_space;
+      any_wait         = any_wait || verdict_q[c].delay;
+    end
+  end
+
+  assign commit = admission_state_q == ADMIT_DECIDE && !any_cap_exceeded && !any_no_space
+      && !any_wait;
+  assign charge = commit;
+  assign refund = adm_release_i;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      admission_state_q <= ADMIT_IDLE;
-      admission_q       <= '0;
-      adm_done_o        <= 1'b0;
-      adm_rsp_o         <= '0;
-      cache_valid_q     <= 1'b0;
-      cache_part_q      <= '0;
-      cache_q           <= '0;
+      admission_state_q  <= ADMIT_IDLE;
+      admission_q        <= '0;
+      adm_pending_q      <= 1'b0;
+      adm_done_o         <= 1'b0;
+      adm_rsp_o          <= '0;
+      retry_q            <= '0;
+      window_partition_q <= '0;
+      pushed_q           <= 1'b0;
     end else begin
+      // A word returning in the cycle of the snapshot is not in it.
+      if (admission_state_q == ADMIT_PREPARE) begin
+        pushed_q <= any_push;
+      end else if (any_push) begin
+        pushed_q <= 1'b1;
+      end
       adm_done_o <= 1'b0;
+      if (adm_valid_i) begin
+        admission_q   <= adm_i;
+        adm_pending_q <= 1'b1;
+      end
       case (admission_state_q)
         ADMIT_IDLE: begin
-          if (adm_valid_i) begin
-            admission_q <= adm_i;
-            if (cache_valid_q && cache_part_q == adm_i.partition) begin
-              admission_state_q <= ADMIT_DECIDE;
-            end else if (cache_valid_q) begin
-              admission_state_q <= ADMIT_WRITE_BACK;
-            end else begin
-              admission_state_q <= ADMIT_LOAD;
-            end
-          end
-        end
-        ADMIT_WRITE_BACK: begin
-          if (admission_port) begin
-            cache_valid_q <= 1'b0;
+          if (adm_pending_q) begin
             admission_state_q <= ADMIT_LOAD;
+          end else if (acct_pending && !adm_valid_i) begin
+            admission_state_q <= ACCT_LOAD;
           end
         end
         ADMIT_LOAD: begin
-          if (admission_port) begin
-            admission_state_q <= ADMIT_FILL;
+          if (settled) begin
+            admission_state_q <= ADMIT_PREPARE;
           end
         end
-        ADMIT_FILL: begin
-          cache_valid_q <= 1'b1;
-          cache_part_q <= admission_q.partition;
-          admission_state_q <= ADMIT_DECIDE;
-        end
+        ADMIT_PREPARE: admission_state_q <= ADMIT_JUDGE;
+        ADMIT_JUDGE: admission_state_q <= ADMIT_DECIDE;
         ADMIT_DECIDE: begin
-          adm_done_o        <= 1'b1;
-          adm_rsp_o.ok      <= admission_ok;
-          adm_rsp_o.status  <= admission_ok ? ST_SUCCESS : ST_NO_SPACE;
-          admission_state_q <= ADMIT_IDLE;
+          if (any_cap_exceeded || any_no_space || !any_wait) begin
+            adm_done_o        <= 1'b1;
+            adm_rsp_o.ok      <= commit;
+            adm_rsp_o.status  <= any_no_space ? ST_NO_SPACE
+                : any_cap_exceeded ? ST_CAP_EXCEEDED : ST_SUCCESS;
+            adm_pending_q     <= 1'b0;
+            admission_state_q <= ADMIT_IDLE;
+            if (commit) begin
+              window_partition_q <= admission_q.partition;
+            end
+          end else begin
+            retry_q           <= ($clog2(RETRY_CYCLES+1))'(RETRY_CYCLES);
+            admission_state_q <= ADMIT_WAIT;
+          end
         end
+        ADMIT_WAIT: begin
+          retry_q <= retry_q - 1'b1;
+          if (retry_q == '0 || pushed_q || any_push) begin
+            admission_state_q <= ADMIT_LOAD;
+          end
+        end
+        ACCT_LOAD: begin
+          if (settled) begin
+            admission_state_q <= ACCT_PREPARE;
+          end
+        end
+        ACCT_PREPARE: admission_state_q <= ACCT_APPLY;
+        ACCT_APPLY: admission_state_q <= ADMIT_IDLE;
         default: admission_state_q <= ADMIT_IDLE;
       endcase
+    end
+  end
 
-      // usage counts of the cached partition
-      for (int unsigned c = 0; c < C; c++) begin
-        logic up;
-        logic down;
-        up   = pop_valid_i && pop_class_i == CLASS_W'(c);
-        down = dequeue && head_hit && head_q.class_id == CLASS_W'(c);
-        if (admission_state_q == ADMIT_FILL) begin
-          cache_q[c] <= usage_rdata[c];
-        end else if (up && !down) begin
-          cache_q[c] <= cache_q[c] + 1'b1;
-        end else if (down && !up) begin
-          cache_q[c] <= cache_q[c] - 1'b1;
+  // ADMISSION CHECK
+  // Per class, in two register stages. Shadow words draw on the reserve
+  // first, every other word on the room beyond it. The room must also keep
+  // the unused reservations of the other partitions. A shortfall that the
+  // words in deferred free would cover makes the admission wait.
+  margin_t [C-1:0] room_left_q;  // room after the words, with reservations kept
+  margin_t [C-1:0] drained_left_q;  // the same once deferred free has drained
+  margin_t [C-1:0] cap_left_q;
+  margin_t [C-1:0] any_left_q;  // free words after the words, reservations ignored
+  margin_t [C-1:0] any_drained_left_q;
+  logic [C-1:0] counted_q;
+  logic [C-1:0] shadow_only_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      room_left_q        <= '0;
+      drained_left_q     <= '0;
+      cap_left_q         <= '0;
+      any_left_q         <= '0;
+      any_drained_left_q <= '0;
+      counted_q          <= '0;
+      shadow_only_q      <= '0;
+      take_reserve_q     <= '0;
+      verdict_q          <= '0;
+    end else begin
+      if (admission_state_q == ADMIT_PREPARE) begin
+        for (int unsigned c = 0; c < C; c++) begin
+          margin_t spare;
+          margin_t room;
+          margin_t others;
+          margin_t own_unused;
+          margin_t need;
+          margin_t shadow;
+          margin_t count;
+          margin_t back;
+          margin_t drained_spare;
+          margin_t drained_room;
+          margin_t take;
+          margin_t drained_take;
+
+          count = margin_t'(admission_q.count[c]);
+          shadow = margin_t'(admission_q.shadow[c]);
+          need = count - shadow;
+          spare = margin_t'(class_reserve(c)) - margin_t'(borrowed_q[c]);
+          room = margin_t'(free_q[c]) - margin_t'(promised_q[c]) - spare;
+          own_unused = (row_reservation[c] > row_used[c])
+              ? margin_t'(row_reservation[c]) - margin_t'(row_used[c]) : '0;
+          others = margin_t'(unused_total[c]) - own_unused;
+          back = (count_t'(borrowed_q[c]) < deferred_q[c]) ? margin_t'(borrowed_q[c])
+              : margin_t'(deferred_q[c]);
+          drained_spare = spare + back;
+          drained_room = room + margin_t'(deferred_q[c]) - back;
+          take = (shadow < spare) ? shadow : spare;
+          drained_take = (shadow < drained_spare) ? shadow : drained_spare;
+
+          take_reserve_q[c] <= RESERVE_W'(take);
+          room_left_q[c] <= room - others - (count - take);
+          drained_left_q[c] <= drained_room - others - (count - drained_take);
+          cap_left_q[c] <= margin_t'(row_cap[c]) - margin_t'(row_used[c]) - need;
+          any_left_q[c] <= room + spare - count;
+          any_drained_left_q[c] <= drained_room + drained_spare - count;
+          counted_q[c] <= admission_q.count[c] != '0;
+          shadow_only_q[c] <= admission_q.count[c] == admission_q.shadow[c];
         end
+      end
+
+      if (admission_state_q == ADMIT_JUDGE) begin
+        for (int unsigned c = 0; c < C; c++) begin
+          verdict_q[c] <= '0;
+          if (!counted_q[c]) begin
+            verdict_q[c] <= '0;
+          end else if (shadow_only_q[c]) begin
+            // Words that only replace unlinked words are never refused while
+            // the class can hold them at all.
+            verdict_q[c].delay <= any_left_q[c] < 0 && any_drained_left_q[c] >= 0;
+            verdict_q[c].no_space <= any_drained_left_q[c] < 0;
+          end else begin
+            verdict_q[c].cap_exceeded <= cap_left_q[c] < 0;
+            verdict_q[c].delay <= room_left_q[c] < 0 && drained_left_q[c] >= 0;
+            verdict_q[c].no_space <= drained_left_q[c] < 0;
+          end
+        end
+      end
+    end
+  end
+
+  // ACCOUNT REGISTER WRITES
+  // A reservation is refused when it exceeds the cap or when the words held
+  // and reserved in the class would no longer fit beside the maintenance
+  // reserve. A cap is refused below the reservation. Caps above the class
+  // depth are kept as the depth.
+  margin_t acct_spare_q;  // class words left once the write is applied
+  logic acct_below_q;  // reservation above the cap, or cap below it
+  logic acct_outside_q;
+  logic set_value_clamp;
+
+  assign set_value_clamp = acct_write_value_i > 32'(class_depth(int'(acct_class_i)));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      acct_partition_q     <= '0;
+      acct_class_q         <= '0;
+      acct_cap_q           <= 1'b0;
+      acct_value_q         <= '0;
+      acct_spare_q         <= '0;
+      acct_below_q         <= 1'b0;
+      acct_outside_q       <= 1'b0;
+      acct_write_done_o    <= 1'b0;
+      acct_write_refused_o <= 1'b0;
+    end else begin
+      acct_write_done_o <= 1'b0;
+      if (admission_state_q == ADMIT_IDLE && acct_pending) begin
+        acct_partition_q <= acct_partition_i;
+        acct_class_q     <= acct_class_i;
+        acct_cap_q       <= acct_write_cap_i;
+        acct_value_q     <= set_value_clamp ? count_t'(class_depth(int'(acct_class_i)))
+            : count_t'(acct_write_value_i);
+        acct_outside_q   <= int'(acct_partition_i) >= P || int'(acct_class_i) >= C
+            || (!acct_write_cap_i && acct_write_value_i > 32'(class_depth(int'(acct_class_i))));
+      end
+      if (admission_state_q == ACCT_PREPARE) begin
+        margin_t held;
+        margin_t old_unused;
+        margin_t new_unused;
+        held = margin_t'(used_total[acct_class_q]) + margin_t'(unused_total[acct_class_q]);
+        old_unused = (row_reservation[acct_class_q] > row_used[acct_class_q])
+            ? margin_t'(row_reservation[acct_class_q]) - margin_t'(row_used[acct_class_q]) : '0;
+        new_unused = (acct_value_q > row_used[acct_class_q])
+            ? margin_t'(acct_value_q) - margin_t'(row_used[acct_class_q]) : '0;
+        acct_spare_q <= margin_t'(class_depth(int'(acct_class_q)))
+            - margin_t'(class_reserve(int'(acct_class_q))) - held + old_unused
+            - (acct_cap_q ? old_unused : new_unused);
+        acct_below_q <= acct_cap_q ? acct_value_q < row_reservation[acct_class_q]
+            : acct_value_q > row_cap[acct_class_q];
+      end
+      if (admission_state_q == ACCT_APPLY) begin
+        acct_write_done_o    <= 1'b1;
+        acct_write_refused_o <= acct_refused;
+      end
+    end
+  end
+
+  assign acct_refused = acct_outside_q || acct_below_q || (!acct_cap_q && acct_spare_q < 0);
+  assign set_account = admission_state_q == ACCT_APPLY && !acct_refused;
+
+  // HOST READ
+  always_comb begin
+    acct_reservation_o = ACCT_W'(read_reservation);
+    acct_cap_o         = ACCT_W'(read_cap);
+    acct_used_o        = ACCT_W'(read_used);
+    class_free_o       = '0;
+    class_deferred_o   = '0;
+    for (int unsigned c = 0; c < C; c++) begin
+      if (acct_class_i == CLASS_W'(c)) begin
+        class_free_o     = ACCT_W'(free_q[c]);
+        class_deferred_o = ACCT_W'(deferred_q[c]);
       end
     end
   end
@@ -327,7 +521,7 @@ module hem_alloc
         take = pop_valid_i && pop_class_i == CLASS_W'(c);
         if (adm_release_i) begin
           promised_q[c] <= '0;
-        end else if (admission_state_q == ADMIT_DECIDE && admission_ok) begin
+        end else if (commit) begin
           promised_q[c] <= promised_q[c] + count_t'(admission_q.count[c]) - count_t'(take);
         end else if (take) begin
           promised_q[c] <= promised_q[c] - 1'b1;
@@ -336,13 +530,29 @@ module hem_alloc
     end
   end
 
+  // HANDOVER
+  // The queue keeps room for the words between its memory and the free
+  // lists. Frees also wait while an admission or account write is checked.
+  logic head_valid_q;
+  deferred_t head_q;
+  logic head_due;
+  logic dequeue;
+  logic [DEFERRED_IDX_W:0] stored_q;  // written and not yet read
+  logic read_inflight_q;
+
+  assign free_ready_o = !init_q && admission_state_q inside {ADMIT_IDLE, ADMIT_WAIT}
+      && int'(stored_q) + 32'(head_valid_q) + 32'(read_inflight_q) < DEFERRED_DEPTH - 1
+      && !(admission_state_q == ADMIT_IDLE && (adm_pending_q || acct_pending));
+  assign free_fire = free_valid_i && free_ready_o;
+
+  assign head_due = head_valid_q && (now_q - head_q.stamp) >= stamp_t'(RELEASE_DELAY);
+  assign dequeue  = head_due && !rel_valid_q && !init_q;
+
   // DEFERRED QUEUE
   // Handovers always write. The head is read ahead into a register, and only
   // from slots written in an earlier cycle.
   logic [DEFERRED_IDX_W-1:0] wr_ptr_q;
   logic [DEFERRED_IDX_W-1:0] rd_ptr_q;
-  logic [DEFERRED_IDX_W:0] stored_q;  // written and not yet read
-  logic read_inflight_q;
   logic deferred_read;
   deferred_t deferred_wdata;
   deferred_t deferred_rdata;
@@ -352,7 +562,6 @@ module hem_alloc
   always_comb begin
     deferred_wdata.class_id  = free_i.class_id;
     deferred_wdata.ptr       = ptr_t'(free_i.ptr);
-    deferred_wdata.partition = free_i.partition;
     deferred_wdata.stamp     = now_q;
   end
 
@@ -364,7 +573,7 @@ module hem_alloc
       .rd_en_i  (deferred_read),
       .rd_addr_i(rd_ptr_q),
       .rd_data_o(deferred_rdata),
-      .wr_en_i  (free_valid_i),
+      .wr_en_i  (free_fire),
       .wr_addr_i(wr_ptr_q),
       .wr_data_i(deferred_wdata)
   );
@@ -378,13 +587,13 @@ module hem_alloc
       head_valid_q    <= 1'b0;
       head_q          <= '0;
     end else begin
-      if (free_valid_i) begin
+      if (free_fire) begin
         wr_ptr_q <= wr_ptr_q + 1'b1;
       end
       if (deferred_read) begin
         rd_ptr_q <= rd_ptr_q + 1'b1;
       end
-      stored_q <= stored_q + (DEFERRED_IDX_W + 1)'(free_valid_i) - (DEFERRED_IDX_W + 1)'(deferred_read);
+      stored_q <= stored_q + (DEFERRED_IDX_W + 1)'(free_fire) - (DEFERRED_IDX_W + 1)'(deferred_read);
       read_inflight_q <= deferred_read;
       if (read_inflight_q) begin
         head_valid_q <= 1'b1;
@@ -514,10 +723,6 @@ module hem_alloc
     end
   end
 
-  // Partition bits above the usage table index are only checked below.
-  logic unused_release_partition;
-  assign unused_release_partition = ^{rel_write_part_q, admission_q.shadow};
-
   // ASSERTIONS
   // The lint reads the reset in disable iff as a synchronous use of rst_n.
   // verilator lint_off SYNCASYNCNET
@@ -527,23 +732,39 @@ module hem_alloc
     else $error("hem_alloc: pointer width %0d does not cover the deepest class", NODE_PTR_W);
     assert (P <= (1 << PART_W))
     else $error("hem_alloc: too many partitions");
+    assert (WORD_COUNT_W <= ACCT_W)
+    else $error("hem_alloc: account fields narrower than the word counts");
   end
 
   assert property (@(posedge clk) disable iff (!rst_n) adm_valid_i |-> init_done_q)
   else $error("hem_alloc: admission before init done");
 
-  assert property (@(posedge clk) disable iff (!rst_n) adm_valid_i |-> admission_state_q == ADMIT_IDLE)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      adm_valid_i |-> !adm_pending_q && !(admission_state_q inside {
+          ADMIT_LOAD, ADMIT_PREPARE, ADMIT_JUDGE, ADMIT_DECIDE, ADMIT_WAIT}))
   else $error("hem_alloc: admission while another is decided");
 
-  assert property (@(posedge clk) disable iff (!rst_n) adm_release_i |-> admission_state_q == ADMIT_IDLE)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      adm_release_i |-> !adm_pending_q && !adm_valid_i)
   else $error("hem_alloc: release while an admission is decided");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      adm_valid_i |-> int'(adm_i.partition) < P)
+  else $error("hem_alloc: admission of a partition outside the configuration");
+
+  for (genvar c = 0; c < C; c++) begin : g_request_assert
+    assert property (@(posedge clk) disable iff (!rst_n)
+        adm_valid_i |-> adm_i.shadow[c] <= adm_i.count[c])
+    else $error("hem_alloc: class %0d asks for more shadow words than words", c);
+  end
 
   assert property (@(posedge clk) disable iff (!rst_n)
       pop_valid_i |-> int'(pop_class_i) < C && promised_q[pop_class_i] != '0 && !adm_release_i)
   else $error("hem_alloc: pop of class %0d without an admitted word", pop_class_i);
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      pop_valid_i |-> cache_valid_q && admission_state_q == ADMIT_IDLE)
+      pop_valid_i |-> admission_state_q inside {ADMIT_IDLE, ACCT_LOAD, ACCT_PREPARE, ACCT_APPLY}
+      && !adm_pending_q)
   else $error("hem_alloc: pop outside an admission");
 
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -555,7 +776,13 @@ module hem_alloc
   else $error("hem_alloc: free of a word outside every class");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      free_valid_i |-> int'(stored_q) + (head_valid_q ? 1 : 0) + (read_inflight_q ? 1 : 0) < DEFERRED_DEPTH)
+      free_valid_i && !free_ready_o |=> free_valid_i && $stable(
+      free_i
+  ))
+  else $error("hem_alloc: free withdrawn or changed before it was taken");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      free_fire |-> int'(stored_q) + (head_valid_q ? 1 : 0) + (read_inflight_q ? 1 : 0) < DEFERRED_DEPTH)
   else $error("hem_alloc: deferred queue overflow");
 
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -563,17 +790,16 @@ module hem_alloc
   else $error("hem_alloc: deferred head waited too long for its stamp");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      rel_write_q |-> usage_rdata[rel_write_class_q] != '0)
-  else
-    $error(
-        "hem_alloc: usage of partition %0d class %0d below zero",
-        rel_write_part_q,
-        rel_write_class_q
-    );
+      acct_write_valid_i && !acct_write_done_o |=> acct_write_valid_i && $stable(
+      {acct_partition_i, acct_class_i, acct_write_cap_i, acct_write_value_i}
+  ))
+  else $error("hem_alloc: account write withdrawn or changed before its answer");
 
-  assert property (@(posedge clk) disable iff (!rst_n)
-      dequeue && head_hit |-> cache_q[head_q.class_id] != '0)
-  else $error("hem_alloc: cached usage of class %0d below zero", head_q.class_id);
+  assert property (@(posedge clk) disable iff (!rst_n) acct_write_done_o |-> acct_write_valid_i)
+  else $error("hem_alloc: account write answer without a request");
+
+  assert property (@(posedge clk) disable iff (!rst_n) adm_done_o |=> !adm_done_o)
+  else $error("hem_alloc: admission answer longer than one cycle");
 
   assert property (@(posedge clk) disable iff (!rst_n) init_done_q |=> init_done_q)
   else $error("hem_alloc: init done dropped");
@@ -582,25 +808,25 @@ module hem_alloc
   // Every word of a class is on its free list, deferred, or in the tree from
   // its pop until its handover.
   count_t [C-1:0] tree_words;
-  count_t [C-1:0] deferred_words;
+  count_t [C-1:0] queued_words;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tree_words     <= '0;
-      deferred_words <= '0;
+      tree_words   <= '0;
+      queued_words <= '0;
     end else begin
       for (int unsigned c = 0; c < C; c++) begin
         tree_words[c] <= tree_words[c] + count_t'(pop_valid_i && pop_class_i == CLASS_W'(c))
-            - count_t'(free_valid_i && free_i.class_id == CLASS_W'(c));
-        deferred_words[c] <= deferred_words[c]
-            + count_t'(free_valid_i && free_i.class_id == CLASS_W'(c)) - count_t'(push_fire[c]);
+            - count_t'(free_fire && free_i.class_id == CLASS_W'(c));
+        queued_words[c] <= queued_words[c]
+            + count_t'(free_fire && free_i.class_id == CLASS_W'(c)) - count_t'(push_fire[c]);
       end
     end
   end
 
   for (genvar c = 0; c < C; c++) begin : g_assert
     assert property (@(posedge clk) disable iff (!rst_n)
-        init_done_q |-> int'(free_q[c]) + int'(tree_words[c]) + int'(deferred_words[c])
+        init_done_q |-> int'(free_q[c]) + int'(tree_words[c]) + int'(queued_words[c])
         == class_depth(
         c
     ))
@@ -610,17 +836,23 @@ module hem_alloc
           c,
           free_q[c],
           tree_words[c],
-          deferred_words[c]
+          queued_words[c]
       );
 
+    assert property (@(posedge clk) disable iff (!rst_n) queued_words[c] == deferred_q[c])
+    else $error("hem_alloc: deferred count of class %0d is off", c);
+
+    // The reserve is a floor under every word but the borrowed shadow words.
     assert property (@(posedge clk) disable iff (!rst_n)
-        init_done_q |-> int'(free_q[c]) >= int'(promised_q[c]) + class_reserve(
+        init_done_q |-> int'(free_q[c]) + int'(borrowed_q[c]) >= int'(promised_q[c]) + class_reserve(
+        c
+    ) && int'(borrowed_q[c]) <= class_reserve(
         c
     ))
     else $error("hem_alloc: class %0d free list below its promise and reserve", c);
 
     assert property (@(posedge clk) disable iff (!rst_n)
-        free_valid_i && free_i.class_id == CLASS_W'(c) |-> tree_words[c] != '0)
+        free_fire && free_i.class_id == CLASS_W'(c) |-> tree_words[c] != '0)
     else $error("hem_alloc: free of class %0d with no word in the tree", c);
   end
 `endif

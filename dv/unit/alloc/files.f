@@ -1,5 +1,6 @@
 rtl/pkg/hem_pkg.sv
 rtl/common/hem_ram_sp.sv
 rtl/common/hem_ram_1r1w.sv
+rtl/update/hem_alloc_accounts.sv
 rtl/update/hem_alloc.sv
 dv/unit/alloc/tb_alloc.sv

@@ -28,7 +28,20 @@ module tb;
   logic pop_done;
   logic [PTR_W-1:0] pop_ptr;
   logic free_valid = 1'b0;
+  logic free_ready;
   hem_free_t free = '0;
+  logic [PART_W-1:0] acct_partition = '0;
+  logic [CLASS_W-1:0] acct_class = '0;
+  logic acct_write_valid = 1'b0;
+  logic acct_write_cap = 1'b0;
+  logic [31:0] acct_write_value = '0;
+  logic acct_write_done;
+  logic acct_write_refused;
+  logic [16:0] acct_reservation;
+  logic [16:0] acct_cap;
+  logic [16:0] acct_used;
+  logic [16:0] class_free;
+  logic [16:0] class_deferred;
 
   hem_alloc #(
       .CFG(CFG)
@@ -46,7 +59,20 @@ module tb;
       .pop_done_o   (pop_done),
       .pop_ptr_o    (pop_ptr),
       .free_valid_i (free_valid),
-      .free_i       (free)
+      .free_ready_o (free_ready),
+      .free_i       (free),
+      .acct_partition_i(acct_partition),
+      .acct_class_i(acct_class),
+      .acct_write_valid_i(acct_write_valid),
+      .acct_write_cap_i(acct_write_cap),
+      .acct_write_value_i(acct_write_value),
+      .acct_write_done_o(acct_write_done),
+      .acct_write_refused_o(acct_write_refused),
+      .acct_reservation_o(acct_reservation),
+      .acct_cap_o(acct_cap),
+      .acct_used_o(acct_used),
+      .class_free_o(class_free),
+      .class_deferred_o(class_deferred)
   );
 
   // CHECK COUNTS
@@ -63,6 +89,8 @@ module tb;
   endfunction
 
   // MODEL
+  typedef int int_array_t[C];
+
   function automatic int deepest();
     int most;
     most = P;
@@ -152,21 +180,34 @@ module tb;
     rst_n = 1'b1;
   endtask
 
-  task automatic admit(int p, int counts[C], output bit ok);
+  hem_status_e last_status;
+  int last_answer;  // cycle of the last admission answer
+
+  task automatic admit_shadow(int p, int counts[C], int shadows[C], output bit ok);
     @(negedge clk);
     adm_valid = 1'b1;
     adm.partition = PART_W'(p);
     for (int c = 0; c < C; c++) adm.count[c] = 3'(counts[c]);
+    for (int c = 0; c < C; c++) adm.shadow[c] = 3'(shadows[c]);
     @(negedge clk);
     adm_valid = 1'b0;
     while (!adm_done) @(negedge clk);
     ok = adm_rsp.ok;
+    last_status = adm_rsp.status;
+    last_answer = cycle;
     if (ok) begin
       check(adm_rsp.status == ST_SUCCESS, "status of a taken admission");
       active_part = p;
     end else begin
-      check(adm_rsp.status == ST_NO_SPACE, "status of a refused admission");
+      check(adm_rsp.status inside {ST_NO_SPACE, ST_CAP_EXCEEDED}, "status of a refused admission");
     end
+  endtask
+
+  task automatic admit(int p, int counts[C], output bit ok);
+    int shadows[C];
+    for (int c = 0; c < C; c++) shadows[c] = 0;
+    admit_shadow(p, counts, shadows, ok);
+    if (!ok) check(last_status == ST_NO_SPACE, "refused for space");
   endtask
 
   task automatic release_admission();
@@ -190,12 +231,19 @@ module tb;
     while (pop_class_fifo.size() != 0) @(negedge clk);
   endtask
 
+  // The word is handed over in the first cycle with free ready.
+  int free_waits = 0;
+
   task automatic free_word(int c, int w);
     @(negedge clk);
     free_valid = 1'b1;
     free.class_id = CLASS_W'(c);
     free.ptr = PTR_W'(w);
     free.partition = PART_W'(owner[c][w]);
+    while (!free_ready) begin
+      free_waits++;
+      @(negedge clk);
+    end
     state[c][w] = 2;
     freed_at[c][w] = cycle;
     usage[owner[c][w]][c]--;
@@ -236,8 +284,7 @@ module tb;
 
   // Words the partition holds in the tree or deferred, as the allocator counts.
   function automatic int dut_usage(int p, int c);
-    if (dut.cache_valid_q && int'(dut.cache_part_q) == p) return int'(dut.cache_q[c]);
-    return int'(dut.u_usage_ram.g_flops.mem[p][c*CNT_W+:CNT_W]);
+    return int'(dut.u_accounts.used_q[p][c]);
   endfunction
 
   // Deferred words are released by now, so only tree words count.
@@ -418,8 +465,10 @@ module tb;
     first_ok = -1;
     zero(counts);
     counts[c] = 1;
+    // The word is still in deferred free, so the admission waits for it.
     while (first_ok < 0 && cycle < t0 + 4 * DELAY) begin
       admit(0, counts, ok);
+      check(ok, "admission waits for a word in deferred free");
       if (ok) first_ok = cycle;
       else release_admission();
     end
@@ -498,12 +547,297 @@ module tb;
     end
   endtask
 
+
+  // ACCOUNT REGISTER ACCESS
+  task automatic account_write(int p, int c, bit cap, int value, output bit refused);
+    @(negedge clk);
+    acct_partition = PART_W'(p);
+    acct_class = CLASS_W'(c);
+    acct_write_cap = cap;
+    acct_write_value = 32'(value);
+    acct_write_valid = 1'b1;
+    while (!acct_write_done) @(negedge clk);
+    refused = acct_write_refused;
+    @(posedge clk);
+    #1;
+    acct_write_valid = 1'b0;
+  endtask
+
+  task automatic account_read(int p, int c, output int reservation, output int cap,
+                              output int used);
+    @(negedge clk);
+    acct_partition = PART_W'(p);
+    acct_class = CLASS_W'(c);
+    #1;
+    reservation = int'(acct_reservation);
+    cap = int'(acct_cap);
+    used = int'(acct_used);
+  endtask
+
+  function automatic int deferred_words(int c);
+    int n;
+    n = 0;
+    for (int w = 0; w < depth_of(c); w++) begin
+      if (state[c].exists(w)) n += int'(state[c][w] == 2);
+    end
+    return n;
+  endfunction
+
+  // Shadow words reach the reserve and nothing else does. A shortfall that
+  // only deferred free covers makes the admission wait.
+  task automatic test_shadow();
+    int counts[C];
+    int shadows[C];
+    bit ok;
+    int c;
+    int t0;
+    $display("-- shadow words and the reserve");
+    reset_all();
+    while (!init_done) @(negedge clk);
+    c = class_of(FAM_V4, CFG.stages - 1);
+    take(0, c, depth_of(c) - reserve_of(c));
+
+    zero(counts);
+    zero(shadows);
+    counts[c] = 1;
+    admit_shadow(0, counts, shadows, ok);
+    check(!ok && last_status == ST_NO_SPACE, "a plain word never reaches the reserve");
+    shadows[c] = 1;
+    admit_shadow(0, counts, shadows, ok);
+    check(ok, "a shadow word takes a reserve word");
+    pop_word(c);
+    wait_pops();
+    release_admission();
+
+    counts[c] = 2;
+    shadows[c] = 2;
+    admit_shadow(0, counts, shadows, ok);
+    check(!ok && last_status == ST_NO_SPACE, "two shadow words do not fit the one reserve word left");
+    counts[c] = 1;
+    shadows[c] = 1;
+    admit_shadow(0, counts, shadows, ok);
+    check(ok, "the last reserve word goes to a shadow word");
+    pop_word(c);
+    wait_pops();
+    release_admission();
+
+    // The unlinked words go to deferred free and refill the reserve first.
+    free_random(c);
+    t0 = cycle;
+    free_random(c);
+    counts[c] = 1;
+    shadows[c] = 0;
+    admit_shadow(0, counts, shadows, ok);
+    check(!ok && last_status == ST_NO_SPACE, "returning words refill the reserve before the room");
+    shadows[c] = 1;
+    admit_shadow(0, counts, shadows, ok);
+    check(ok, "a shadow word waits for the reserve in deferred free");
+    check(last_answer >= t0 + DELAY, $sformatf(
+          "shadow admission answered %0d cycles after the frees, before the drain", last_answer - t0));
+    check(last_answer <= t0 + DELAY + 40, "shadow admission answered soon after the drain");
+    pop_word(c);
+    wait_pops();
+    release_admission();
+    acct_class = CLASS_W'(c);
+    #1;
+    check(class_free == 17'(1), $sformatf("class free %0d, expected 1", class_free));
+
+    // A class with only shadow words is never refused for its cap.
+    begin
+      bit refused;
+      account_write(0, c, 1'b1, 0, refused);
+      check(!refused, "cap of zero taken with no reservation");
+    end
+    counts[c] = 1;
+    shadows[c] = 1;
+    admit_shadow(0, counts, shadows, ok);
+    check(ok, "a shadow word is not charged against the cap");
+    release_admission();
+    check_usage("after shadow words");
+  endtask
+
+  // Reservations and caps per partition and class, and the refusal rule of
+  // their registers.
+  task automatic test_accounts();
+    int counts[C];
+    bit ok;
+    bit refused;
+    int c;
+    int room;
+    int reservation;
+    int cap;
+    int used;
+    $display("-- reservations and caps");
+    reset_all();
+    while (!init_done) @(negedge clk);
+    for (int p = 0; p < P; p++) begin
+      for (int k = 0; k < C; k++) begin
+        account_read(p, k, reservation, cap, used);
+        check(reservation == 0 && cap == depth_of(k) && used == 0, $sformatf(
+              "reset account of partition %0d class %0d: %0d %0d %0d", p, k, reservation, cap,
+              used));
+      end
+    end
+    check(dut.acct_write_refused_o == 1'b0, "status clear after reset");
+
+    c = class_of(FAM_V4, CFG.stages - 1);
+    room = depth_of(c) - reserve_of(c);
+
+    // Cap
+    account_write(0, c, 1'b1, 3, refused);
+    check(!refused, "cap write taken");
+    account_read(0, c, reservation, cap, used);
+    check(cap == 3, "cap reads back");
+    zero(counts);
+    counts[c] = 3;
+    admit(0, counts, ok);
+    check(ok, "admission up to the cap");
+    for (int k = 0; k < 3; k++) pop_word(c);
+    wait_pops();
+    release_admission();
+    counts[c] = 1;
+    admit_shadow(0, counts, counts_zero(), ok);
+    check(!ok && last_status == ST_CAP_EXCEEDED, "admission beyond the cap refused");
+    account_read(0, c, reservation, cap, used);
+    check(used == 3, $sformatf("used %0d after three words", used));
+
+    // Reservation of the second partition
+    account_write(1, c, 1'b0, room - 3, refused);
+    check(!refused, "reservation that fits beside the used words taken");
+    account_write(1, c, 1'b0, room - 2, refused);
+    check(refused && dut.acct_write_refused_o, "reservation over the free words refused");
+    account_read(1, c, reservation, cap, used);
+    check(reservation == room - 3, "refused reservation left the old value");
+    account_write(1, c, 1'b1, room - 4, refused);
+    check(refused, "cap below the reservation refused");
+    account_write(0, c, 1'b1, depth_of(c) + 100, refused);
+    check(!refused, "cap above the class depth taken");
+    account_read(0, c, reservation, cap, used);
+    check(cap == depth_of(c), $sformatf("cap kept as the class depth, read %0d", cap));
+    account_write(0, c, 1'b0, depth_of(c) + 1, refused);
+    check(refused, "reservation above the cap and the depth refused");
+    account_write(0, c, 1'b0, 4, refused);
+    check(refused, "reservation beyond the words left refused");
+    account_write(0, 31 - 0, 1'b0, 0, refused);
+    check(refused, "write to a class outside the table refused");
+
+    // The common pool is empty, so partition 0 gets nothing more, and
+    // partition 1 gets exactly its reservation.
+    counts[c] = 1;
+    admit(0, counts, ok);
+    check(!ok, "no common pool word beyond the reservations");
+    for (int k = 0; k < room - 3; k++) begin
+      admit(1, counts, ok);
+      check(ok, $sformatf("reserved word %0d of partition 1", k));
+      pop_word(c);
+      wait_pops();
+      release_admission();
+    end
+    admit(1, counts, ok);
+    check(!ok, "nothing beyond the reservation and the pool");
+
+    // Freed words return to their partition.
+    while (tree[c].size() > 0) free_random(c);
+    settle_model();
+    check_usage("after freeing the class");
+    account_read(0, c, reservation, cap, used);
+    check(used == 0, "partition 0 credited");
+    check(int'(dut.class_free_o) == depth_of(c) || acct_class != CLASS_W'(c),
+          "class free back to the depth");
+    account_write(1, c, 1'b0, 0, refused);
+    check(!refused, "reservation cleared");
+  endtask
+
+  function automatic int_array_t counts_zero();
+    int_array_t z;
+    for (int c = 0; c < C; c++) z[c] = 0;
+    return z;
+  endfunction
+
+  // Frees back to back fill the deferred queue, and none is lost.
+  task automatic test_backpressure();
+    int classes[$];
+    int freed;
+    $display("-- deferred free backpressure");
+    reset_all();
+    while (!init_done) @(negedge clk);
+    free_waits = 0;
+    freed = 0;
+    for (int k = 0; k < C; k++) begin
+      if (depth_of(k) != 0) classes.push_back(k);
+    end
+    foreach (classes[i]) begin
+      int k;
+      int n;
+      k = classes[i];
+      n = depth_of(k) - reserve_of(k);
+      take(0, k, n > 48 ? 48 : n);
+    end
+
+    // One word offered in every cycle, held while ready is low.
+    @(negedge clk);
+    foreach (classes[i]) begin
+      int k;
+      k = classes[i];
+      while (tree[k].size() > 0) begin
+        int w;
+        w = tree[k].pop_front();
+        free_valid = 1'b1;
+        free.class_id = CLASS_W'(k);
+        free.ptr = PTR_W'(w);
+        free.partition = PART_W'(owner[k][w]);
+        while (!free_ready) begin
+          free_waits++;
+          @(negedge clk);
+        end
+        state[k][w] = 2;
+        freed_at[k][w] = cycle;
+        usage[owner[k][w]][k]--;
+        freed++;
+        @(negedge clk);
+      end
+    end
+    free_valid = 1'b0;
+    // The proof size has too few words to fill the queue.
+    if (freed > 32 + DELAY) begin
+      check(free_waits > 0, "the deferred queue pushed back");
+    end
+    $display("   %0d words freed back to back, %0d cycles without ready", freed, free_waits);
+    begin
+      int total;
+      total = 0;
+      foreach (classes[i]) begin
+        acct_class = CLASS_W'(classes[i]);
+        #1;
+        check(int'(class_deferred) <= deferred_words(classes[i]), $sformatf(
+              "class %0d deferred %0d of %0d", classes[i], class_deferred,
+              deferred_words(classes[i])));
+        total += int'(class_deferred);
+      end
+      check(total != 0, "words still in deferred free right after the burst");
+    end
+    settle_model();
+    repeat (2 * 48 * 2) @(negedge clk);
+    foreach (classes[i]) begin
+      acct_class = CLASS_W'(classes[i]);
+      #1;
+      check(int'(class_free) == depth_of(classes[i]) && class_deferred == '0, $sformatf(
+            "class %0d back to %0d free words, %0d deferred", classes[i], class_free,
+            class_deferred));
+    end
+    check_usage("after backpressure");
+  endtask
+
   initial begin
     active_part = 0;
     test_init();
     test_admission();
     test_deferred();
     test_random();
+    test_shadow();
+    test_accounts();
+    test_backpressure();
+    $display("frees that waited for ready: %0d", free_waits);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
       $fatal(1, "tb_alloc failed");
