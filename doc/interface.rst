@@ -332,12 +332,70 @@ A partition is eligible only while its completion ring has room for a
 completion of every command it has started. A partition whose software
 stops reading completions stops on its own, and other partitions continue.
 
-Node memory is shared by reservation and cap. Each partition has a
-reservation of words per node memory, which is always available to it, and
-a cap. A command that would take a partition past its cap completes with
-cap exceeded before anything is written. A reservation write is refused
-(``IRQ_STATUS.RESV_REFUSED``) when the sum of the unused reservations plus
-the maintenance reserve would exceed the words not in use.
+Node accounts
+-------------
+
+Node memory is counted per node class. Classes 0 to 7 are the IPv6 stages 0
+to 7, classes 8 to 15 the IPv4 stages 0 to 7 and class 16 the overflow
+table. A class without a memory has no words. Every tree class keeps two
+words as the maintenance reserve, and the overflow class keeps none.
+
+Each partition has, per class, a reservation, a cap and a usage count. The
+common pool of a class is its depth minus the maintenance reserve minus
+every reservation. A partition takes words from its reservation first and
+then from the common pool, up to its cap. After reset every reservation is
+0 and every cap is the class depth, so every partition can use the whole
+pool.
+
+The engine asks for every word a command will take, per class, before the
+command writes anything, including every node of a split cascade. Of those
+words, the shadow words replace words that the same command unlinks (the
+second half of a split, the merged node of a merge, both siblings of a
+borrow). For each class with ``n`` words, ``s`` of them shadow, the request
+is judged as follows.
+
+- Shadow words take the reserve words first. No other word ever takes a
+  reserve word.
+- Usage plus ``n - s`` above the cap refuses the command with
+  ``CAP_EXCEEDED``. A class whose words are all shadow words is not checked
+  against the cap, so a delete is never refused for its cap.
+- The words that do not come from the reserve must leave enough free words
+  for the unused reservations of the other partitions. If they do not, the
+  command is refused with ``NO_SPACE``, unless the words still in deferred
+  free would cover the shortfall once they return (returning words refill
+  the reserve first). Then the request waits for them and is judged again,
+  so it is answered once those words have returned.
+- A class whose words are all shadow words is never refused while the class
+  could hold them with its deferred words returned. It only waits.
+
+``NO_SPACE`` takes precedence over ``CAP_EXCEEDED``, so with the reset caps
+a command is never refused for its cap. A refused command
+writes nothing and changes no count. A taken command is charged ``n`` words
+per class at admission, and every word it frees later is credited back to
+its partition when the word is handed to deferred free, so ``ACCT_USED``
+counts the words a partition holds in the tree.
+
+A reservation or cap write goes to the entry named by ``ACCT_SELECT`` and is
+refused, leaving the old value, when any of these holds:
+
+- the partition or the class is outside the configuration,
+- a reservation above the class depth or above the partition's cap,
+- a cap below the partition's reservation,
+- a reservation after which the words in use plus the unused reservations
+  of the class, summed over the partitions, would exceed the class depth
+  minus the maintenance reserve.
+
+With ``U`` the words used and ``R`` the reservation of each partition, the
+last rule keeps ``sum(max(U, R)) <= depth - reserve`` for every class, so
+every unused reservation can be allocated. A cap above the class depth is
+taken and stored as the depth. A refused write sets ``ACCT_STATUS.REFUSED``
+and ``IRQ_STATUS.RESV_REFUSED``, and a taken write clears
+``ACCT_STATUS.REFUSED``. The write response is returned after the decision.
+
+``CLASS_FREE`` and ``CLASS_DEFERRED`` show, for the class in
+``ACCT_SELECT``, the words on the free list and the words in deferred free.
+Once deferred free has drained, ``CLASS_FREE`` of every class is back to
+the class depth minus the words in the tree.
 
 Ordering
 --------
@@ -416,7 +474,8 @@ The software view is ``include/hem_regs.h``.
      - ``SCRUB_PERIOD``
      - RW
      - 16
-     - bits 7:0, one frame in this many is given to the scrubber
+     - bits 7:0, the scrubber is served first in one frame of every this
+       many. 0 gives the scrubber only the frames the engine leaves idle
    * - 0x020
      - ``MAP_VRF``
      - RW
@@ -438,6 +497,51 @@ The software view is ``include/hem_regs.h``.
      - RO
      - 0
      - bit ``p`` is ``STATUS.STOPPED`` of partition ``p``
+
+.. list-table:: Account registers
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Description
+   * - 0x040
+     - ``ACCT_SELECT``
+     - RW
+     - 0
+     - bits 3:0 partition, bits 12:8 class. Selects the entry of every
+       other account register
+   * - 0x044
+     - ``ACCT_RESERVATION``
+     - RW
+     - 0
+     - bits 16:0, words reserved for the partition in the class
+   * - 0x048
+     - ``ACCT_CAP``
+     - RW
+     - class depth
+     - bits 16:0, most words the partition may hold in the class
+   * - 0x04C
+     - ``ACCT_USED``
+     - RO
+     - 0
+     - bits 16:0, words charged to the partition in the class
+   * - 0x050
+     - ``CLASS_FREE``
+     - RO
+     - depth after init
+     - bits 16:0, words on the free list of the class
+   * - 0x054
+     - ``CLASS_DEFERRED``
+     - RO
+     - 0
+     - bits 16:0, words of the class in deferred free
+   * - 0x058
+     - ``ACCT_STATUS``
+     - RO
+     - 0
+     - bit 0 ``REFUSED``, the last reservation or cap write was refused
 
 Each partition ``p`` has a block of registers at 0x100 + 0x40 * ``p``.
 

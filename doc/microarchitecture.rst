@@ -54,7 +54,7 @@ Units
      - 512 IPv6 routes above /64, one compare pipeline per lane
    * - Maintenance sequencer
      - ``hem_maint_seq``
-     - init writes, then one wave at a time
+     - init writes, then a wave in every frame, up to three in flight
    * - Registers
      - ``hem_host_regs``
      - AXI4-Lite register file, map access, interrupt
@@ -70,6 +70,9 @@ Units
    * - Allocator
      - ``hem_alloc``
      - free lists per class, admission, deferred free
+   * - Accounts
+     - ``hem_alloc_accounts``
+     - reservation, cap and usage per partition and class
    * - VRF map
      - ``hem_vrf_map``
      - partition and route count per VRF
@@ -117,9 +120,9 @@ candidate is always greater than a shallower one.
 Waves
 -----
 
-The update engine hands the sequencer one *wave* at a time. A wave carries
-up to three memory operations and two probes. The sequencer takes it in a
-slot-0 cycle and presents each operation to its memory in that memory's
+The update engine hands the sequencer *waves*. A wave carries up to three
+memory operations and two probes. The sequencer takes a wave in any slot-0
+cycle and presents each operation to its memory in that memory's
 maintenance slot, which is exactly when the bubble passes it. A lookup ahead
 of the bubble reads every memory before the wave's writes and a lookup
 behind it reads every memory after them, so the writes of one wave are seen
@@ -131,8 +134,51 @@ captures the whole search path in one wave. The two lanes read their own
 replicas, so one wave can carry two different probes. An insert of
 ``s/L`` probes ``{s, L}`` on lane 0 and ``{e+1, 0}`` on lane 1.
 
-The next wave is taken only after the previous one has left the last stage,
-so the engine sees the result of its probe before it decides its writes.
+A wave lasts 27 cycles and one is taken per frame, so up to three are in
+flight. The sequencer keeps each one in its own entry with its own phase.
+Stage memories are read every three cycles and the frame is ten cycles
+long, so at most one wave meets a given port in any cycle. Waves are
+applied in the order they were taken.
+
+Every slot-0 bubble carries a two-bit wave id, whether it takes a wave or
+not. The id is on ``wave_id_o`` in the slot-0 cycle and on every tap and
+probe response the bubble produces, and ``wave_done_o`` names the finished
+wave on ``wave_done_id_o``. The engine matches taps to its waves by id.
+Maintenance reads are allowed on the root and default tables as well as on
+node memories, and the lanes show the word on the table's tap.
+
+.. list-table:: Wave ports of the sequencer
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Meaning
+   * - ``wave_valid_i``, ``wave_ready_o``, ``wave_i``
+     - in, out, in
+     - engine wave. Ready is high in every slot-0 cycle after init, except
+       in the scrubber's frame while the scrubber offers a wave
+   * - ``wave_id_o``
+     - out
+     - id of the bubble in this slot-0 cycle
+   * - ``wave_done_o``, ``wave_done_id_o``
+     - out
+     - pulse 27 cycles after a wave was taken, with its id
+   * - ``scrub_valid_i``, ``scrub_ready_o``, ``scrub_wave_i``
+     - in, out, in
+     - scrubber wave, operations only. Its probes are ignored
+   * - ``scrub_period_i``
+     - in
+     - ``SCRUB_PERIOD``
+   * - ``scrub_done_o``
+     - out
+     - with ``wave_done_o`` when the finished wave was the scrubber's
+
+The engine has slot 0 whenever it offers a wave, and the scrubber takes the
+frames the engine leaves idle. Frames are counted from init done. In the
+first frame and then one frame of every ``scrub_period_i`` the scrubber goes
+first if it offers a wave, which bounds its wait under full update load. A
+period of 0 leaves the scrubber the idle frames only. A scrubber wave is
+numbered and finished like an engine wave.
 
 Update path
 -----------
@@ -155,6 +201,38 @@ with room, a replace, a delete that leaves the leaf at least half full, the
 first insert into an empty tree and the delete that empties a root leaf are
 all single-wave edits. A command that needs a split, merge, borrow or a
 rewrite over several nodes completes as unsupported and writes nothing.
+
+Allocator
+---------
+
+Each class has a free list, a stack in its own memory. A pop takes the top
+pointer and hands it out two cycles later. A freed word waits in the
+deferred queue, stamped with its handover cycle, and returns to its list
+``lookup_latency + frame_len`` cycles later, when no lookup can still hold
+its address. The queue holds 32 words and ``free_ready_o`` drops before it
+fills, so the engine holds a word until it is taken.
+
+An admission takes four to six cycles. The account row of the partition and
+the class sums (words used, and words held back for unused reservations)
+are read once the sums have settled, three cycles after the last change of
+any account. Two register stages then compute, per class, the room beyond
+the reserve, the room left for the other partitions' unused reservations,
+the cap margin, and the same figures as if deferred free had drained. The
+last stage reduces the per-class verdicts to an answer or a retry. Frees
+wait while an admission or an account write is judged, so nothing moves
+under the check. A waiting admission lets frees in and tries again after
+the next word returns to a free list, or after four cycles.
+
+The reserve is tracked per class as a count of words lent to shadow words.
+A returning word of the class repays a lent word before it adds to the
+room, and a release repays the words that were promised and not popped.
+The free list never drops below the promised words plus the reserve less
+the lent words, which the allocator asserts and the proof checks.
+
+We keep the accounts in flops: the usage, reservation and cap of every
+partition and class, 16 by 17 entries of 17 bits each at full size. The
+class sums are two adder stages over groups of four partitions, and the
+admission reads one partition row through a registered multiplexer.
 
 Memories
 --------
