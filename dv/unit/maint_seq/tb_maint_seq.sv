@@ -545,16 +545,23 @@ module tb;
     check(wave_valid && scrub_valid, "offer lost during init");
 
     // Random gaps, then both sources flat out at several scrubber periods.
+    $display("-- random gaps");
     run_waves(WAVES, 3, 20);
+    $display("-- flat out, scrubber period 16");
     run_waves(WAVES / 4, 0, 0);
+    $display("-- flat out, scrubber period 1");
     scrub_period = 8'd1;
     run_waves(WAVES / 4, 0, 0);
+    $display("-- flat out, scrubber period 3");
     scrub_period = 8'd3;
     run_waves(WAVES / 4, 0, 0);
+    $display("-- flat out, no scrubber frame");
     scrub_period = 8'd0;
     run_waves(WAVES / 4, 0, 0);
+    $display("-- engine gaps, no scrubber frame");
     run_waves(WAVES / 4, 2, 0);
     scrub_period = 8'd16;
+    $display("-- reset with waves in flight");
 
     // Reset with three waves in flight restarts init.
     wave = random_wave();
