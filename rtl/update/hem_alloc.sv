@@ -449,6 +449,31 @@ module hem_alloc
 
   assign set_value_clamp = acct_write_value_i > 32'(class_depth(int'(acct_class_i)));
 
+  // Entry of the written class. A class outside the table reads 0 and the
+  // write is refused.
+  count_t class_used;
+  count_t class_reservation;
+  count_t class_cap;
+  logic [SUM_W-1:0] class_used_total;
+  logic [SUM_W-1:0] class_unused_total;
+
+  always_comb begin
+    class_used         = '0;
+    class_reservation  = '0;
+    class_cap          = '0;
+    class_used_total   = '0;
+    class_unused_total = '0;
+    for (int unsigned c = 0; c < C; c++) begin
+      if (acct_class_q == CLASS_W'(c)) begin
+        class_used         = row_used[c];
+        class_reservation  = row_reservation[c];
+        class_cap          = row_cap[c];
+        class_used_total   = used_total[c];
+        class_unused_total = unused_total[c];
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       acct_partition_q     <= '0;
@@ -475,16 +500,15 @@ module hem_alloc
         margin_t held;
         margin_t old_unused;
         margin_t new_unused;
-        held = margin_t'(used_total[acct_class_q]) + margin_t'(unused_total[acct_class_q]);
-        old_unused = (row_reservation[acct_class_q] > row_used[acct_class_q])
-            ? margin_t'(row_reservation[acct_class_q]) - margin_t'(row_used[acct_class_q]) : '0;
-        new_unused = (acct_value_q > row_used[acct_class_q])
-            ? margin_t'(acct_value_q) - margin_t'(row_used[acct_class_q]) : '0;
+        held = margin_t'(class_used_total) + margin_t'(class_unused_total);
+        old_unused = (class_reservation > class_used)
+            ? margin_t'(class_reservation) - margin_t'(class_used) : '0;
+        new_unused = (acct_value_q > class_used)
+            ? margin_t'(acct_value_q) - margin_t'(class_used) : '0;
         acct_spare_q <= margin_t'(class_depth(int'(acct_class_q)))
             - margin_t'(class_reserve(int'(acct_class_q))) - held + old_unused
             - (acct_cap_q ? old_unused : new_unused);
-        acct_below_q <= acct_cap_q ? acct_value_q < row_reservation[acct_class_q]
-            : acct_value_q > row_cap[acct_class_q];
+        acct_below_q <= acct_cap_q ? acct_value_q < class_reservation : acct_value_q > class_cap;
       end
       if (admission_state_q == ACCT_APPLY) begin
         acct_write_done_o    <= 1'b1;
