@@ -241,6 +241,61 @@ package hem_pkg;
     ECC_UNCORRECTABLE = 2'd2
   } hem_ecc_e;
 
+  // SECDED CODE
+  // Extended Hamming code with even parity. Data bit i sits at code position
+  // secded_data_pos(i), the check bits at the powers of two, and the overall
+  // parity bit above them. An all-zero granule has all-zero check bits.
+  localparam int unsigned SECDED_GRANULE_W = 128;
+  localparam int unsigned SECDED_HAMMING_MAX = 16;
+
+  function automatic int unsigned secded_check_w(int unsigned data_w);
+    int unsigned hamming;
+    hamming = 0;
+    for (int unsigned r = SECDED_HAMMING_MAX; r >= 1; r--) begin
+      if ((32'd1 << r) >= data_w + r + 1) hamming = r;
+    end
+    return hamming + 1;
+  endfunction
+
+  function automatic int unsigned secded_data_pos(int unsigned index);
+    int unsigned pos;
+    pos = index + 1;
+    for (int unsigned k = 0; k < SECDED_HAMMING_MAX; k++) begin
+      if ((32'd1 << k) <= pos) pos = pos + 1;
+    end
+    return pos;
+  endfunction
+
+  // Data bits of a granule that feed Hamming check bit k.
+  function automatic logic [SECDED_GRANULE_W-1:0] secded_mask(int unsigned data_w, int unsigned k);
+    logic [SECDED_GRANULE_W-1:0] mask;
+    mask = '0;
+    for (int unsigned i = 0; i < SECDED_GRANULE_W; i++) begin
+      if (i < data_w && ((secded_data_pos(i) >> k) & 1) != 0) mask[i] = 1'b1;
+    end
+    return mask;
+  endfunction
+
+  // A word wider than one granule is cut into granules of SECDED_GRANULE_W
+  // bits from bit 0 up, the last one holding the rest. The check bits of
+  // granule g follow the data, those of granule 0 lowest.
+  function automatic int unsigned secded_granules(int unsigned width);
+    return (width + SECDED_GRANULE_W - 1) / SECDED_GRANULE_W;
+  endfunction
+
+  function automatic int unsigned secded_granule_w(int unsigned width, int unsigned granule);
+    return (granule + 1 < secded_granules(width)) ? SECDED_GRANULE_W :
+        width - granule * SECDED_GRANULE_W;
+  endfunction
+
+  function automatic int unsigned secded_word_check_w(int unsigned width);
+    return (secded_granules(width) - 1) * secded_check_w(SECDED_GRANULE_W) +
+        secded_check_w(secded_granule_w(width, secded_granules(width) - 1));
+  endfunction
+
+  localparam int unsigned SECDED_SYND_W = secded_check_w(SECDED_GRANULE_W);
+  localparam int unsigned SECDED_GRANULE_IDX_W = 5;  // granule index in the error log
+
   // ROOT, DEFAULT AND OVERFLOW RECORDS
   typedef struct packed {
     logic               valid;
