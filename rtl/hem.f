@@ -2,6 +2,8 @@ rtl/pkg/hem_pkg.sv
 rtl/common/hem_reset_sync.sv
 rtl/common/hem_secded_enc.sv
 rtl/common/hem_secded_dec.sv
+rtl/common/hem_secded_word_enc.sv
+rtl/common/hem_secded_word_dec.sv
 rtl/common/hem_ram_sp.sv
 rtl/common/hem_fifo.sv
 rtl/common/hem_ram_1r1w.sv
@@ -12,6 +14,7 @@ rtl/lookup/hem_level_stage.sv
 rtl/lookup/hem_lane_ingress.sv
 rtl/lookup/hem_lane_result.sv
 rtl/lookup/hem_lane.sv
+rtl/lookup/hem_ecc_log.sv
 rtl/lookup/hem_ovf_match.sv
 rtl/lookup/hem_ovf_table.sv
 rtl/update/hem_maint_seq.sv

@@ -41,13 +41,26 @@ module hem_host_regs
     input  hem_map_rsp_t                                  map_wr_i,
     output hem_map_req_t                                  map_rd_o,
     input  hem_map_rsp_t                                  map_rd_i,
+    // lookup-path ECC
+    input  hem_ecc_log_t                                  ecc_log_i,
+    input  logic             [ECC_COUNT_W-1:0]            ecc_corrected_i,
+    input  logic             [ECC_COUNT_W-1:0]            ecc_uncorrectable_i,
+    input  logic                                          ecc_error_event_i,
+    output logic                                          ecc_log_clear_o,
+    output logic                                          ecc_corrected_clear_o,
+    output logic                                          ecc_uncorrectable_clear_o,
+    output logic             [VRF_W-1:0]                  fault_select_o,
+    input  logic                                          fault_selected_i,
+    input  logic             [VRF_W:0]                    fault_count_i,
+    input  hem_vrf_use_t                                  fault_event_i,
+    output hem_vrf_use_t                                  fault_clear_o,
     output logic                                          irq_o
 );
 
   // REGISTER MAP
   localparam logic [31:0] BLOCK_ID = 32'h48454D01;
   localparam int unsigned WORD_W = 32;
-  localparam int unsigned IRQ_W = 5;
+  localparam int unsigned IRQ_W = 7;
   localparam int unsigned GLOBAL_OFF_W = 8;
   localparam int unsigned PART_OFF_W = 6;
   localparam int unsigned PART_IDX_W = (P > 1) ? $clog2(P) : 1;
@@ -66,6 +79,15 @@ module hem_host_regs
   localparam logic [GLOBAL_OFF_W-1:0] REG_MAP_PARTITION = 8'h24;
   localparam logic [GLOBAL_OFF_W-1:0] REG_MAP_STATUS = 8'h28;
   localparam logic [GLOBAL_OFF_W-1:0] REG_RING_STOPPED = 8'h2C;
+
+  localparam logic [GLOBAL_OFF_W-1:0] REG_ECC_LOG_STATUS = 8'h60;
+  localparam logic [GLOBAL_OFF_W-1:0] REG_ECC_LOG_WORD = 8'h64;
+  localparam logic [GLOBAL_OFF_W-1:0] REG_ECC_LOG_SYNDROME = 8'h68;
+  localparam logic [GLOBAL_OFF_W-1:0] REG_ECC_CORRECTED = 8'h6C;
+  localparam logic [GLOBAL_OFF_W-1:0] REG_ECC_UNCORRECTABLE = 8'h70;
+  localparam logic [GLOBAL_OFF_W-1:0] REG_FAULT_VRF = 8'h74;
+  localparam logic [GLOBAL_OFF_W-1:0] REG_FAULT_STATUS = 8'h78;
+  localparam logic [GLOBAL_OFF_W-1:0] REG_FAULT_LAST = 8'h7C;
 
   localparam logic [PART_OFF_W-1:0] REG_CMD_BASE_LO = 6'h00;
   localparam logic [PART_OFF_W-1:0] REG_CMD_BASE_HI = 6'h04;
@@ -87,6 +109,7 @@ module hem_host_regs
   localparam int unsigned IRQ_MAP_REFUSED = 2;
   localparam int unsigned IRQ_ECC = 3;
   localparam int unsigned IRQ_RESV_REFUSED = 4;
+  localparam int unsigned IRQ_FAULT = 6;
 
   localparam int unsigned CMD_ALIGN_W = 5;  // 32-byte commands
   localparam int unsigned CPL_ALIGN_W = 4;  // 16-byte completions
@@ -208,6 +231,7 @@ module hem_host_regs
   logic [WEIGHT_W-1:0] max_weight_q;
   logic [         7:0] scrub_period_q;
   logic                map_refused_q;
+  logic [   VRF_W-1:0] fault_vrf_q;
   logic [   IRQ_W-1:0] irq_set;
   logic [   IRQ_W-1:0] irq_clear;
   logic                global_write;
@@ -229,14 +253,15 @@ module hem_host_regs
   assign map_answer   = map_wr_q.valid && map_wr_i.valid;
   assign global_write = write_go && !map_write && write_decode.global_hit;
 
-  // ECC and RESV_REFUSED have no source in this release.
+  // RESV_REFUSED has no source in this release.
   always_comb begin
     irq_set                   = '0;
     irq_set[IRQ_CPL]          = cpl_any;
     irq_set[IRQ_RING_ERROR]   = error_any;
     irq_set[IRQ_MAP_REFUSED]  = map_answer && !map_wr_i.ok;
-    irq_set[IRQ_ECC]          = 1'b0;
+    irq_set[IRQ_ECC]          = ecc_error_event_i;
     irq_set[IRQ_RESV_REFUSED] = 1'b0;
+    irq_set[IRQ_FAULT]        = fault_event_i.valid;
   end
 
   always_comb begin
@@ -246,6 +271,7 @@ module hem_host_regs
       REG_MAX_WEIGHT:   global_old = WORD_W'(max_weight_q);
       REG_SCRUB_PERIOD: global_old = WORD_W'(scrub_period_q);
       REG_MAP_VRF:      global_old = WORD_W'(map_vrf_q);
+      REG_FAULT_VRF:    global_old = WORD_W'(fault_vrf_q);
       default:          global_old = '0;
     endcase
   end
@@ -283,6 +309,43 @@ module hem_host_regs
   end
 
   assign irq_o        = |(irq_status_q & irq_enable_q);
+
+  // ECC REGISTERS
+  // A write to a count clears it, whatever the data. Log and fault flag clear
+  // on a one in bit 0.
+  hem_vrf_use_t     fault_last_q;
+  logic             ecc_write;
+
+  assign ecc_write = global_write && w_strb_q[0];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fault_vrf_q               <= '0;
+      fault_last_q              <= '0;
+      ecc_log_clear_o           <= 1'b0;
+      ecc_corrected_clear_o     <= 1'b0;
+      ecc_uncorrectable_clear_o <= 1'b0;
+      fault_clear_o             <= '0;
+    end else begin
+      if (global_write && write_decode.global_offset == REG_FAULT_VRF) begin
+        fault_vrf_q <= global_new[VRF_W-1:0];
+      end
+      if (fault_event_i.valid) begin
+        fault_last_q <= fault_event_i;
+      end
+      ecc_log_clear_o <= ecc_write && write_decode.global_offset == REG_ECC_LOG_STATUS
+          && w_data_q[0];
+      ecc_corrected_clear_o <= ecc_write && write_decode.global_offset == REG_ECC_CORRECTED;
+      ecc_uncorrectable_clear_o <= ecc_write
+          && write_decode.global_offset == REG_ECC_UNCORRECTABLE;
+      fault_clear_o <= '{
+          valid: ecc_write && write_decode.global_offset == REG_FAULT_STATUS && w_data_q[0],
+          vrf: fault_vrf_q
+      };
+    end
+  end
+
+  assign fault_select_o = fault_vrf_q;
   assign max_weight_o = (max_weight_q == '0) ? WEIGHT_W'(1) : max_weight_q;
 
   // PARTITION REGISTERS
@@ -425,6 +488,20 @@ module hem_host_regs
         REG_MAP_VRF:      read_value = WORD_W'(map_vrf_q);
         REG_MAP_STATUS:   read_value = WORD_W'({map_refused_q, 1'b0});
         REG_RING_STOPPED: read_value = WORD_W'(stopped);
+        REG_ECC_LOG_STATUS: begin
+          read_value = WORD_W'({
+            ecc_log_i.source, 3'b000, ecc_log_i.replica, 2'b00, ecc_log_i.overflow, ecc_log_i.valid
+          });
+        end
+        REG_ECC_LOG_WORD: read_value = WORD_W'(ecc_log_i.word);
+        REG_ECC_LOG_SYNDROME: begin
+          read_value = WORD_W'({ecc_log_i.granule, 7'b0, ecc_log_i.syndrome});
+        end
+        REG_ECC_CORRECTED: read_value = WORD_W'(ecc_corrected_i);
+        REG_ECC_UNCORRECTABLE: read_value = WORD_W'(ecc_uncorrectable_i);
+        REG_FAULT_VRF: read_value = WORD_W'(fault_vrf_q);
+        REG_FAULT_STATUS: read_value = WORD_W'({fault_count_i, 15'b0, fault_selected_i});
+        REG_FAULT_LAST: read_value = {fault_last_q.valid, 19'b0, fault_last_q.vrf};
         default:          read_value = '0;
       endcase
     end else if (read_decode.part_hit) begin
@@ -490,7 +567,9 @@ module hem_host_regs
     s_axil_araddr[1:0],
     global_new[WORD_W-1:VRF_W],
     map_rd_i.ok,
-    map_wr_i.partition
+    map_rd_i.faulted,
+    map_wr_i.partition,
+    map_wr_i.faulted
   };
 
   // ASSERTIONS

@@ -28,7 +28,8 @@ module hem_lane
     /* verilator lint_on UNUSEDSIGNAL */
     output hem_tap_node_t    [       1:0][MAX_STAGES-1:0] tap_node_o,
     output hem_ovf_query_t                                ovf_query_o,
-    input  hem_ovf_result_t                               ovf_result_i
+    input  hem_ovf_result_t                               ovf_result_i,
+    output hem_ecc_event_t   [ECC_EVENTS-1:0]             ecc_event_o
 );
 
   localparam int unsigned STAGES = CFG.stages;
@@ -56,7 +57,8 @@ module hem_lane
       .tap_root_o (tap_root_o),
       .ovf_query_o(ovf_query_o),
       .pipe_o     (pipe[0]),
-      .tag_o      (tag)
+      .tag_o      (tag),
+      .ecc_event_o(ecc_event_o[ECC_EVENT_ROOT])
   );
 
   // LEVEL STAGES
@@ -75,8 +77,9 @@ module hem_lane
           .rst_n (rst_n),
           .pipe_i(pipe[s]),
           .pipe_o(pipe[s+1]),
-          .mnt_i (stage_mnt),
-          .tap_o (stage_tap)
+          .mnt_i      (stage_mnt),
+          .tap_o      (stage_tap),
+          .ecc_event_o(ecc_event_o[s])
       );
 
       assign tap_node_o[FAM_V4][s] = stage_tap[FAM_V4];
@@ -84,6 +87,7 @@ module hem_lane
     end else begin : g_unused
       assign tap_node_o[FAM_V4][s] = '0;
       assign tap_node_o[FAM_V6][s] = '0;
+      assign ecc_event_o[s] = '0;
     end
   end
 
@@ -150,7 +154,8 @@ module hem_lane
       .probe_rsp_o  (probe_rsp_o),
       .tap_default_o(tap_default_o),
       .rsp_valid_o  (rsp_valid_o),
-      .rsp_o        (rsp_o)
+      .rsp_o        (rsp_o),
+      .ecc_event_o  (ecc_event_o[ECC_EVENT_DEFAULT])
   );
 
 

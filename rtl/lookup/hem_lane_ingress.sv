@@ -21,12 +21,14 @@ module hem_lane_ingress
     output hem_tap_root_t               tap_root_o,
     output hem_ovf_query_t              ovf_query_o,
     output hem_pipe_t                   pipe_o,
-    output logic           [ TAG_W-1:0] tag_o
+    output logic           [ TAG_W-1:0] tag_o,
+    output hem_ecc_event_t              ecc_event_o  // lookups only
 );
 
   localparam int unsigned VRF_IDX_W = (CFG.vrfs > 1) ? $clog2(CFG.vrfs) : 1;
   localparam int unsigned TABLE_ADDR_W = 1 + VRF_IDX_W;
   localparam int unsigned ROOT_W = $bits(hem_root_t);
+  localparam int unsigned ROOT_CHECK_W = secded_check_w(ROOT_W);
 
   // ACCEPT
   // Ready depends on registered inputs only. Slot 0 is left to the bubble,
@@ -93,28 +95,58 @@ module hem_lane_ingress
       : ADDR_W'(acc_key_q[CFG.key_w4-1:0]);
 
   // ROOT TABLE
-  // The table is addressed {family, vrf}. Maintenance writes use the bubble
-  // cycle, so they never meet a read here.
+  // The table is addressed {family, vrf} and holds the check bits above the
+  // record. Maintenance uses the bubble cycle, so it never meets a read here.
   logic                         root_mnt_write;
+  logic                         root_mnt_read;
+  logic                         root_mnt;
   logic                         root_read;
   logic      [TABLE_ADDR_W-1:0] root_addr;
-  hem_root_t                    root_rdata;
+  logic      [ROOT_CHECK_W-1:0] root_wcheck;
+  logic      [ROOT_W+ROOT_CHECK_W-1:0] root_wdata;
+  logic      [ROOT_W+ROOT_CHECK_W-1:0] root_word;
 
   assign root_mnt_write = mnt_root_i.op == MNT_WRITE;
+  assign root_mnt_read = mnt_root_i.op == MNT_READ;
+  assign root_mnt = root_mnt_write || root_mnt_read;
   assign root_read = acc_valid_q || acc_probe_q;
-  assign root_addr      = root_mnt_write ? {mnt_root_i.family, mnt_root_i.vrf[VRF_IDX_W-1:0]}
+  assign root_addr      = root_mnt ? {mnt_root_i.family, mnt_root_i.vrf[VRF_IDX_W-1:0]}
       : {acc_family_q, acc_vrf_q[VRF_IDX_W-1:0]};
 
+  hem_secded_enc #(
+      .DATA_W(ROOT_W)
+  ) u_root_encode (
+      .data_i (mnt_root_i.root),
+      .check_o(root_wcheck)
+  );
+
+  assign root_wdata = {root_wcheck, mnt_root_i.root};
+
   hem_ram_sp #(
-      .WIDTH(ROOT_W),
+      .WIDTH(ROOT_W + ROOT_CHECK_W),
       .DEPTH(2 * CFG.vrfs)
   ) u_root_table (
       .clk    (clk),
-      .en_i   (root_read || root_mnt_write),
+      .en_i   (root_read || root_mnt),
       .write_i(root_mnt_write),
       .addr_i (root_addr),
-      .wdata_i(mnt_root_i.root),
-      .rdata_o(root_rdata)
+      .wdata_i(root_wdata),
+      .rdata_o(root_word)
+  );
+
+  // ROOT CORRECTION
+  hem_root_t                    root_rdata;
+  hem_ecc_e                     root_ecc;
+  logic      [ROOT_CHECK_W-1:0] root_syndrome;
+
+  hem_secded_dec #(
+      .DATA_W(ROOT_W)
+  ) u_root_decode (
+      .data_i    (root_word[ROOT_W-1:0]),
+      .check_i   (root_word[ROOT_W+ROOT_CHECK_W-1:ROOT_W]),
+      .data_o    (root_rdata),
+      .ecc_o     (root_ecc),
+      .syndrome_o(root_syndrome)
   );
 
   // ROOT WAIT
@@ -126,16 +158,19 @@ module hem_lane_ingress
   logic [ADDR_W-1:0] wait_key_q;
   logic [CODE_W-1:0] wait_code_q;
   logic [WAVE_ID_W-1:0] wait_wave_q;
+  logic              wait_mnt_read_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      wait_valid_q <= 1'b0;
-      wait_probe_q <= 1'b0;
-      wait_wave_q  <= '0;
+      wait_valid_q    <= 1'b0;
+      wait_probe_q    <= 1'b0;
+      wait_wave_q     <= '0;
+      wait_mnt_read_q <= 1'b0;
     end else begin
-      wait_valid_q <= acc_valid_q;
-      wait_probe_q <= acc_probe_q;
-      wait_wave_q  <= acc_wave_q;
+      wait_valid_q    <= acc_valid_q;
+      wait_probe_q    <= acc_probe_q;
+      wait_wave_q     <= acc_wave_q;
+      wait_mnt_read_q <= root_mnt_read;
     end
   end
 
@@ -150,8 +185,8 @@ module hem_lane_ingress
   end
 
   // FIRST RECORD
-  // A root that names a stage without a memory of its family is corrupt and
-  // turns the record into an error.
+  // A root that names a stage without a memory of its family, or that cannot
+  // be corrected, turns the record into an error.
   logic      wait_any;
   logic      root_bad;
   hem_pipe_t pipe_next;
@@ -163,7 +198,8 @@ module hem_lane_ingress
   assign wait_any    = wait_valid_q || wait_probe_q;
   assign wait_vrf_ok = 32'(wait_vrf_q) < CFG.vrfs;
   assign root_valid  = root_rdata.valid && wait_vrf_ok;
-  assign root_bad    = root_valid && !has_memory(CFG, wait_family_q, 32'(root_rdata.stage));
+  assign root_bad    = (root_valid && !has_memory(CFG, wait_family_q, 32'(root_rdata.stage)))
+      || (wait_vrf_ok && root_ecc == ECC_UNCORRECTABLE);
 
   always_comb begin
     pipe_next = '0;
@@ -187,14 +223,23 @@ module hem_lane_ingress
       pipe_o     <= '0;
       tag_o      <= '0;
       tap_root_o <= '0;
+      ecc_event_o <= '0;
     end else begin
       pipe_o     <= pipe_next;
       tag_o      <= wait_any ? wait_tag_q : '0;
       tap_root_o <= '{
-          valid: wait_probe_q,
+          valid: wait_probe_q || wait_mnt_read_q,
           wave: wait_wave_q,
-          ecc: ECC_CLEAN,
-          root: wait_probe_q ? root_rdata : '0
+          ecc: wait_probe_q || wait_mnt_read_q ? root_ecc : ECC_CLEAN,
+          root: wait_probe_q || wait_mnt_read_q ? root_rdata : '0
+      };
+      ecc_event_o <= '{
+          valid: wait_valid_q && wait_vrf_ok && root_ecc != ECC_CLEAN,
+          ecc: root_ecc,
+          source: ECC_SRC_ROOT,
+          word: PTR_W'({wait_family_q, wait_vrf_q[VRF_IDX_W-1:0]}),
+          granule: '0,
+          syndrome: SECDED_SYND_W'(root_syndrome)
       };
     end
   end
@@ -228,11 +273,11 @@ module hem_lane_ingress
   assert property (@(posedge clk) disable iff (!rst_n) req_valid_i |-> !$isunknown(req_i))
   else $error("ingress: unknown request fields");
 
-  assert property (@(posedge clk) disable iff (!rst_n) !(root_mnt_write && root_read))
-  else $error("ingress: root table write while a lookup reads it");
+  assert property (@(posedge clk) disable iff (!rst_n) !(root_mnt && root_read))
+  else $error("ingress: root table maintenance while a lookup reads it");
 
-  assert property (@(posedge clk) disable iff (!rst_n) mnt_root_i.op != MNT_READ)
-  else $error("ingress: maintenance read of the root table is not supported");
+  assert property (@(posedge clk) disable iff (!rst_n) !(wait_mnt_read_q && wait_probe_q))
+  else $error("ingress: maintenance read and probe share the root tap");
 
   assert property (@(posedge clk) disable iff (!rst_n) wait_any |-> !$isunknown(root_rdata))
   else $error("ingress: unknown root record read");

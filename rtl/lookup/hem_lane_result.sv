@@ -26,36 +26,86 @@ module hem_lane_result
     output hem_probe_rsp_t               probe_rsp_o,
     output hem_tap_default_t             tap_default_o,
     output logic                         rsp_valid_o,
-    output rsp_t                         rsp_o
+    output rsp_t                         rsp_o,
+    output hem_ecc_event_t               ecc_event_o  // lookups only
 );
 
   localparam int unsigned VRF_IDX_W = (CFG.vrfs > 1) ? $clog2(CFG.vrfs) : 1;
   localparam int unsigned TABLE_ADDR_W = 1 + VRF_IDX_W;
   localparam int unsigned DEFAULT_W = $bits(hem_default_t);
+  localparam int unsigned DEFAULT_CHECK_W = secded_check_w(DEFAULT_W);
 
   // DEFAULT TABLE
-  logic                            dflt_mnt_write;
-  logic                            dflt_read;
-  logic         [TABLE_ADDR_W-1:0] dflt_addr;
-  hem_default_t                    dflt_rdata;
+  // Check bits sit above the record. Maintenance uses the bubble cycle, so it
+  // never meets a read here.
+  logic                                      dflt_mnt_write;
+  logic                                      dflt_mnt_read;
+  logic                                      dflt_mnt;
+  logic                                      dflt_read;
+  logic         [TABLE_ADDR_W-1:0]           dflt_addr;
+  logic         [DEFAULT_CHECK_W-1:0]        dflt_wcheck;
+  logic         [DEFAULT_W+DEFAULT_CHECK_W-1:0] dflt_wdata;
+  logic         [DEFAULT_W+DEFAULT_CHECK_W-1:0] dflt_word;
 
   assign dflt_mnt_write = mnt_default_i.op == MNT_WRITE;
+  assign dflt_mnt_read = mnt_default_i.op == MNT_READ;
+  assign dflt_mnt = dflt_mnt_write || dflt_mnt_read;
   assign dflt_read = side_valid_i || side_probe_i;
-  assign dflt_addr      = dflt_mnt_write
+  assign dflt_addr      = dflt_mnt
       ? {mnt_default_i.family, mnt_default_i.vrf[VRF_IDX_W-1:0]}
       : {side_family_i, side_vrf_i[VRF_IDX_W-1:0]};
 
+  hem_secded_enc #(
+      .DATA_W(DEFAULT_W)
+  ) u_default_encode (
+      .data_i (mnt_default_i.dflt),
+      .check_o(dflt_wcheck)
+  );
+
+  assign dflt_wdata = {dflt_wcheck, mnt_default_i.dflt};
+
   hem_ram_sp #(
-      .WIDTH(DEFAULT_W),
+      .WIDTH(DEFAULT_W + DEFAULT_CHECK_W),
       .DEPTH(2 * CFG.vrfs)
   ) u_default_table (
       .clk    (clk),
-      .en_i   (dflt_read || dflt_mnt_write),
+      .en_i   (dflt_read || dflt_mnt),
       .write_i(dflt_mnt_write),
       .addr_i (dflt_addr),
-      .wdata_i(mnt_default_i.dflt),
-      .rdata_o(dflt_rdata)
+      .wdata_i(dflt_wdata),
+      .rdata_o(dflt_word)
   );
+
+  // DEFAULT CORRECTION
+  hem_default_t                       dflt_rdata;
+  hem_ecc_e                           dflt_ecc;
+  logic         [DEFAULT_CHECK_W-1:0] dflt_syndrome;
+  logic                               dflt_vrf_ok;
+
+  hem_secded_dec #(
+      .DATA_W(DEFAULT_W)
+  ) u_default_decode (
+      .data_i    (dflt_word[DEFAULT_W-1:0]),
+      .check_i   (dflt_word[DEFAULT_W+DEFAULT_CHECK_W-1:DEFAULT_W]),
+      .data_o    (dflt_rdata),
+      .ecc_o     (dflt_ecc),
+      .syndrome_o(dflt_syndrome)
+  );
+
+  assign dflt_vrf_ok = 32'(pipe_i.vrf) < CFG.vrfs;
+
+  // MAINTENANCE READ
+  // The bubble that carries the read leaves the last stage in the next cycle,
+  // so the tap takes its wave from the record.
+  logic mnt_read_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mnt_read_q <= 1'b0;
+    end else begin
+      mnt_read_q <= dflt_mnt_read;
+    end
+  end
 
   logic [TAG_W-1:0] side_tag_q;
 
@@ -103,25 +153,45 @@ module hem_lane_result
     end else begin
       merge_valid_q <= pipe_i.valid;
       merge_tag_q <= side_tag_q;
-      merge_error_q <= pipe_i.error;
+      merge_error_q <= pipe_i.error
+          || (pipe_i.valid && dflt_vrf_ok && dflt_ecc == ECC_UNCORRECTABLE);
       merge_ovf_hit_q <= pipe_i.valid && (pipe_i.family == FAM_V6) && ovf_result_i.hit;
       merge_ovf_len_q <= ovf_result_i.len;
       merge_ovf_nh_q <= ovf_result_i.next_hop;
       merge_cand_valid_q <= pipe_i.cand_valid;
       merge_cand_q <= pipe_i.cand;
-      merge_dflt_q       <= (pipe_i.valid || pipe_i.probe) && 32'(pipe_i.vrf) < CFG.vrfs
-          ? dflt_rdata : '0;
+      merge_dflt_q       <= (pipe_i.valid || pipe_i.probe) && dflt_vrf_ok ? dflt_rdata : '0;
     end
   end
 
-  // The default tap leaves with the probe response, straight from the RAM, so
-  // the engine has every tap of a wave by the wave's last cycle.
+  // The default tap leaves with the probe response, straight from the
+  // decoder, so the engine has every tap of a wave by the wave's last cycle.
+  logic tap_probe;
+
+  assign tap_probe = pipe_i.probe && dflt_vrf_ok;
+
   assign tap_default_o = '{
-          valid: pipe_i.probe,
+          valid: pipe_i.probe || mnt_read_q,
           wave: pipe_i.wave,
-          ecc: ECC_CLEAN,
-          dflt: pipe_i.probe && 32'(pipe_i.vrf) < CFG.vrfs ? dflt_rdata : '0
+          ecc: tap_probe || mnt_read_q ? dflt_ecc : ECC_CLEAN,
+          dflt: tap_probe || mnt_read_q ? dflt_rdata : '0
       };
+
+  // ECC EVENT
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ecc_event_o <= '0;
+    end else begin
+      ecc_event_o <= '{
+          valid: pipe_i.valid && dflt_vrf_ok && dflt_ecc != ECC_CLEAN,
+          ecc: dflt_ecc,
+          source: ECC_SRC_DEFAULT,
+          word: PTR_W'({pipe_i.family, pipe_i.vrf[VRF_IDX_W-1:0]}),
+          granule: '0,
+          syndrome: SECDED_SYND_W'(dflt_syndrome)
+      };
+    end
+  end
 
   // STATUS
   logic                        decide_valid;
@@ -200,11 +270,11 @@ module hem_lane_result
     end
   end
 
-  assert property (@(posedge clk) disable iff (!rst_n) !(dflt_mnt_write && dflt_read))
-  else $error("result: default table write while a lookup reads it");
+  assert property (@(posedge clk) disable iff (!rst_n) !(dflt_mnt && dflt_read))
+  else $error("result: default table maintenance while a lookup reads it");
 
-  assert property (@(posedge clk) disable iff (!rst_n) mnt_default_i.op != MNT_READ)
-  else $error("result: maintenance read of the default table is not supported");
+  assert property (@(posedge clk) disable iff (!rst_n) mnt_read_q |-> !pipe_i.valid)
+  else $error("result: default maintenance read tap meets a lookup");
 
   assert property (@(posedge clk) disable iff (!rst_n)
                    pipe_i.valid == side_valid_q && pipe_i.probe == side_probe_q)

@@ -7,6 +7,7 @@ module hem_level_mem
     parameter int unsigned STAGE = 0
 ) (
     input  logic                  clk,
+    input  logic                  rst_n,
     input  logic                  en_i,
     input  logic                  write_i,
     // Pointer and node bits that this class does not store are dropped.
@@ -14,13 +15,16 @@ module hem_level_mem
     input  logic      [PTR_W-1:0] addr_i,
     input  hem_node_t             node_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    output hem_node_t             node_o
+    output hem_node_t             node_o,  // corrected
+    output hem_ecc_e              ecc_o,
+    output logic [SECDED_GRANULE_IDX_W-1:0] granule_o,
+    output logic [SECDED_SYND_W-1:0] syndrome_o
 );
 
   // WORD FORMAT
   // From bit 0 up: count, the entries as {addr, code, value, aux}, then the
-  // child pointers. Leaves in the last stage store no children. SECDED check
-  // bits will be placed above DATA_W.
+  // child pointers. Leaves in the last stage store no children. The SECDED
+  // check bits of the data granules are placed above DATA_W.
   localparam int unsigned ENTRIES = max_entries(CFG, FAMILY);
   localparam int unsigned CHILDREN = (STAGE == CFG.stages - 1) ? 0 : fanout(CFG, FAMILY);
   localparam int unsigned KEY_BITS = key_width(CFG, FAMILY);
@@ -29,19 +33,23 @@ module hem_level_mem
   localparam int unsigned ENTRY_BASE = COUNT_W;
   localparam int unsigned CHILD_BASE = ENTRY_BASE + ENTRIES * SLOT_W;
   localparam int unsigned DATA_W = CHILD_BASE + CHILDREN * PTR_BITS;
-  localparam int unsigned WORD_W = DATA_W;
+  localparam int unsigned CHECK_W = secded_word_check_w(DATA_W);
+  localparam int unsigned WORD_W = DATA_W + CHECK_W;
   localparam int unsigned DEPTH = depth(CFG, FAMILY, STAGE);
   localparam int unsigned RAM_ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
 
+  logic [DATA_W-1:0] write_data;
+  logic [CHECK_W-1:0] write_check;
   logic [WORD_W-1:0] wdata;
   logic [WORD_W-1:0] rdata;
+  logic [DATA_W-1:0] read_data;
 
   // PACK
   always_comb begin
-    wdata = '0;
-    wdata[COUNT_W-1:0] = node_i.count;
+    write_data = '0;
+    write_data[COUNT_W-1:0] = node_i.count;
     for (int e = 0; e < int'(ENTRIES); e++) begin
-      wdata[ENTRY_BASE+e*SLOT_W+:SLOT_W] = {
+      write_data[ENTRY_BASE+e*SLOT_W+:SLOT_W] = {
         node_i.entries[e].addr[KEY_BITS-1:0],
         node_i.entries[e].code,
         node_i.entries[e].value,
@@ -49,9 +57,19 @@ module hem_level_mem
       };
     end
     for (int c = 0; c < int'(CHILDREN); c++) begin
-      wdata[CHILD_BASE+c*PTR_BITS+:PTR_BITS] = node_i.children[c][PTR_BITS-1:0];
+      write_data[CHILD_BASE+c*PTR_BITS+:PTR_BITS] = node_i.children[c][PTR_BITS-1:0];
     end
   end
+
+  // ENCODE
+  hem_secded_word_enc #(
+      .WIDTH(DATA_W)
+  ) u_encode (
+      .data_i (write_data),
+      .check_o(write_check)
+  );
+
+  assign wdata = {write_check, write_data};
 
   // STORAGE
   hem_ram_sp #(
@@ -66,23 +84,41 @@ module hem_level_mem
       .rdata_o(rdata)
   );
 
+  // CORRECT
+  hem_secded_word_dec #(
+      .WIDTH(DATA_W)
+  ) u_decode (
+      .data_i    (rdata[DATA_W-1:0]),
+      .check_i   (rdata[WORD_W-1:DATA_W]),
+      .data_o    (read_data),
+      .ecc_o     (ecc_o),
+      .granule_o (granule_o),
+      .syndrome_o(syndrome_o)
+  );
+
   // UNPACK
   always_comb begin
     node_o = '0;
-    node_o.count = rdata[COUNT_W-1:0];
+    node_o.count = read_data[COUNT_W-1:0];
     for (int e = 0; e < int'(ENTRIES); e++) begin
       {
         node_o.entries[e].addr[KEY_BITS-1:0],
         node_o.entries[e].code,
         node_o.entries[e].value,
         node_o.entries[e].aux
-      } = rdata[ENTRY_BASE+e*SLOT_W+:SLOT_W];
+      } = read_data[ENTRY_BASE+e*SLOT_W+:SLOT_W];
     end
     for (int c = 0; c < int'(CHILDREN); c++) begin
-      node_o.children[c][PTR_BITS-1:0] = rdata[CHILD_BASE+c*PTR_BITS+:PTR_BITS];
+      node_o.children[c][PTR_BITS-1:0] = read_data[CHILD_BASE+c*PTR_BITS+:PTR_BITS];
     end
   end
 
+
+  // The reset only qualifies the assertions.
+`ifdef SYNTHESIS
+  logic unused_reset;
+  assign unused_reset = rst_n;
+`endif
 
   // TESTBENCH VIEW
   // A copy of every written node, read by the testbench's structural checks
@@ -100,6 +136,8 @@ module hem_level_mem
 `endif
 
   // ASSERTIONS
+  // The reset in disable iff looks like a synchronous use of rst_n to lint.
+  // verilator lint_off SYNCASYNCNET
 `ifndef SYNTHESIS
   initial begin
     assert (has_memory(CFG, FAMILY, STAGE) && DEPTH > 0)
@@ -110,11 +148,12 @@ module hem_level_mem
   end
 
   if (ENTRIES < MAX_ENTRIES) begin : g_count_check
-    assert property (@(posedge clk) en_i && write_i |-> node_i.count <= COUNT_W'(ENTRIES))
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     en_i && write_i |-> node_i.count <= COUNT_W'(ENTRIES))
     else $error("hem_level_mem: node of %0d entries written, %0d fit", node_i.count, ENTRIES);
   end
 
-  assert property (@(posedge clk) en_i |-> addr_i < PTR_W'(DEPTH))
+  assert property (@(posedge clk) disable iff (!rst_n) en_i |-> addr_i < PTR_W'(DEPTH))
   else $error("hem_level_mem: pointer %0d outside %0d words", addr_i, DEPTH);
 `endif
 

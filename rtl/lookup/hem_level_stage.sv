@@ -13,7 +13,8 @@ module hem_level_stage
     /* verilator lint_off UNUSEDSIGNAL */
     input  hem_mnt_node_t [1:0] mnt_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    output hem_tap_node_t [1:0] tap_o
+    output hem_tap_node_t [1:0] tap_o,
+    output hem_ecc_event_t      ecc_event_o  // lookups only
 );
 
   localparam int unsigned FAMILIES = 2;
@@ -26,6 +27,9 @@ module hem_level_stage
   logic      [FAMILIES-1:0]            tap_read;
   logic      [FAMILIES-1:0][PTR_W-1:0] read_addr;
   hem_node_t [FAMILIES-1:0]            ram_node;
+  hem_ecc_e  [FAMILIES-1:0]            ram_ecc;
+  logic      [FAMILIES-1:0][SECDED_GRANULE_IDX_W-1:0] ram_granule;
+  logic      [FAMILIES-1:0][SECDED_SYND_W-1:0] ram_syndrome;
 
   logic                                at_or_below_root;
 
@@ -49,18 +53,25 @@ module hem_level_stage
           .FAMILY(1'(f)),
           .STAGE (STAGE)
       ) u_mem (
-          .clk    (clk),
-          .en_i   (pipe_read[f] || (mnt_i[f].op != MNT_NONE)),
-          .write_i(mnt_i[f].op == MNT_WRITE),
-          .addr_i (read_addr[f]),
-          .node_i (mnt_i[f].node),
-          .node_o (ram_node[f])
+          .clk       (clk),
+          .rst_n     (rst_n),
+          .en_i      (pipe_read[f] || (mnt_i[f].op != MNT_NONE)),
+          .write_i   (mnt_i[f].op == MNT_WRITE),
+          .addr_i    (read_addr[f]),
+          .node_i    (mnt_i[f].node),
+          .node_o    (ram_node[f]),
+          .ecc_o     (ram_ecc[f]),
+          .granule_o (ram_granule[f]),
+          .syndrome_o(ram_syndrome[f])
       );
     end else begin : g_no_mem
       assign pipe_read[f] = 1'b0;
       assign tap_read[f]  = 1'b0;
       assign read_addr[f] = '0;
       assign ram_node[f]  = '0;
+      assign ram_ecc[f]   = ECC_CLEAN;
+      assign ram_granule[f] = '0;
+      assign ram_syndrome[f] = '0;
     end
   end
 
@@ -84,13 +95,16 @@ module hem_level_stage
     end
   end
 
-  // The word is only registered here. SECDED correction will sit between the
-  // RAM output and node_q2.
+  // The RAM word is corrected on its way into node_q2. The outcome follows in
+  // ecc_q2, which is reset because it steers the error bit of the record.
   hem_pipe_t                           pipe_q2;
   logic                                read_q2;
   logic      [FAMILIES-1:0]            tap_q2;
   logic      [FAMILIES-1:0][PTR_W-1:0] tap_ptr_q2;
   hem_node_t [FAMILIES-1:0]            node_q2;
+  hem_ecc_e  [FAMILIES-1:0]            ecc_q2;
+  logic      [FAMILIES-1:0][SECDED_GRANULE_IDX_W-1:0] granule_q2;
+  logic      [FAMILIES-1:0][SECDED_SYND_W-1:0] syndrome_q2;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -110,7 +124,21 @@ module hem_level_stage
   always_ff @(posedge clk) begin
     for (int unsigned f = 0; f < FAMILIES; f++) begin
       if (read_q1 || tap_q1[f]) begin
-        node_q2[f] <= ram_node[f];
+        node_q2[f]     <= ram_node[f];
+        granule_q2[f]  <= ram_granule[f];
+        syndrome_q2[f] <= ram_syndrome[f];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ecc_q2 <= '{default: ECC_CLEAN};
+    end else begin
+      for (int unsigned f = 0; f < FAMILIES; f++) begin
+        if (read_q1 || tap_q1[f]) begin
+          ecc_q2[f] <= ram_ecc[f];
+        end
       end
     end
   end
@@ -119,11 +147,27 @@ module hem_level_stage
     assign tap_o[f] = '{
             valid: tap_q2[f],
             wave: pipe_q2.wave,
-            ecc: ECC_CLEAN,
+            ecc: ecc_q2[f],
             ptr: tap_ptr_q2[f],
             node: node_q2[f]
         };
   end
+
+  // ECC EVENT
+  // A lookup that read an uncorrectable word turns into an error record below.
+  // Probes and maintenance reads report through their taps instead.
+  logic read_ecc_error;
+
+  assign read_ecc_error = read_q2 && ecc_q2[pipe_q2.family] == ECC_UNCORRECTABLE;
+
+  assign ecc_event_o = '{
+          valid: read_q2 && pipe_q2.valid && ecc_q2[pipe_q2.family] != ECC_CLEAN,
+          ecc: ecc_q2[pipe_q2.family],
+          source: CLASS_W'(class_of(pipe_q2.family, STAGE)),
+          word: tap_ptr_q2[pipe_q2.family],
+          granule: granule_q2[pipe_q2.family],
+          syndrome: syndrome_q2[pipe_q2.family]
+      };
 
   // COMPARE AND SELECT
   // Entries ascend, so the compare bits form a thermometer code and the
@@ -171,7 +215,9 @@ module hem_level_stage
 
   always_comb begin
     pipe_next = pipe_q2;
-    if (read_q2) begin
+    if (read_ecc_error) begin
+      pipe_next.error = 1'b1;
+    end else if (read_q2) begin
       pipe_next.ptr = child_ptr[pipe_q2.family];
       if (cand_hit[pipe_q2.family]) begin
         pipe_next.cand_valid = 1'b1;
@@ -210,6 +256,9 @@ module hem_level_stage
       CFG, pipe_i.family, STAGE
   ))
   else $error("stage %0d: record below its root finds no memory", STAGE);
+
+  assert property (@(posedge clk) disable iff (!rst_n) read_ecc_error |=> pipe_o.error)
+  else $error("stage %0d: uncorrectable word did not stop the record", STAGE);
 
   assert property (@(posedge clk) disable iff (!rst_n) read_q2 |-> !$isunknown(pipe_next))
   else $error("stage %0d: unknown node word on the lookup path", STAGE);

@@ -296,6 +296,37 @@ package hem_pkg;
   localparam int unsigned SECDED_SYND_W = secded_check_w(SECDED_GRANULE_W);
   localparam int unsigned SECDED_GRANULE_IDX_W = 5;  // granule index in the error log
 
+  // ECC events of one lane, one per level stage, then the root and the default
+  // table. The source is the node class of a level memory or one of the two
+  // table codes below, and the word is the pointer or the {family, vrf} index.
+  localparam int unsigned ECC_EVENTS = MAX_STAGES + 2;
+  localparam int unsigned ECC_EVENT_ROOT = MAX_STAGES;
+  localparam int unsigned ECC_EVENT_DEFAULT = MAX_STAGES + 1;
+  localparam logic [CLASS_W-1:0] ECC_SRC_ROOT = 5'd17;
+  localparam logic [CLASS_W-1:0] ECC_SRC_DEFAULT = 5'd18;
+
+  typedef struct packed {
+    logic                                valid;
+    hem_ecc_e                            ecc;
+    logic [CLASS_W-1:0]                  source;
+    logic [PTR_W-1:0]                    word;
+    logic [SECDED_GRANULE_IDX_W-1:0]     granule;
+    logic [SECDED_SYND_W-1:0]            syndrome;
+  } hem_ecc_event_t;
+
+  // Lookup-path error log. The replica is the lane that read the word.
+  localparam int unsigned ECC_COUNT_W = 32;
+
+  typedef struct packed {
+    logic                                valid;
+    logic                                overflow;  // more errors after the logged one
+    logic                                replica;
+    logic [CLASS_W-1:0]                  source;
+    logic [PTR_W-1:0]                    word;
+    logic [SECDED_GRANULE_IDX_W-1:0]     granule;
+    logic [SECDED_SYND_W-1:0]            syndrome;
+  } hem_ecc_log_t;
+
   // ROOT, DEFAULT AND OVERFLOW RECORDS
   typedef struct packed {
     logic               valid;
@@ -636,6 +667,7 @@ package hem_pkg;
     logic              valid;
     logic              ok;  // write taken, or read data valid
     logic [PART_W-1:0] partition;
+    logic              faulted;  // VRF marked faulted, read and query answers
   } hem_map_rsp_t;
 
   // Route count change of one VRF, applied when a command completes.

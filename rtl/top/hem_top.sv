@@ -142,6 +142,7 @@ module hem_top
   hem_tap_node_t [1:0][1:0][MAX_STAGES-1:0]    tap_node;
   hem_probe_rsp_t [1:0]                        probe_rsp;
   hem_ovf_probe_rsp_t                          ovf_probe_rsp;
+  hem_ecc_event_t [1:0][ECC_EVENTS-1:0]        ecc_event;
 
   for (genvar lane = 0; lane < 2; lane++) begin : g_lane
     hem_lane #(
@@ -167,9 +168,32 @@ module hem_top
         .mnt_node_i   (mnt_node),
         .tap_node_o   (tap_node[lane]),
         .ovf_query_o  (ovf_query[lane]),
-        .ovf_result_i (ovf_result[lane])
+        .ovf_result_i (ovf_result[lane]),
+        .ecc_event_o  (ecc_event[lane])
     );
   end
+
+  // LOOKUP-PATH ECC
+  hem_ecc_log_t             ecc_log;
+  logic [ECC_COUNT_W-1:0]   ecc_corrected;
+  logic [ECC_COUNT_W-1:0]   ecc_uncorrectable;
+  logic                     ecc_error_event;
+  logic                     ecc_log_clear;
+  logic                     ecc_corrected_clear;
+  logic                     ecc_uncorrectable_clear;
+
+  hem_ecc_log u_ecc_log (
+      .clk                  (clk),
+      .rst_n                (rst_sync_n),
+      .event_i              (ecc_event),
+      .log_clear_i          (ecc_log_clear),
+      .corrected_clear_i    (ecc_corrected_clear),
+      .uncorrectable_clear_i(ecc_uncorrectable_clear),
+      .log_o                (ecc_log),
+      .corrected_o          (ecc_corrected),
+      .uncorrectable_o      (ecc_uncorrectable),
+      .uncorrectable_event_o(ecc_error_event)
+  );
 
   hem_ovf_table #(
       .CFG(CFG)
@@ -193,6 +217,11 @@ module hem_top
   hem_map_rsp_t             map_wr_rsp;
   hem_map_req_t             map_rd;
   hem_map_rsp_t             map_rd_rsp;
+  logic [VRF_W-1:0]         fault_select;
+  logic                     fault_selected;
+  logic [VRF_W:0]           fault_count;
+  hem_vrf_use_t             fault_event;
+  hem_vrf_use_t             fault_clear;
 
   hem_host_regs #(
       .CFG   (CFG),
@@ -229,6 +258,18 @@ module hem_top
       .map_wr_i      (map_wr_rsp),
       .map_rd_o      (map_rd),
       .map_rd_i      (map_rd_rsp),
+      .ecc_log_i     (ecc_log),
+      .ecc_corrected_i(ecc_corrected),
+      .ecc_uncorrectable_i(ecc_uncorrectable),
+      .ecc_error_event_i(ecc_error_event),
+      .ecc_log_clear_o(ecc_log_clear),
+      .ecc_corrected_clear_o(ecc_corrected_clear),
+      .ecc_uncorrectable_clear_o(ecc_uncorrectable_clear),
+      .fault_select_o(fault_select),
+      .fault_selected_i(fault_selected),
+      .fault_count_i (fault_count),
+      .fault_event_i (fault_event),
+      .fault_clear_o (fault_clear),
       .irq_o         (irq_o)
   );
 
@@ -376,6 +417,10 @@ module hem_top
   hem_map_rsp_t     part_answer;
   hem_route_delta_t route_delta;
   hem_vrf_use_t     engine_vrf;
+  hem_vrf_use_t     fault_set;
+
+  // The engine does not mark faulted VRFs yet.
+  assign fault_set = '0;
 
   hem_vrf_map #(
       .CFG(CFG)
@@ -391,7 +436,13 @@ module hem_top
       .route_delta_i  (route_delta),
       .queue_vrf_i    (queue_vrf),
       .suspended_vrf_i(suspended_vrf),
-      .engine_vrf_i   (engine_vrf)
+      .engine_vrf_i   (engine_vrf),
+      .fault_set_i    (fault_set),
+      .fault_clear_i  (fault_clear),
+      .fault_select_i (fault_select),
+      .fault_selected_o(fault_selected),
+      .fault_count_o  (fault_count),
+      .fault_event_o  (fault_event)
   );
 
   // TREE UPDATE ENGINE

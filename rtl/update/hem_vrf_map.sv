@@ -1,4 +1,4 @@
-// VRF to partition map with per-VRF route counts.
+// VRF to partition map with per-VRF route counts and faulted flags.
 module hem_vrf_map
   import hem_pkg::*;
 #(
@@ -19,7 +19,13 @@ module hem_vrf_map
     input  hem_route_delta_t                              route_delta_i,
     input  hem_vrf_use_t     [P-1:0][CFG.queue_depth-1:0] queue_vrf_i,
     input  hem_vrf_use_t     [P-1:0]                      suspended_vrf_i,
-    input  hem_vrf_use_t                                  engine_vrf_i
+    input  hem_vrf_use_t                                  engine_vrf_i,
+    input  hem_vrf_use_t                                  fault_set_i,
+    input  hem_vrf_use_t                                  fault_clear_i,
+    input  logic             [VRF_W-1:0]                  fault_select_i,
+    output logic                                          fault_selected_o,
+    output logic             [VRF_W:0]                    fault_count_o,
+    output hem_vrf_use_t                                  fault_event_o
 );
 
   // WORD FORMAT
@@ -301,6 +307,47 @@ module hem_vrf_map
       .rdata_o(ram_rdata)
   );
 
+  // FAULTED FLAGS
+  // Flags are kept in flops, apart from the map RAM, so that a set, a clear
+  // and an answer never wait for the RAM port. A set and a clear of the same
+  // VRF in one cycle leave the flag set.
+  logic [V-1:0] faulted_q;
+  logic         set_in_range;
+  logic         clear_in_range;
+  logic         set_new;
+  logic         clear_old;
+
+  assign set_in_range = 32'(fault_set_i.vrf) < V;
+  assign clear_in_range = 32'(fault_clear_i.vrf) < V;
+  assign set_new = fault_set_i.valid && set_in_range
+      && !faulted_q[fault_set_i.vrf[VRF_IDX_W-1:0]];
+  assign clear_old = fault_clear_i.valid && clear_in_range
+      && faulted_q[fault_clear_i.vrf[VRF_IDX_W-1:0]]
+      && !(fault_set_i.valid && fault_set_i.vrf == fault_clear_i.vrf);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      faulted_q     <= '0;
+      fault_count_o <= '0;
+      fault_event_o <= '0;
+    end else begin
+      if (clear_old) begin
+        faulted_q[fault_clear_i.vrf[VRF_IDX_W-1:0]] <= 1'b0;
+      end
+      if (fault_set_i.valid && set_in_range) begin
+        faulted_q[fault_set_i.vrf[VRF_IDX_W-1:0]] <= 1'b1;
+      end
+      fault_count_o <= fault_count_o + (VRF_W + 1)'(set_new) - (VRF_W + 1)'(clear_old);
+      fault_event_o <= '{valid: set_new, vrf: fault_set_i.vrf};
+    end
+  end
+
+  assign fault_selected_o = 32'(fault_select_i) < V && faulted_q[fault_select_i[VRF_IDX_W-1:0]];
+
+  logic op_faulted;
+
+  assign op_faulted = 32'(op_vrf_q) < V && faulted_q[op_vrf_q[VRF_IDX_W-1:0]];
+
   // ANSWERS
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -308,13 +355,19 @@ module hem_vrf_map
       map_rd_o      <= '0;
       map_wr_o      <= '0;
     end else begin
-      part_answer_o <= '{valid: query_done, ok: 1'b1, partition: ram_rdata.partition};
+      part_answer_o <= '{
+          valid: query_done,
+          ok: 1'b1,
+          partition: ram_rdata.partition,
+          faulted: query_done && op_faulted
+      };
       map_rd_o <= '{
           valid: read_done,
           ok: 1'b1,
-          partition: 32'(op_vrf_q) < V ? ram_rdata.partition : '0
+          partition: 32'(op_vrf_q) < V ? ram_rdata.partition : '0,
+          faulted: read_done && op_faulted
       };
-      map_wr_o <= '{valid: write_done, ok: write_ok, partition: write_partition_q};
+      map_wr_o <= '{valid: write_done, ok: write_ok, partition: write_partition_q, faulted: 1'b0};
     end
   end
 
@@ -348,6 +401,16 @@ module hem_vrf_map
   assert property (@(posedge clk) disable iff (!rst_n)
       int'(query_done) + int'(read_done) + int'(write_done) + int'(delta_pop) <= 1)
   else $error("hem_vrf_map: two accesses answered at once");
+
+  assert property (@(posedge clk) disable iff (!rst_n) fault_set_i.valid |-> set_in_range)
+  else $error("hem_vrf_map: fault set of VRF %0d out of range", fault_set_i.vrf);
+
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(fault_count_o) <= V)
+  else $error("hem_vrf_map: %0d faulted VRFs counted", fault_count_o);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fault_set_i.valid && set_in_range |=> faulted_q[$past(fault_set_i.vrf[VRF_IDX_W-1:0])])
+  else $error("hem_vrf_map: fault set did not stick");
 `endif
   // verilator lint_on SYNCASYNCNET
 
