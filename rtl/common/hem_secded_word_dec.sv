@@ -37,7 +37,7 @@ module hem_secded_word_dec
         .syndrome_o(syndrome)
     );
 
-    assign granule_syndrome[g] = SECDED_SYND_W'(syndrome);
+    assign granule_syndrome[g] = secded_log_syndrome(SECDED_SYND_W'(syndrome), CHECK_W);
     assign corrected[g] = granule_ecc[g] == ECC_CORRECTED;
     assign uncorrectable[g] = granule_ecc[g] == ECC_UNCORRECTABLE;
   end

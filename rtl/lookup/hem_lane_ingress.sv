@@ -197,7 +197,7 @@ module hem_lane_ingress
 
   assign wait_any    = wait_valid_q || wait_probe_q;
   assign wait_vrf_ok = 32'(wait_vrf_q) < CFG.vrfs;
-  assign root_valid  = root_rdata.valid && wait_vrf_ok;
+  assign root_valid  = root_rdata.valid && wait_vrf_ok && root_ecc != ECC_UNCORRECTABLE;
   assign root_bad    = (root_valid && !has_memory(CFG, wait_family_q, 32'(root_rdata.stage)))
       || (wait_vrf_ok && root_ecc == ECC_UNCORRECTABLE);
 
@@ -239,7 +239,7 @@ module hem_lane_ingress
           source: ECC_SRC_ROOT,
           word: PTR_W'({wait_family_q, wait_vrf_q[VRF_IDX_W-1:0]}),
           granule: '0,
-          syndrome: SECDED_SYND_W'(root_syndrome)
+          syndrome: secded_log_syndrome(SECDED_SYND_W'(root_syndrome), ROOT_CHECK_W)
       };
     end
   end

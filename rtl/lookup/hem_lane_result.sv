@@ -188,7 +188,7 @@ module hem_lane_result
           source: ECC_SRC_DEFAULT,
           word: PTR_W'({pipe_i.family, pipe_i.vrf[VRF_IDX_W-1:0]}),
           granule: '0,
-          syndrome: SECDED_SYND_W'(dflt_syndrome)
+          syndrome: secded_log_syndrome(SECDED_SYND_W'(dflt_syndrome), DEFAULT_CHECK_W)
       };
     end
   end

@@ -296,6 +296,17 @@ package hem_pkg;
   localparam int unsigned SECDED_SYND_W = secded_check_w(SECDED_GRANULE_W);
   localparam int unsigned SECDED_GRANULE_IDX_W = 5;  // granule index in the error log
 
+  // Syndrome of a narrower granule in the log format: the overall parity
+  // mismatch in the top bit and the code position below it.
+  function automatic logic [SECDED_SYND_W-1:0] secded_log_syndrome(
+      logic [SECDED_SYND_W-1:0] syndrome, int unsigned check_w);
+    logic [SECDED_SYND_W-1:0] result;
+    result = '0;
+    result[SECDED_SYND_W-1] = syndrome[check_w-1];
+    for (int unsigned k = 0; k + 1 < check_w; k++) result[k] = syndrome[k];
+    return result;
+  endfunction
+
   // ECC events of one lane, one per level stage, then the root and the default
   // table. The source is the node class of a level memory or one of the two
   // table codes below, and the word is the pointer or the {family, vrf} index.

@@ -31,6 +31,7 @@ module tb
   hem_tap_node_t    [       1:0][MAX_STAGES-1:0] tap_node;
   hem_ovf_query_t                                ovf_query;
   hem_ovf_result_t                               ovf_result;
+  hem_ecc_event_t   [ECC_EVENTS-1:0]             ecc_event;
 
   hem_frame #(
       .CFG(CFG)
@@ -61,7 +62,8 @@ module tb
       .mnt_node_i   (mnt_node),
       .tap_node_o   (tap_node),
       .ovf_query_o  (ovf_query),
-      .ovf_result_i (ovf_result)
+      .ovf_result_i (ovf_result),
+      .ecc_event_o  (ecc_event)
   );
 
   initial begin
@@ -111,6 +113,11 @@ module tb
   hem_default_t model_dflt[2][VRFS_USED];
   int unsigned  next_ptr[2][MAX_STAGES];
 
+  // Outcome of the stored root and default words, set where flips are
+  // injected into the table writes.
+  hem_ecc_e     root_ecc[2][VRFS_USED];
+  hem_ecc_e     dflt_ecc[2][VRFS_USED];
+
   function automatic int unsigned alloc(logic family, int unsigned stage);
     int unsigned ptr;
     ptr = next_ptr[family][stage];
@@ -153,6 +160,10 @@ module tb
     result.valid = 1'b1;
     if (vrf >= VRFS_USED) return result;
     root = model_root[family][vrf];
+    if (root_ecc[family][vrf] == ECC_UNCORRECTABLE) begin
+      result.error = 1'b1;
+      return result;
+    end
     result.root_valid = root.valid;
     if (!root.valid) return result;
     if (!has_memory(CFG, family, 32'(root.stage))) begin
@@ -181,7 +192,7 @@ module tb
     ovf = ovf_model('{valid: request.family == FAM_V6, vrf: request.vrf, key: request.key});
     result = '0;
     result.tag = request.tag;
-    if (tree.error) begin
+    if (tree.error || (vrf < VRFS_USED && dflt_ecc[request.family][vrf] == ECC_UNCORRECTABLE)) begin
       result.status = RSP_ERROR;
     end else if (ovf.hit) begin
       result.status   = RSP_HIT;
@@ -344,8 +355,11 @@ module tb
   tap_expect_t    expect_node_tap[2]            [MAX_STAGES][$];
   int unsigned    expect_root_due[$];
   hem_root_t      expect_root_tap[$];
+  hem_ecc_e       expect_root_ecc[$];
   int unsigned    expect_dflt_due[$];
   hem_default_t   expect_dflt_tap[$];
+  hem_ecc_e       expect_dflt_ecc[$];
+  int unsigned    table_reads;
   hem_probe_rsp_t expect_probe   [int unsigned];
   hem_rsp_t       expect_rsp     [int unsigned];
   hem_req_t       expect_req     [int unsigned];
@@ -382,11 +396,14 @@ module tb
     expect_probe[wave+PROBE_CYCLE] = search(p.family, vrf, key, p.code);
     expect_root_due.push_back(wave + PROBE_CYCLE + 1);
     expect_root_tap.push_back(root);
+    expect_root_ecc.push_back(root_ecc[p.family][vrf]);
     expect_dflt_due.push_back(wave + PROBE_CYCLE + 2);
     expect_dflt_tap.push_back(model_dflt[p.family][vrf]);
+    expect_dflt_ecc.push_back(dflt_ecc[p.family][vrf]);
 
     // The path read by the probe, for the taps.
-    if (root.valid && has_memory(CFG, p.family, 32'(root.stage))) begin
+    if (root.valid && root_ecc[p.family][vrf] != ECC_UNCORRECTABLE
+        && has_memory(CFG, p.family, 32'(root.stage))) begin
       ptr = 32'(root.ptr);
       for (int unsigned s = 32'(root.stage); s < CFG.stages; s++) begin
         node = model_node[p.family][s][ptr];
@@ -412,8 +429,18 @@ module tb
       f = $urandom_range(0, 1);
       vrf = $urandom_range(0, VRFS_USED - 1);
       model_dflt[f][vrf] = '{valid: $urandom_range(0, 3) != 0, next_hop: NH_W'($urandom)};
+      dflt_ecc[f][vrf] = ECC_CLEAN;
       sched_dflt[wave+off_default(CFG)] = '{op: MNT_WRITE, family: 1'(f), vrf: VRF_W'(vrf),
                                             dflt: model_dflt[f][vrf]};
+    end else if ($urandom_range(0, 1) == 0) begin
+      f = $urandom_range(0, 1);
+      vrf = $urandom_range(0, VRFS_USED - 1);
+      sched_dflt[wave+off_default(CFG)] = '{op: MNT_READ, family: 1'(f), vrf: VRF_W'(vrf),
+                                            dflt: hem_default_t'($urandom)};
+      expect_dflt_due.push_back(wave + PROBE_CYCLE + 2);
+      expect_dflt_tap.push_back(model_dflt[f][vrf]);
+      expect_dflt_ecc.push_back(dflt_ecc[f][vrf]);
+      table_reads++;
     end
 
     // Root swap of VRF 7 between its two trees.
@@ -428,6 +455,19 @@ module tb
           vrf: 7,
           root: model_root[f][7]
       };
+    end else if ($urandom_range(0, 1) == 0) begin
+      f = $urandom_range(0, 1);
+      vrf = $urandom_range(0, VRFS_USED - 1);
+      sched_root[wave+OFF_ROOT] = '{
+          op: MNT_READ,
+          family: 1'(f),
+          vrf: VRF_W'(vrf),
+          root: hem_root_t'($urandom)
+      };
+      expect_root_due.push_back(wave + PROBE_CYCLE + 1);
+      expect_root_tap.push_back(model_root[f][vrf]);
+      expect_root_ecc.push_back(root_ecc[f][vrf]);
+      table_reads++;
     end
 
     // Read of a live node, or a rewrite of the values in a leaf.
@@ -455,6 +495,95 @@ module tb
     waves_mnt++;
   endtask
 
+  // ECC EVENTS
+  // Events of the root and default tables are counted, by outcome, against
+  // the lookups that read a flipped word. A table write in flight may change
+  // the word after the lookup was accepted, so single events are not matched.
+  int unsigned events_expected[2][3];  // root, default; by outcome
+  int unsigned events_seen[2][3];
+
+  function automatic void count_events(hem_req_t request);
+    int unsigned vrf;
+    vrf = int'(request.vrf);
+    if (vrf >= VRFS_USED) return;
+    if (root_ecc[request.family][vrf] != ECC_CLEAN) begin
+      events_expected[0][root_ecc[request.family][vrf]]++;
+    end
+    if (dflt_ecc[request.family][vrf] != ECC_CLEAN) begin
+      events_expected[1][dflt_ecc[request.family][vrf]]++;
+    end
+  endfunction
+
+  always @(negedge clk) begin
+    #2;
+    if (rst_n) begin
+      for (int unsigned e = 0; e < ECC_EVENTS; e++) begin
+        if (ecc_event[e].valid !== 1'b1) continue;
+        if (e == ECC_EVENT_ROOT) begin
+          check(ecc_event[e].source == ECC_SRC_ROOT && ecc_event[e].word < PTR_W'(2 * CFG.vrfs)
+                && ecc_event[e].ecc != ECC_CLEAN, $sformatf("root event %p", ecc_event[e]));
+          events_seen[0][ecc_event[e].ecc]++;
+        end else if (e == ECC_EVENT_DEFAULT) begin
+          check(ecc_event[e].source == ECC_SRC_DEFAULT && ecc_event[e].word < PTR_W'(2 * CFG.vrfs)
+                && ecc_event[e].ecc != ECC_CLEAN, $sformatf("default event %p", ecc_event[e]));
+          events_seen[1][ecc_event[e].ecc]++;
+        end else begin
+          check(1'b0, $sformatf("event of stage %0d without flips: %p", e, ecc_event[e]));
+        end
+      end
+    end
+  end
+
+  // FLIP INJECTION
+  // The table write data is forced to the encoded word with the chosen bits
+  // flipped for one write cycle.
+  localparam int unsigned ROOT_WORD_W = $bits(hem_root_t) + secded_check_w($bits(hem_root_t));
+  localparam int unsigned DFLT_WORD_W = $bits(hem_default_t) + secded_check_w($bits(hem_default_t));
+
+  logic [ROOT_WORD_W-1:0] root_forced;
+  logic [DFLT_WORD_W-1:0] dflt_forced;
+
+  function automatic void pick_flips(int unsigned width, int unsigned flips, output int unsigned bits[$]);
+    int unsigned b;
+    bits.delete();
+    while (bits.size() < flips) begin
+      b = $urandom_range(0, width - 1);
+      if (!(b inside {bits})) bits.push_back(b);
+    end
+  endfunction
+
+  task automatic flip_root(int unsigned flips);
+    int unsigned bits[$];
+    pick_flips(ROOT_WORD_W, flips, bits);
+    #1;
+    root_forced = u_dut.u_ingress.u_root_table.wdata_i;
+    foreach (bits[i]) root_forced[bits[i]] = ~root_forced[bits[i]];
+    force u_dut.u_ingress.u_root_table.wdata_i = root_forced;
+    fork
+      begin
+        @(posedge clk);
+        #1;
+        release u_dut.u_ingress.u_root_table.wdata_i;
+      end
+    join_none
+  endtask
+
+  task automatic flip_default(int unsigned flips);
+    int unsigned bits[$];
+    pick_flips(DFLT_WORD_W, flips, bits);
+    #1;
+    dflt_forced = u_dut.u_result.u_default_table.wdata_i;
+    foreach (bits[i]) dflt_forced[bits[i]] = ~dflt_forced[bits[i]];
+    force u_dut.u_result.u_default_table.wdata_i = dflt_forced;
+    fork
+      begin
+        @(posedge clk);
+        #1;
+        release u_dut.u_result.u_default_table.wdata_i;
+      end
+    join_none
+  endtask
+
   // TAP CHECKS
   // Checks sample after the drivers of the same negedge have settled.
   always @(negedge clk) begin
@@ -477,23 +606,31 @@ module tb
           end
         end
       end
+      // The record of an uncorrectable word is not defined.
       if (tap_root.valid) begin
-        check(expect_root_tap.size() != 0 && tap_root.root === expect_root_tap[0], "root tap");
+        check(expect_root_tap.size() != 0 && tap_root.ecc === expect_root_ecc[0]
+              && (tap_root.ecc == ECC_UNCORRECTABLE || tap_root.root === expect_root_tap[0]),
+              $sformatf("root tap: got %p", tap_root));
         void'(expect_root_tap.pop_front());
+        void'(expect_root_ecc.pop_front());
         void'(expect_root_due.pop_front());
       end else if (expect_root_due.size() != 0 && expect_root_due[0] <= cycle) begin
         check(1'b0, "root tap missing");
         void'(expect_root_tap.pop_front());
+        void'(expect_root_ecc.pop_front());
         void'(expect_root_due.pop_front());
       end
       if (tap_default.valid) begin
-        check(expect_dflt_tap.size() != 0 && tap_default.dflt === expect_dflt_tap[0],
-              "default tap");
+        check(expect_dflt_tap.size() != 0 && tap_default.ecc === expect_dflt_ecc[0]
+              && (tap_default.ecc == ECC_UNCORRECTABLE || tap_default.dflt === expect_dflt_tap[0]),
+              $sformatf("default tap: got %p", tap_default));
         void'(expect_dflt_tap.pop_front());
+        void'(expect_dflt_ecc.pop_front());
         void'(expect_dflt_due.pop_front());
       end else if (expect_dflt_due.size() != 0 && expect_dflt_due[0] <= cycle) begin
         check(1'b0, "default tap missing");
         void'(expect_dflt_tap.pop_front());
+        void'(expect_dflt_ecc.pop_front());
         void'(expect_dflt_due.pop_front());
       end
       if (probe_rsp.valid || expect_probe.exists(cycle)) begin
@@ -577,6 +714,7 @@ module tb
     end
     if (req_valid) offered++;
     if (req_valid && req_ready) begin
+      count_events(req);
       expect_rsp[cycle+LATENCY] = expected_rsp(req);
       expect_req[cycle+LATENCY] = req;
       accepted++;
@@ -696,6 +834,19 @@ module tb
     waves_probe = 0;
     waves_mnt = 0;
     foreach (status_seen[i]) status_seen[i] = 0;
+    table_reads = 0;
+    for (int unsigned f = 0; f < 2; f++) begin
+      for (int unsigned v = 0; v < VRFS_USED; v++) begin
+        root_ecc[f][v] = ECC_CLEAN;
+        dflt_ecc[f][v] = ECC_CLEAN;
+      end
+    end
+    for (int unsigned t = 0; t < 2; t++) begin
+      for (int unsigned o = 0; o < 3; o++) begin
+        events_expected[t][o] = 0;
+        events_seen[t][o] = 0;
+      end
+    end
     for (int unsigned f = 0; f < 2; f++)
     for (int unsigned s = 0; s < MAX_STAGES; s++) next_ptr[f][s] = 0;
     rst_n = 1'b0;
@@ -746,8 +897,10 @@ module tb
     end
     expect_root_due.delete();
     expect_root_tap.delete();
+    expect_root_ecc.delete();
     expect_dflt_due.delete();
     expect_dflt_tap.delete();
+    expect_dflt_ecc.delete();
     probe = '0;
     mnt_root = '0;
     mnt_default = '0;
@@ -778,6 +931,14 @@ module tb
         status_seen[RSP_ERROR]
         ));
     check(expect_rsp.size() == 0, "responses outstanding at the end");
+    check(table_reads > 0, "no maintenance read of the root or default table");
+    for (int unsigned t = 0; t < 2; t++) begin
+      for (int unsigned o = 1; o < 3; o++) begin
+        check(events_seen[t][o] == events_expected[t][o] && events_expected[t][o] > 0, $sformatf(
+              "%s events of outcome %0d: %0d seen, %0d expected", t == 0 ? "root" : "default", o,
+              events_seen[t][o], events_expected[t][o]));
+      end
+    end
     $display("lane: %0d lookups, %0d probe waves, %0d maintenance waves", responses, waves_probe,
              waves_mnt);
     $display("%0d passed, %0d failed", passed, failed);
@@ -786,9 +947,24 @@ module tb
   end
 
   // Rewrite the root and default tables and every tree node from the model.
+  // Flipped table words after the reset: IPv4 VRF 5 root with two flips and
+  // IPv6 VRF 5 root with one, IPv4 VRF 1 default with one and IPv6 VRF 3
+  // default with two.
   task automatic run_init_tables();
     hem_mnt_node_t ops  [2][MAX_STAGES][$];
     int unsigned   busy;
+    int unsigned   root_flips[2][VRFS_USED];
+    int unsigned   dflt_flips[2][VRFS_USED];
+    for (int unsigned f = 0; f < 2; f++) begin
+      for (int unsigned v = 0; v < VRFS_USED; v++) begin
+        root_flips[f][v] = 0;
+        dflt_flips[f][v] = 0;
+      end
+    end
+    root_flips[0][5] = 2;
+    root_flips[1][5] = 1;
+    dflt_flips[0][1] = 1;
+    dflt_flips[1][3] = 2;
     for (int unsigned f = 0; f < 2; f++) begin
       for (int unsigned s = 0; s < MAX_STAGES; s++) begin
         foreach (model_node[f][s][ptr]) begin
@@ -816,6 +992,14 @@ module tb
             vrf: VRF_W'(n % VRFS_USED),
             dflt: model_dflt[n/VRFS_USED][n%VRFS_USED]
         };
+        root_ecc[n/VRFS_USED][n%VRFS_USED] = flip_outcome(root_flips[n/VRFS_USED][n%VRFS_USED]);
+        dflt_ecc[n/VRFS_USED][n%VRFS_USED] = flip_outcome(dflt_flips[n/VRFS_USED][n%VRFS_USED]);
+        if (root_flips[n/VRFS_USED][n%VRFS_USED] != 0) begin
+          flip_root(root_flips[n/VRFS_USED][n%VRFS_USED]);
+        end
+        if (dflt_flips[n/VRFS_USED][n%VRFS_USED] != 0) begin
+          flip_default(dflt_flips[n/VRFS_USED][n%VRFS_USED]);
+        end
       end
       for (int unsigned f = 0; f < 2; f++) begin
         for (int unsigned s = 0; s < MAX_STAGES; s++) begin
@@ -834,6 +1018,10 @@ module tb
     clear_node_ports();
     check(accepted_before_ready(), "request accepted before init done");
   endtask
+
+  function automatic hem_ecc_e flip_outcome(int unsigned flips);
+    return flips == 0 ? ECC_CLEAN : flips == 1 ? ECC_CORRECTED : ECC_UNCORRECTABLE;
+  endfunction
 
   function automatic bit accepted_before_ready();
     return expect_rsp.size() == 0;

@@ -18,6 +18,7 @@ module tb
   hem_pipe_t           pipe_o;
   hem_mnt_node_t [1:0] mnt;
   hem_tap_node_t [1:0] tap;
+  hem_ecc_event_t      ecc_event;
 
   hem_level_stage #(
       .CFG  (CFG),
@@ -27,8 +28,9 @@ module tb
       .rst_n (rst_n),
       .pipe_i(pipe_i),
       .pipe_o(pipe_o),
-      .mnt_i (mnt),
-      .tap_o (tap)
+      .mnt_i      (mnt),
+      .tap_o      (tap),
+      .ecc_event_o(ecc_event)
   );
 
   initial begin
@@ -45,6 +47,113 @@ module tb
   // Expected outputs, indexed by the cycle they are due in.
   hem_pipe_t expect_pipe[int unsigned];
   hem_tap_node_t expect_tap[2][int unsigned];
+  hem_ecc_event_t expect_event[int unsigned];
+
+  // FLIP MODEL
+  // Bits flipped in the stored word of each address, and the outcome that the
+  // code must give for them. The word holds the data from bit 0 up and the
+  // check bits of granule g at DATA_W + g * check_w(128), per the
+  // microarchitecture's word format.
+  typedef struct {
+    hem_ecc_e ecc;
+    int unsigned granule;
+    logic [SECDED_SYND_W-1:0] syndrome;
+  } outcome_t;
+
+  outcome_t model_outcome[2][int unsigned];
+  int unsigned flips_single;
+  int unsigned flips_double;
+
+  function automatic int unsigned data_width(logic family);
+    int unsigned children;
+    children = (STAGE == CFG.stages - 1) ? 0 : fanout(CFG, family);
+    return COUNT_W + max_entries(CFG, family) * (key_width(CFG, family) + CODE_W + 2 * VALUE_W)
+        + children * CFG.ptr_w;
+  endfunction
+
+  function automatic int unsigned word_width(logic family);
+    int unsigned data_w;
+    int unsigned granules;
+    int unsigned last_w;
+    data_w = data_width(family);
+    granules = (data_w + 127) / 128;
+    last_w = data_w - 128 * (granules - 1);
+    return data_w + (granules - 1) * secded_check_w(128) + secded_check_w(last_w);
+  endfunction
+
+  // Granule and code position of one stored bit. Data bit i of a granule sits
+  // at code position secded_data_pos(i), check bit k at 2^k, and the overall
+  // parity bit at position 0 with its own syndrome bit.
+  function automatic void locate(logic family, int unsigned bit_index, output int unsigned granule,
+                                 output logic [SECDED_SYND_W-1:0] syndrome);
+    int unsigned data_w;
+    int unsigned granules;
+    int unsigned check_w;
+    int unsigned offset;
+    data_w = data_width(family);
+    granules = (data_w + 127) / 128;
+    if (bit_index < data_w) begin
+      granule  = bit_index / 128;
+      syndrome = SECDED_SYND_W'(secded_data_pos(bit_index % 128));
+    end else begin
+      offset  = bit_index - data_w;
+      granule = offset / secded_check_w(128);
+      offset  = offset % secded_check_w(128);
+      check_w = (granule == granules - 1) ? secded_check_w(data_w - 128 * granule)
+          : secded_check_w(128);
+      syndrome = (offset == check_w - 1) ? '0 : SECDED_SYND_W'(1 << offset);
+    end
+  endfunction
+
+  function automatic outcome_t expected_outcome(logic family, int unsigned flipped[$]);
+    outcome_t result;
+    int unsigned granule;
+    logic [SECDED_SYND_W-1:0] position;
+    int unsigned count[int unsigned];
+    logic [SECDED_SYND_W-1:0] parity_syndrome[int unsigned];
+    result = '{ecc: ECC_CLEAN, granule: 0, syndrome: '0};
+    foreach (flipped[i]) begin
+      locate(family, flipped[i], granule, position);
+      if (!count.exists(granule)) begin
+        count[granule] = 0;
+        parity_syndrome[granule] = '0;
+      end
+      count[granule]++;
+      parity_syndrome[granule] ^= position;
+    end
+    foreach (count[g]) begin
+      logic [SECDED_SYND_W-1:0] syndrome;
+      syndrome = parity_syndrome[g];
+      syndrome[SECDED_SYND_W-1] = count[g] % 2 == 1;
+      if (count[g] >= 2 && result.ecc != ECC_UNCORRECTABLE) begin
+        result = '{ecc: ECC_UNCORRECTABLE, granule: g, syndrome: syndrome};
+      end else if (count[g] == 1 && result.ecc == ECC_CLEAN) begin
+        result = '{ecc: ECC_CORRECTED, granule: g, syndrome: syndrome};
+      end
+    end
+    return result;
+  endfunction
+
+  // Random flips: none, one bit, two bits in one granule, or one bit in each
+  // of two granules.
+  function automatic void random_flips(logic family, output int unsigned flipped[$]);
+    int unsigned word_w;
+    int unsigned first;
+    int unsigned second;
+    int unsigned pick;
+    word_w = word_width(family);
+    flipped.delete();
+    pick = $urandom_range(0, 9);
+    if (pick < 6) return;
+    first = $urandom_range(0, word_w - 1);
+    flipped.push_back(first);
+    if (pick < 8) return;
+    do begin
+      second = (pick == 8 && first < data_width(family))
+          ? 128 * (first / 128) + $urandom_range(0, 127) : $urandom_range(0, word_w - 1);
+    end while (second == first || second >= word_w);
+    flipped.push_back(second);
+  endfunction
 
   function automatic void check(bit ok, string what);
     if (ok) begin
@@ -126,6 +235,10 @@ module tb
         && has_memory(
             CFG, in.family, STAGE
         )) begin
+      if (model_outcome[in.family][32'(in.ptr)].ecc == ECC_UNCORRECTABLE) begin
+        out.error = 1'b1;
+        return out;
+      end
       node = stored_view(in.family, model_mem[in.family][32'(in.ptr)]);
       rank = node_rank(node, in.key, in.code);
       if (rank > 0) begin
@@ -163,6 +276,58 @@ module tb
     return rec;
   endfunction
 
+  // FLIP INJECTION
+  // The RAM write data is forced to the encoded word with the chosen bits
+  // flipped for the one write cycle.
+  task automatic write_node(logic family, int unsigned addr, hem_node_t node);
+    int unsigned flipped[$];
+    mnt[family] = '{op: MNT_WRITE, addr: PTR_W'(addr), node: node};
+    random_flips(family, flipped);
+    model_mem[family][addr] = node;
+    model_outcome[family][addr] = expected_outcome(family, flipped);
+    if (flipped.size() == 1) flips_single++;
+    if (flipped.size() == 2) flips_double++;
+    if (flipped.size() != 0) begin
+      #1;
+      if (family == FAM_V4) g_force[0].g_mem.flip(flipped);
+      else g_force[1].g_mem.flip(flipped);
+      fork
+        begin
+          @(posedge clk);
+          #1;
+          if (family == FAM_V4) g_force[0].g_mem.unflip();
+          else g_force[1].g_mem.unflip();
+        end
+      join_none
+    end
+  endtask
+
+  for (genvar f = 0; f < 2; f++) begin : g_force
+    if (has_memory(CFG, 1'(f), STAGE)) begin : g_mem
+      localparam int unsigned WORD_W = word_width(1'(f));
+      logic [WORD_W-1:0] word;
+      task automatic flip(int unsigned flipped[$]);
+        word = u_dut.g_family[f].g_mem.u_mem.u_ram.wdata_i;
+        foreach (flipped[i]) word[flipped[i]] = ~word[flipped[i]];
+        force u_dut.g_family[f].g_mem.u_mem.u_ram.wdata_i = word;
+      endtask
+      task automatic unflip();
+        release u_dut.g_family[f].g_mem.u_mem.u_ram.wdata_i;
+      endtask
+    end else begin : g_mem
+      task automatic flip(int unsigned flipped[$]);
+      endtask
+      task automatic unflip();
+      endtask
+    end
+  end
+
+  initial begin
+    assert (u_dut.g_family[1].g_mem.u_mem.WORD_W == word_width(FAM_V6))
+    else $fatal(1, "stored word of %0d bits, the format gives %0d",
+                u_dut.g_family[1].g_mem.u_mem.WORD_W, word_width(FAM_V6));
+  end
+
   // STIMULUS AND CHECKS
   int unsigned cycle;
 
@@ -189,9 +354,8 @@ module tb
         addr = (n < 4) ? n : $urandom_range(0, depth(CFG, 1'(f), STAGE) - 1);
         node = random_node(1'(f));
         mnt = '0;
-        mnt[f] = '{op: MNT_WRITE, addr: PTR_W'(addr), node: node};
         if (!model_mem[f].exists(addr)) written[f].push_back(addr);
-        model_mem[f][addr] = node;
+        write_node(1'(f), addr, node);
       end
     end
     @(negedge clk);
@@ -219,9 +383,19 @@ module tb
           expect_tap[f][cycle+TAP_DELAY] = '{
               valid: 1'b1,
               wave: rec.wave,
-              ecc: ECC_CLEAN,
+              ecc: model_outcome[f][32'(rec.ptr)].ecc,
               ptr: rec.ptr,
               node: stored_view(1'(f), model_mem[f][32'(rec.ptr)])
+          };
+        end
+        if (busy && rec.valid && model_outcome[f][32'(rec.ptr)].ecc != ECC_CLEAN) begin
+          expect_event[cycle+TAP_DELAY] = '{
+              valid: 1'b1,
+              ecc: model_outcome[f][32'(rec.ptr)].ecc,
+              source: CLASS_W'(class_of(1'(f), STAGE)),
+              word: rec.ptr,
+              granule: SECDED_GRANULE_IDX_W'(model_outcome[f][32'(rec.ptr)].granule),
+              syndrome: model_outcome[f][32'(rec.ptr)].syndrome
           };
         end
         if (!has_memory(CFG, 1'(f), STAGE) || busy || $urandom_range(0, 5) != 0) continue;
@@ -231,14 +405,13 @@ module tb
           expect_tap[f][cycle+TAP_DELAY] = '{
               valid: 1'b1,
               wave: rec.wave,
-              ecc: ECC_CLEAN,
+              ecc: model_outcome[f][addr].ecc,
               ptr: PTR_W'(addr),
               node: stored_view(1'(f), model_mem[f][addr])
           };
         end else begin
           node = random_node(1'(f));
-          mnt[f] = '{op: MNT_WRITE, addr: PTR_W'(addr), node: node};
-          model_mem[f][addr] = node;
+          write_node(1'(f), addr, node);
         end
       end
     end
@@ -247,6 +420,8 @@ module tb
     mnt = '0;
     repeat (LATENCY + 2) @(negedge clk);
 
+    check(flips_single > 20 && flips_double > 20, $sformatf(
+          "too few flips: %0d single, %0d double", flips_single, flips_double));
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "level_stage: %0d checks failed", failed);
     $finish;
@@ -264,12 +439,34 @@ module tb
       end
       for (int unsigned f = 0; f < 2; f++) begin
         if (expect_tap[f].exists(cycle)) begin
-          check(tap[f] === expect_tap[f][cycle], $sformatf("tap %0d cycle %0d", f, cycle));
+          // The node of an uncorrectable word is not defined.
+          if (expect_tap[f][cycle].ecc == ECC_UNCORRECTABLE) begin
+            check(tap[f].valid === 1'b1 && tap[f].ecc === ECC_UNCORRECTABLE
+                  && tap[f].ptr === expect_tap[f][cycle].ptr
+                  && tap[f].wave === expect_tap[f][cycle].wave,
+                  $sformatf("tap %0d cycle %0d: uncorrectable word", f, cycle));
+          end else begin
+            check(tap[f] === expect_tap[f][cycle], $sformatf(
+                  "tap %0d cycle %0d: got %p expected %p", f, cycle, tap[f], expect_tap[f][cycle]));
+          end
           expect_tap[f].delete(cycle);
         end else begin
           check(tap[f].valid === 1'b0, $sformatf("tap %0d valid without a read, cycle %0d", f, cycle
                 ));
         end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      #2;
+      if (expect_event.exists(cycle)) begin
+        check(ecc_event === expect_event[cycle], $sformatf(
+              "event cycle %0d: got %p expected %p", cycle, ecc_event, expect_event[cycle]));
+        expect_event.delete(cycle);
+      end else begin
+        check(ecc_event.valid === 1'b0, $sformatf("event without an error, cycle %0d", cycle));
       end
     end
   end
