@@ -301,9 +301,8 @@ package hem_pkg;
   function automatic logic [SECDED_SYND_W-1:0] secded_log_syndrome(
       logic [SECDED_SYND_W-1:0] syndrome, int unsigned check_w);
     logic [SECDED_SYND_W-1:0] result;
-    result = '0;
+    result = syndrome & SECDED_SYND_W'((32'd1 << (check_w - 1)) - 1);
     result[SECDED_SYND_W-1] = syndrome[check_w-1];
-    for (int unsigned k = 0; k + 1 < check_w; k++) result[k] = syndrome[k];
     return result;
   endfunction
 
