@@ -31,6 +31,12 @@ module tb;
   hem_vrf_use_t [P-1:0][QD-1:0] queue_vrf = '0;
   hem_vrf_use_t [P-1:0] suspended_vrf = '0;
   hem_vrf_use_t engine_vrf = '0;
+  hem_vrf_use_t fault_set = '0;
+  hem_vrf_use_t fault_clear = '0;
+  logic [VRF_W-1:0] fault_select = '0;
+  logic fault_selected;
+  logic [VRF_W:0] fault_count;
+  hem_vrf_use_t fault_event;
 
   hem_vrf_map #(
       .CFG(CFG)
@@ -46,7 +52,13 @@ module tb;
       .route_delta_i  (delta),
       .queue_vrf_i    (queue_vrf),
       .suspended_vrf_i(suspended_vrf),
-      .engine_vrf_i   (engine_vrf)
+      .engine_vrf_i   (engine_vrf),
+      .fault_set_i    (fault_set),
+      .fault_clear_i  (fault_clear),
+      .fault_select_i (fault_select),
+      .fault_selected_o(fault_selected),
+      .fault_count_o  (fault_count),
+      .fault_event_o  (fault_event)
   );
 
   // CHECK COUNTS
@@ -63,6 +75,7 @@ module tb;
   endfunction
 
   // MODEL
+  bit last_faulted;  // faulted flag of the last read or query answer
   int part_of[int];
   int routes[int];
   int last_delta[int];  // cycle of the last delta handed over per VRF
@@ -84,6 +97,7 @@ module tb;
     check(map_rd_rsp.ok, "read answered ok");
     check(cycle - start <= ANSWER_LIMIT, $sformatf("read waited %0d cycles", cycle - start));
     partition = int'(map_rd_rsp.partition);
+    last_faulted = map_rd_rsp.faulted;
   endtask
 
   task automatic do_query(int vrf, output int partition);
@@ -98,6 +112,7 @@ module tb;
     check(answer.ok, "query answered ok");
     check(cycle - start <= ANSWER_LIMIT, $sformatf("query waited %0d cycles", cycle - start));
     partition = int'(answer.partition);
+    last_faulted = answer.faulted;
   endtask
 
   task automatic do_write(int vrf, int partition, output bit ok);
@@ -340,11 +355,112 @@ module tb;
     end
   endtask
 
+  // FAULTED FLAGS
+  bit faulted_model[int];
+  int fault_events;
+
+  always @(posedge clk) begin
+    if (rst_n && fault_event.valid === 1'b1) fault_events++;
+  end
+
+  task automatic pulse_fault(bit set, bit clear, int set_vrf, int clear_vrf);
+    @(negedge clk);
+    fault_set = '{valid: set, vrf: VRF_W'(set_vrf)};
+    fault_clear = '{valid: clear, vrf: VRF_W'(clear_vrf)};
+    if (clear) faulted_model[clear_vrf] = 0;
+    if (set) faulted_model[set_vrf] = 1;
+    @(negedge clk);
+    fault_set = '0;
+    fault_clear = '0;
+  endtask
+
+  function automatic int faulted_total();
+    int total;
+    total = 0;
+    for (int v = 0; v < V; v++) total += faulted_model[v];
+    return total;
+  endfunction
+
+  task automatic check_flags(string when);
+    int partition;
+    for (int v = 0; v < V; v++) begin
+      @(negedge clk);
+      fault_select = VRF_W'(v);
+      #1;
+      check(fault_selected === faulted_model[v], $sformatf(
+            "%s: VRF %0d selected flag %b, model %b", when, v, fault_selected, faulted_model[v]));
+      do_query(v, partition);
+      check(last_faulted === faulted_model[v], $sformatf("%s: query flag of VRF %0d", when, v));
+      do_read(v, partition);
+      check(last_faulted === faulted_model[v], $sformatf("%s: read flag of VRF %0d", when, v));
+    end
+    check(fault_count == (VRF_W + 1)'(faulted_total()), $sformatf(
+          "%s: %0d faulted VRFs counted, model %0d", when, fault_count, faulted_total()));
+  endtask
+
+  task automatic test_faulted();
+    int events_before;
+    $display("-- faulted flags");
+    reset_all();
+    for (int v = 0; v < V; v++) faulted_model[v] = 0;
+    fault_events = 0;
+    repeat (V + 2) @(negedge clk);
+    check_flags("after reset");
+
+    // first set of a VRF raises an event, a repeated set does not
+    pulse_fault(1, 0, 1, 0);
+    pulse_fault(1, 0, 1, 0);
+    pulse_fault(1, 0, V - 1, 0);
+    @(negedge clk);
+    check(fault_events == 2, $sformatf("%0d fault events for two new flags", fault_events));
+    check_flags("after sets");
+
+    // a clear of a VRF without the flag changes nothing
+    pulse_fault(0, 1, 0, 0);
+    check_flags("after a clear of a clean VRF");
+
+    // set and clear of one VRF in one cycle leave it set
+    events_before = fault_events;
+    pulse_fault(0, 1, 0, 1);
+    pulse_fault(1, 1, 1, 1);
+    @(negedge clk);
+    check(fault_events == events_before + 1, "set racing a clear raises one event");
+    check_flags("after a set racing a clear");
+
+    // set of one VRF and clear of another in one cycle
+    if (V > 2) begin
+      pulse_fault(1, 1, 2, V - 1);
+      check_flags("after a set and a clear of two VRFs");
+    end
+
+    // map writes and route counts ignore the flag
+    begin
+      bit ok;
+      do_write(1, 1, ok);
+      check(ok, "map write of a faulted VRF taken");
+      check_flags("after a map write");
+    end
+
+    // random sets and clears against the model
+    for (int n = 0; n < 200; n++) begin
+      pulse_fault($urandom % 2, $urandom % 2, $urandom % V, $urandom % V);
+      // the model applies the clear first, so set wins a race
+    end
+    check_flags("after random sets and clears");
+
+    // reset clears every flag
+    reset_all();
+    for (int v = 0; v < V; v++) faulted_model[v] = 0;
+    repeat (V + 2) @(negedge clk);
+    check_flags("after a second reset");
+  endtask
+
   initial begin
     stop_random = 0;
     test_init();
     test_rules();
     test_random();
+    test_faulted();
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
       $fatal(1, "tb_vrf_map failed");
