@@ -401,7 +401,8 @@ The software view is ``include/hem_regs.h``.
      - RW1C
      - 0
      - bit 0 ``CPL`` (a completion was written), bit 1 ``RING_ERROR``, bit 2
-       ``MAP_REFUSED``, bit 3 ``ECC``, bit 4 ``RESV_REFUSED``
+       ``MAP_REFUSED``, bit 3 ``ECC``, bit 4 ``RESV_REFUSED``, bit 6
+       ``FAULT``
    * - 0x014
      - ``IRQ_ENABLE``
      - RW
@@ -520,6 +521,143 @@ Each partition ``p`` has a block of registers at 0x100 + 0x40 * ``p``.
 Writes to ``CMD_BASE``, ``CMD_SIZE``, ``CPL_BASE`` and ``CPL_SIZE`` while
 ``ENABLE`` is 1 are ignored. An index written outside the ring is taken
 modulo the ring size.
+
+Lookup-path ECC
+---------------
+
+Every word of the level memories, the root table and the default table
+carries SECDED check bits, in both lane copies. A single-bit error in a
+word is corrected wherever the word is read, so lookups and commands see
+the word as written. A double-bit error cannot be corrected.
+
+A lookup that reads a word with a double-bit error in its root table entry,
+in any node on its search path or in its default table entry answers with
+status 3 (error), whether or not the answer would have used that word. It
+never returns a next hop taken from such a word. The error is seen only by
+lookups on the lane whose copy holds it, and the other lane answers
+normally. Lookups go on reading the word, and every one of them answers
+error, until the word is written again by a command, by init or by the
+scrubber.
+
+Every corrected and every uncorrectable word read by a lookup is counted,
+once per lookup and word, in ``ECC_CORRECTED`` and ``ECC_UNCORRECTABLE``.
+The counts stop at 0xFFFFFFFF, and a write of any value to a count clears
+it. Reads done by the update engine and the scrubber are not counted here.
+
+The first uncorrectable error after the log was cleared is recorded in
+``ECC_LOG_STATUS``, ``ECC_LOG_WORD`` and ``ECC_LOG_SYNDROME``, and
+``IRQ_STATUS.ECC`` is set. The log keeps that error until software writes 1
+to ``ECC_LOG_STATUS.VALID``. Later uncorrectable errors set
+``ECC_LOG_STATUS.OVERFLOW`` and ``IRQ_STATUS.ECC`` again, and leave the rest
+of the log unchanged. When several lookups meet uncorrectable words in the
+same cycle, lane 0 comes before lane 1, and within a lane stage 0 to stage 7
+come before the root table and the default table, in that order. A new
+error in the
+cycle of the clear is logged. The source of a logged error is given as
+follows:
+
+.. list-table:: Error sources
+   :header-rows: 1
+
+   * - ``SOURCE``
+     - Memory
+     - ``WORD``
+   * - 0 to 7
+     - IPv6 level memory of stage 0 to 7
+     - node pointer
+   * - 8 to 15
+     - IPv4 level memory of stage 0 to 7
+     - node pointer
+   * - 17
+     - root table
+     - ``family * VRFS + vrf``
+   * - 18
+     - default table
+     - ``family * VRFS + vrf``
+
+``GRANULE`` is the 128-bit granule of the word that holds the error, and
+``SYNDROME`` its syndrome, with the overall parity mismatch in bit 8 and
+the code position in bits 7:0. For a double-bit error bit 8 is 0 and bits
+7:0 are not 0. The granules and the code are described in the
+microarchitecture note (section SECDED).
+
+Faulted VRFs
+~~~~~~~~~~~~
+
+When the update engine reads a word with a double-bit error while it
+executes a command, it cannot trust the tree of that VRF and family. It
+completes the command with ``ST_ECC_ERROR`` without any write and marks
+the VRF faulted, which sets ``IRQ_STATUS.FAULT`` when the flag was clear.
+While a VRF is faulted:
+
+- every later command for it completes with ``ST_ECC_ERROR`` and writes
+  nothing, in both families,
+- lookups of the VRF continue and answer as described above,
+- map writes of the VRF follow the usual rules.
+
+The flag stays set until software clears it by writing 1 to
+``FAULT_STATUS.FAULTED`` with the VRF selected in ``FAULT_VRF``. Software is
+expected to rebuild the VRF's routes, for example by deleting and
+reinserting them, after the clear. Reset and init clear every flag. A clear
+and a new fault of the same VRF in the same cycle leave the flag set.
+``FAULT_LAST`` names the VRF most recently marked, and ``FAULT_STATUS``
+counts the faulted VRFs.
+
+.. list-table:: ECC registers
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Description
+   * - 0x060
+     - ``ECC_LOG_STATUS``
+     - RO, W1C
+     - 0
+     - bit 0 ``VALID`` (write 1 to clear the log), bit 1 ``OVERFLOW``, bit 4
+       ``REPLICA`` (the lane), bits 12:8 ``SOURCE``
+   * - 0x064
+     - ``ECC_LOG_WORD``
+     - RO
+     - 0
+     - bits 16:0, ``WORD``
+   * - 0x068
+     - ``ECC_LOG_SYNDROME``
+     - RO
+     - 0
+     - bits 8:0 ``SYNDROME``, bits 20:16 ``GRANULE``
+   * - 0x06C
+     - ``ECC_CORRECTED``
+     - RO, write clears
+     - 0
+     - words corrected on lookups
+   * - 0x070
+     - ``ECC_UNCORRECTABLE``
+     - RO, write clears
+     - 0
+     - uncorrectable words read by lookups
+   * - 0x074
+     - ``FAULT_VRF``
+     - RW
+     - 0
+     - bits 11:0, the VRF that ``FAULT_STATUS`` bit 0 shows and clears
+   * - 0x078
+     - ``FAULT_STATUS``
+     - RO, W1C
+     - 0
+     - bit 0 ``FAULTED``, the flag of ``FAULT_VRF`` (write 1 to clear it),
+       bits 28:16 the number of faulted VRFs
+   * - 0x07C
+     - ``FAULT_LAST``
+     - RO
+     - 0
+     - bits 11:0 the VRF most recently marked faulted, bit 31 set once a VRF
+       has been marked since reset
+
+A write to ``ECC_LOG_STATUS``, a count or ``FAULT_STATUS`` acts only when
+byte strobe 0 is set. A clear that meets a new event in the same cycle is
+applied first, so the event is kept.
 
 Tables and capacity
 -------------------

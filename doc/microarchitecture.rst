@@ -48,7 +48,11 @@ Units
      - memory read, correction register, compare and child select
    * - Level memory
      - ``hem_level_mem``
-     - one class, packs the node into the narrowest word
+     - one class, packs the node into the narrowest word, SECDED encode and
+       correct
+   * - ECC log
+     - ``hem_ecc_log``
+     - counts and first-error log of the lookup-path ECC events
    * - Overflow table
      - ``hem_ovf_table``
      - 512 IPv6 routes above /64, one compare pipeline per lane
@@ -72,7 +76,7 @@ Units
      - free lists per class, admission, deferred free
    * - VRF map
      - ``hem_vrf_map``
-     - partition and route count per VRF
+     - partition and route count per VRF, faulted flags
    * - Tree update engine
      - ``hem_tree_engine``
      - probes, node edits, completions
@@ -97,7 +101,7 @@ maintenance slot.
    * - 3 + 3s
      - stage ``s`` memory read (stages 0 to 7)
    * - 4 + 3s
-     - memory output registered, where SECDED correction will sit
+     - SECDED correction of the memory output, registered
    * - 5 + 3s
      - compare ``{key, code}`` with every entry, rank, candidate and child
    * - 26
@@ -194,6 +198,153 @@ Memories
      - 1
      - VRFs
      - partition, route count
+   * - Faulted flags
+     - 1, flops
+     - VRFs
+     - one bit
 
 Every array over 4,096 bits is tiled from ASAP7 fakeram macros inside
 ``hem_ram_sp``. Smaller arrays are flops.
+
+SECDED
+------
+
+Every word of the level memories, the root table and the default table is
+stored with SECDED check bits. We use an extended Hamming code with even
+parity over granules of at most 128 data bits. A granule of ``k`` data bits
+has ``r + 1`` check bits, with ``r`` the smallest number such that
+``2^r >= k + r + 1`` (9 for 128 bits, 6 for the 21-bit root and default
+records). The package function ``secded_check_w`` gives this width.
+
+Within a granule the code positions count from 1. Hamming check bit ``j``
+sits at position ``2^j`` and covers every position with bit ``j`` set, and
+data bit ``i`` takes the ``i``-th position that is not a power of two
+(data bit 0 at position 3, bit 1 at 5, bit 2 at 6). The overall parity bit
+covers the data and the Hamming bits. The check field of a granule holds
+the Hamming bits in bits ``r-1:0`` and the overall parity in bit ``r``.
+Check bits of all-zero data are all zero, so the empty words that init
+writes are valid code words.
+
+The decoder gives a syndrome of ``r + 1`` bits: the recomputed Hamming bits
+XOR the stored ones (the code position of a single flip) and, on top, the
+overall parity mismatch.
+
+.. list-table:: Decoder outcome
+   :header-rows: 1
+
+   * - Parity mismatch
+     - Position
+     - Outcome
+   * - 0
+     - 0
+     - ``ECC_CLEAN``
+   * - 1
+     - 0 to ``k + r``
+     - ``ECC_CORRECTED``. Position 0 is the parity bit, a power of two a
+       Hamming bit, anything else the data bit there, which is flipped back
+   * - 1
+     - above ``k + r``
+     - ``ECC_UNCORRECTABLE``, three or more flips
+   * - 0
+     - not 0
+     - ``ECC_UNCORRECTABLE``, two flips
+
+Word format
+~~~~~~~~~~~
+
+A word wider than 128 bits is cut into granules of 128 bits from bit 0 up,
+and the last granule holds the rest. The stored word is the data followed by
+the check fields of the granules, granule 0 lowest. Every check field takes
+9 bits except the last one, which has the width of its own granule. The RAM
+wrapper therefore holds, from bit 0 up:
+
+.. code-block:: text
+
+   [DATA_W-1:0]                       node data (count, entries, children)
+   [DATA_W+9g+8 : DATA_W+9g]          check field of granule g
+   [WORD_W-1 : DATA_W+9(G-1)]         check field of the last granule
+
+``hem_secded_word_enc`` and ``hem_secded_word_dec`` (parameter ``WIDTH``)
+build this layout from ``hem_secded_enc`` and ``hem_secded_dec``. The word
+decoder reports the worst outcome of its granules, with the granule and
+syndrome of the lowest granule that has it. The root and default records are
+one granule each, stored as ``{check, record}``.
+
+.. list-table:: Stored words, full size
+   :header-rows: 1
+
+   * - Memory
+     - Data bits
+     - Granules
+     - Check bits
+     - Word
+   * - IPv4 level memory, stages 2 to 6
+     - 1,671
+     - 14
+     - 122
+     - 1,793
+   * - IPv4 leaves
+     - 1,399
+     - 11
+     - 98
+     - 1,497
+   * - IPv6 level memory, stages 0 to 6
+     - 1,015
+     - 8
+     - 71
+     - 1,086
+   * - IPv6 leaves
+     - 879
+     - 7
+     - 62
+     - 941
+   * - Root table
+     - 21
+     - 1
+     - 6
+     - 27
+   * - Default table
+     - 21
+     - 1
+     - 6
+     - 27
+
+Correction on the lookup path
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The level stage corrects the RAM output in the cycle after the read, on its
+way into ``node_q2``, and registers the outcome with the word. A record that
+read an uncorrectable word gets its ``error`` bit set in the compare cycle
+and reads no further memory, so a corrupt pointer is never followed. The
+root table is corrected in the cycle that forms the first pipeline record,
+and an uncorrectable root gives a record with ``error`` set and no root.
+The default table is corrected in the merge cycle, and an uncorrectable
+default entry read by a lookup turns its answer into an error as well.
+
+Taps show the corrected word with its outcome in ``ecc``. A maintenance read
+of the root table or default table is shown on ``tap_root_o`` or
+``tap_default_o`` in the same cycle as a probe of the same bubble would be.
+A wave must not carry a probe and a root or default table operation on the
+same lane, because both use the table's one port in the same cycle.
+
+Each lane reports one ECC event per stage, one for the root table and one
+for the default table, for lookups only. ``hem_ecc_log`` adds them up in two
+cycles, registering the per-cycle sums and the first uncorrectable event,
+and keeps the counts and the log for the registers.
+
+The 128-bit decoder takes about 8 XOR levels for the syndrome and parity,
+then an 8-bit compare per data bit and one XOR, well inside the correction
+cycle. The encoder puts an XOR tree of about 8 levels on the maintenance
+write data in the slot cycle, in front of the RAM write port.
+
+Faulted flags
+~~~~~~~~~~~~~
+
+The VRF map keeps one faulted flag per VRF in flops, apart from the map RAM,
+so that a set from the engine, a clear from software and the flag in a
+query or read answer never wait for the RAM port. The engine sets a flag
+through ``fault_set_i`` (``valid``, ``vrf``), and the map answers carry it
+in ``hem_map_rsp_t.faulted``. A set of a clear flag pulses ``fault_event_o``,
+which sets ``IRQ_STATUS.FAULT``, and a counter keeps the number of set
+flags.
+

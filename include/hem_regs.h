@@ -26,13 +26,43 @@
 #define HEM_IRQ_MAP_REFUSED        (1u << 2)
 #define HEM_IRQ_ECC                (1u << 3)
 #define HEM_IRQ_RESV_REFUSED       (1u << 4)
-#define HEM_IRQ_ALL                0x1Fu
+#define HEM_IRQ_FAULT              (1u << 6)
+#define HEM_IRQ_ALL                0x5Fu
 
 #define HEM_MAX_WEIGHT_MASK        0xFFu
 #define HEM_SCRUB_PERIOD_MASK      0xFFu
 #define HEM_MAP_VRF_MASK           0xFFFu
 #define HEM_MAP_PARTITION_MASK     0xFu
 #define HEM_MAP_STATUS_REFUSED     (1u << 1)
+
+/* LOOKUP-PATH ECC */
+#define HEM_ECC_LOG_STATUS         0x060u
+#define HEM_ECC_LOG_WORD           0x064u
+#define HEM_ECC_LOG_SYNDROME       0x068u
+#define HEM_ECC_CORRECTED          0x06Cu
+#define HEM_ECC_UNCORRECTABLE      0x070u
+#define HEM_FAULT_VRF              0x074u
+#define HEM_FAULT_STATUS           0x078u
+#define HEM_FAULT_LAST             0x07Cu
+
+#define HEM_ECC_LOG_VALID          (1u << 0)
+#define HEM_ECC_LOG_OVERFLOW       (1u << 1)
+#define HEM_ECC_LOG_REPLICA        (1u << 4)
+#define HEM_ECC_LOG_SOURCE_SHIFT   8u
+#define HEM_ECC_LOG_SOURCE_MASK    (0x1Fu << HEM_ECC_LOG_SOURCE_SHIFT)
+#define HEM_ECC_SOURCE_ROOT        17u
+#define HEM_ECC_SOURCE_DEFAULT     18u
+#define HEM_ECC_LOG_WORD_MASK      0x1FFFFu
+#define HEM_ECC_SYNDROME_MASK      0x1FFu
+#define HEM_ECC_SYNDROME_PARITY    (1u << 8)
+#define HEM_ECC_GRANULE_SHIFT      16u
+#define HEM_ECC_GRANULE_MASK       (0x1Fu << HEM_ECC_GRANULE_SHIFT)
+#define HEM_FAULT_VRF_MASK         0xFFFu
+#define HEM_FAULT_STATUS_FAULTED   (1u << 0)
+#define HEM_FAULT_COUNT_SHIFT      16u
+#define HEM_FAULT_COUNT_MASK       (0x1FFFu << HEM_FAULT_COUNT_SHIFT)
+#define HEM_FAULT_LAST_VRF_MASK    0xFFFu
+#define HEM_FAULT_LAST_VALID       (1u << 31)
 
 /* PARTITION REGISTERS */
 #define HEM_PART_BASE              0x100u
