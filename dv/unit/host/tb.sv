@@ -22,6 +22,14 @@ module tb;
   localparam logic [15:0] R_MAP_PARTITION = 16'h024;
   localparam logic [15:0] R_MAP_STATUS = 16'h028;
   localparam logic [15:0] R_RING_STOPPED = 16'h02C;
+  localparam logic [15:0] R_ECC_LOG_STATUS = 16'h060;
+  localparam logic [15:0] R_ECC_LOG_WORD = 16'h064;
+  localparam logic [15:0] R_ECC_LOG_SYNDROME = 16'h068;
+  localparam logic [15:0] R_ECC_CORRECTED = 16'h06C;
+  localparam logic [15:0] R_ECC_UNCORRECTABLE = 16'h070;
+  localparam logic [15:0] R_FAULT_VRF = 16'h074;
+  localparam logic [15:0] R_FAULT_STATUS = 16'h078;
+  localparam logic [15:0] R_FAULT_LAST = 16'h07C;
 
   localparam logic [15:0] R_CMD_BASE_LO = 16'h00;
   localparam logic [15:0] R_CMD_BASE_HI = 16'h04;
@@ -40,6 +48,8 @@ module tb;
   localparam logic [31:0] IRQ_CPL = 32'h1;
   localparam logic [31:0] IRQ_RING_ERROR = 32'h2;
   localparam logic [31:0] IRQ_MAP_REFUSED = 32'h4;
+  localparam logic [31:0] IRQ_ECC = 32'h8;
+  localparam logic [31:0] IRQ_FAULT = 32'h40;
 
   localparam logic [1:0] RESP_SLVERR = 2'b10;
   localparam logic [1:0] RESP_DECERR = 2'b11;
@@ -156,6 +166,39 @@ module tb;
   hem_cpl_req_t                                            cpl;
   logic             [          P-1:0][     RING_IDX_W-1:0] cpl_free;
 
+  // ECC SIDE
+  // Values the error log, the counts and the VRF map would give, driven by
+  // the ECC register test. The clear pulses are counted.
+  hem_ecc_log_t           ecc_log = '0;
+  logic [ECC_COUNT_W-1:0] ecc_corrected = '0;
+  logic [ECC_COUNT_W-1:0] ecc_uncorrectable = '0;
+  logic                   ecc_error_event = 1'b0;
+  logic                   ecc_log_clear;
+  logic                   ecc_corrected_clear;
+  logic                   ecc_uncorrectable_clear;
+  logic [VRF_W-1:0]       fault_select;
+  logic                   fault_selected = 1'b0;
+  logic [VRF_W:0]         fault_count = '0;
+  hem_vrf_use_t           fault_event = '0;
+  hem_vrf_use_t           fault_clear;
+  int unsigned            log_clears = 0;
+  int unsigned            corrected_clears = 0;
+  int unsigned            uncorrectable_clears = 0;
+  int unsigned            fault_clears = 0;
+  logic [VRF_W-1:0]       fault_clear_vrf;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (ecc_log_clear === 1'b1) log_clears++;
+      if (ecc_corrected_clear === 1'b1) corrected_clears++;
+      if (ecc_uncorrectable_clear === 1'b1) uncorrectable_clears++;
+      if (fault_clear.valid === 1'b1) begin
+        fault_clears++;
+        fault_clear_vrf = fault_clear.vrf;
+      end
+    end
+  end
+
   // DUT
   hem_host_regs #(
       .CFG   (CFG),
@@ -192,6 +235,18 @@ module tb;
       .map_wr_i      (map_wr_rsp),
       .map_rd_o      (map_rd),
       .map_rd_i      (map_rd_rsp),
+      .ecc_log_i     (ecc_log),
+      .ecc_corrected_i(ecc_corrected),
+      .ecc_uncorrectable_i(ecc_uncorrectable),
+      .ecc_error_event_i(ecc_error_event),
+      .ecc_log_clear_o(ecc_log_clear),
+      .ecc_corrected_clear_o(ecc_corrected_clear),
+      .ecc_uncorrectable_clear_o(ecc_uncorrectable_clear),
+      .fault_select_o(fault_select),
+      .fault_selected_i(fault_selected),
+      .fault_count_i (fault_count),
+      .fault_event_i (fault_event),
+      .fault_clear_o (fault_clear),
       .irq_o         (irq)
   );
 
@@ -888,6 +943,84 @@ module tb;
     check(max_weight == 8'd1 && weight[0] == 8'd1, "weight outputs after reset");
   endtask
 
+  // The ECC block shows the log, counts and faulted flag it is given, and
+  // turns writes into clear pulses.
+  task automatic test_ecc_registers();
+    hem_ecc_log_t log_value;
+    expect_reg(R_ECC_LOG_STATUS, 32'd0, "ECC_LOG_STATUS after reset");
+    expect_reg(R_FAULT_VRF, 32'd0, "FAULT_VRF after reset");
+    expect_reg(R_FAULT_LAST, 32'd0, "FAULT_LAST after reset");
+
+    log_value = '{
+        valid: 1'b1,
+        overflow: 1'b1,
+        replica: 1'b1,
+        source: 5'd17,
+        word: 17'h1_2345,
+        granule: 5'd13,
+        syndrome: 9'h1A5
+    };
+    ecc_log = log_value;
+    ecc_corrected = 32'hDEAD_BEEF;
+    ecc_uncorrectable = 32'h0000_0123;
+    fault_count = 13'd77;
+    expect_reg(R_ECC_LOG_STATUS, 32'h0000_1113, "ECC_LOG_STATUS fields");
+    expect_reg(R_ECC_LOG_WORD, 32'h0001_2345, "ECC_LOG_WORD");
+    expect_reg(R_ECC_LOG_SYNDROME, 32'h000D_01A5, "ECC_LOG_SYNDROME");
+    expect_reg(R_ECC_CORRECTED, 32'hDEAD_BEEF, "ECC_CORRECTED");
+    expect_reg(R_ECC_UNCORRECTABLE, 32'h0000_0123, "ECC_UNCORRECTABLE");
+    expect_reg(R_FAULT_STATUS, 32'h004D_0000, "FAULT_STATUS count");
+
+    // clears: bit 0 for the log and the flag, any value for the counts,
+    // nothing without byte strobe 0
+    axil_write(R_ECC_LOG_STATUS, 32'h0000_0002);
+    axil_write(R_ECC_LOG_STATUS, 32'h0000_0001, 4'b1110);
+    check(log_clears == 0, "log cleared without bit 0 or its strobe");
+    axil_write(R_ECC_LOG_STATUS, 32'h0000_0001);
+    check(log_clears == 1, "one log clear pulse");
+    axil_write(R_ECC_CORRECTED, 32'h0);
+    axil_write(R_ECC_UNCORRECTABLE, 32'h1234_5678);
+    axil_write(R_ECC_UNCORRECTABLE, 32'h1234_5678, 4'b0010);
+    check(corrected_clears == 1 && uncorrectable_clears == 1, $sformatf(
+          "count clears %0d and %0d", corrected_clears, uncorrectable_clears));
+
+    // faulted flag of the selected VRF
+    axil_write(R_FAULT_VRF, 32'hFFFF_F0A5);
+    expect_reg(R_FAULT_VRF, 32'h0000_00A5, "FAULT_VRF masked to the VRF width");
+    check(fault_select == VRF_W'(12'h0A5), "fault select output");
+    fault_selected = 1'b1;
+    expect_reg(R_FAULT_STATUS, 32'h004D_0001, "FAULT_STATUS flag");
+    axil_write(R_FAULT_STATUS, 32'h0000_0000);
+    check(fault_clears == 0, "flag cleared by a write of 0");
+    axil_write(R_FAULT_STATUS, 32'h0000_0001);
+    check(fault_clears == 1 && fault_clear_vrf == VRF_W'(12'h0A5), "one flag clear of the VRF");
+    fault_selected = 1'b0;
+
+    // interrupts from an uncorrectable error and a new faulted VRF
+    axil_write(R_IRQ_ENABLE, IRQ_ECC | IRQ_FAULT);
+    @(negedge clk);
+    ecc_error_event = 1'b1;
+    @(negedge clk);
+    ecc_error_event = 1'b0;
+    wait_cycles(2);
+    check(irq == 1'b1, "irq from ECC");
+    expect_reg(R_IRQ_STATUS, IRQ_ECC, "IRQ_STATUS.ECC");
+    fault_event = '{valid: 1'b1, vrf: VRF_W'(12'h0C3)};
+    @(negedge clk);
+    fault_event = '0;
+    expect_reg(R_IRQ_STATUS, IRQ_ECC | IRQ_FAULT, "IRQ_STATUS.FAULT");
+    expect_reg(R_FAULT_LAST, 32'h8000_00C3, "FAULT_LAST");
+    axil_write(R_IRQ_STATUS, IRQ_ECC | IRQ_FAULT);
+    expect_reg(R_IRQ_STATUS, 32'd0, "IRQ_STATUS cleared");
+    check(irq == 1'b0, "irq low after the clear");
+    axil_write(R_IRQ_ENABLE, 32'd0);
+
+    ecc_log = '0;
+    ecc_corrected = '0;
+    ecc_uncorrectable = '0;
+    fault_count = '0;
+  endtask
+
   task automatic test_register_access();
     logic [31:0] pattern;
     logic [31:0] value;
@@ -905,7 +1038,7 @@ module tb;
     axil_write(R_MAP_VRF, 32'h0000_0A00, 4'b0010);
     expect_reg(R_MAP_VRF, 32'hAFF, "MAP_VRF high byte");
     axil_write(R_IRQ_ENABLE, 32'hFFFF_FFFF);
-    expect_reg(R_IRQ_ENABLE, 32'h1F, "IRQ_ENABLE");
+    expect_reg(R_IRQ_ENABLE, 32'h7F, "IRQ_ENABLE");
     axil_write(R_IRQ_ENABLE, 32'h0);
 
     // Read-only and unmapped addresses
@@ -1349,6 +1482,8 @@ module tb;
     test_reset_values();
     $display("%0t: test_register_access", $time);
     test_register_access();
+    $display("%0t: test_ecc_registers", $time);
+    test_ecc_registers();
     $display("%0t: test_write_order", $time);
     test_write_order();
     $display("%0t: test_map", $time);
