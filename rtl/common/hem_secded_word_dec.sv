@@ -4,12 +4,12 @@ module hem_secded_word_dec
 #(
     parameter int unsigned WIDTH = 256
 ) (
-    input  logic     [                     WIDTH-1:0] data_i,
-    input  logic     [secded_word_check_w(WIDTH)-1:0] check_i,
-    output logic     [                     WIDTH-1:0] data_o,
-    output hem_ecc_e                                  ecc_o,
-    output logic     [      SECDED_GRANULE_IDX_W-1:0] granule_o,  // first granule with the worst outcome
-    output logic     [             SECDED_SYND_W-1:0] syndrome_o  // of that granule
+    input logic [WIDTH-1:0] data_i,
+    input logic [secded_word_check_w(WIDTH)-1:0] check_i,
+    output logic [WIDTH-1:0] data_o,
+    output hem_ecc_e ecc_o,
+    output logic [SECDED_GRANULE_IDX_W-1:0] granule_o,  // first granule with the worst outcome
+    output logic [SECDED_SYND_W-1:0] syndrome_o  // of that granule
 );
 
   localparam int unsigned GRANULES = secded_granules(WIDTH);

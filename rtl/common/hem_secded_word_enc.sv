@@ -4,7 +4,7 @@ module hem_secded_word_enc
 #(
     parameter int unsigned WIDTH = 256
 ) (
-    input  logic [                    WIDTH-1:0] data_i,
+    input  logic [                     WIDTH-1:0] data_i,
     output logic [secded_word_check_w(WIDTH)-1:0] check_o
 );
 

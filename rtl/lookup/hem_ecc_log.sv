@@ -3,18 +3,18 @@ module hem_ecc_log
   import hem_pkg::*;
 #(
     parameter type event_t = hem_ecc_event_t,
-    parameter type log_t = hem_ecc_log_t
+    parameter type log_t   = hem_ecc_log_t
 ) (
-    input  logic                            clk,
-    input  logic                            rst_n,
-    input  event_t [1:0][ECC_EVENTS-1:0] event_i,
-    input  logic                            log_clear_i,
-    input  logic                            corrected_clear_i,
-    input  logic                            uncorrectable_clear_i,
-    output log_t                            log_o,
-    output logic   [ECC_COUNT_W-1:0]        corrected_o,
-    output logic   [ECC_COUNT_W-1:0]        uncorrectable_o,
-    output logic                            uncorrectable_event_o
+    input  logic                                     clk,
+    input  logic                                     rst_n,
+    input  event_t [            1:0][ECC_EVENTS-1:0] event_i,
+    input  logic                                     log_clear_i,
+    input  logic                                     corrected_clear_i,
+    input  logic                                     uncorrectable_clear_i,
+    output log_t                                     log_o,
+    output logic   [ECC_COUNT_W-1:0]                 corrected_o,
+    output logic   [ECC_COUNT_W-1:0]                 uncorrectable_o,
+    output logic                                     uncorrectable_event_o
 );
 
   localparam int unsigned SOURCES = 2 * ECC_EVENTS;
@@ -90,7 +90,7 @@ module hem_ecc_log
   // COUNTS
   // Counts saturate. A clear in the same cycle as an event keeps the event.
   function automatic logic [ECC_COUNT_W-1:0] saturate_add(logic [ECC_COUNT_W-1:0] count,
-                                                           logic [SUM_W-1:0] sum);
+                                                          logic [SUM_W-1:0] sum);
     logic [ECC_COUNT_W:0] total;
     total = {1'b0, count} + (ECC_COUNT_W + 1)'(sum);
     return total[ECC_COUNT_W] ? '1 : total[ECC_COUNT_W-1:0];
@@ -102,8 +102,9 @@ module hem_ecc_log
       uncorrectable_o <= '0;
     end else begin
       corrected_o <= saturate_add(corrected_clear_i ? '0 : corrected_o, corrected_sum_q);
-      uncorrectable_o <= saturate_add(uncorrectable_clear_i ? '0 : uncorrectable_o,
-                                      uncorrectable_sum_q);
+      uncorrectable_o <= saturate_add(
+          uncorrectable_clear_i ? '0 : uncorrectable_o, uncorrectable_sum_q
+      );
     end
   end
 
