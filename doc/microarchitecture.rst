@@ -333,8 +333,10 @@ cycles, registering the per-cycle sums and the first uncorrectable event,
 and keeps the counts and the log for the registers.
 
 The 128-bit decoder takes about 8 XOR levels for the syndrome and parity,
-then an 8-bit compare per data bit and one XOR, well inside the correction
-cycle. The encoder puts an XOR tree of about 8 levels on the maintenance
+then an 8-bit compare per data bit and one XOR. Synthesized at the slow
+corner between two registers (``make synth-unit`` with a register wrapper
+that is not part of the design), it comes to 665 ps of the 3,000 ps cycle,
+before the macro's own read delay. The encoder puts an XOR tree of about 8 levels on the maintenance
 write data in the slot cycle, in front of the RAM write port.
 
 Faulted flags
