@@ -586,9 +586,10 @@ Faulted VRFs
 
 When the update engine reads a word with a double-bit error while it
 executes a command, it cannot trust the tree of that VRF and family. It
-completes the command with ``ST_ECC_ERROR`` without any write and marks
-the VRF faulted, which sets ``IRQ_STATUS.FAULT`` when the flag was clear.
-While a VRF is faulted:
+stops the command and marks the VRF faulted, which sets
+``IRQ_STATUS.FAULT`` when the flag was clear. The command completes with
+``ST_ECC_ERROR`` when none of its writes were applied, and with
+``ST_PARTIAL`` when some were. While a VRF is faulted:
 
 - every later command for it completes with ``ST_ECC_ERROR`` and writes
   nothing, in both families,

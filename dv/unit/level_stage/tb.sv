@@ -446,7 +446,8 @@ module tb
                   && tap[f].wave === expect_tap[f][cycle].wave,
                   $sformatf("tap %0d cycle %0d: uncorrectable word", f, cycle));
           end else begin
-            check(tap[f] === expect_tap[f][cycle], $sformatf(
+            // The message is only formatted on a mismatch, as a node is wide.
+            check(tap[f] === expect_tap[f][cycle], tap[f] === expect_tap[f][cycle] ? "" : $sformatf(
                   "tap %0d cycle %0d: got %p expected %p", f, cycle, tap[f], expect_tap[f][cycle]));
           end
           expect_tap[f].delete(cycle);
