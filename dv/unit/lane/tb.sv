@@ -816,6 +816,7 @@ module tb
     req_valid = 1'b0;
     holding = 1'b0;
     probe = '0;
+    drive_maintenance();
     repeat (LATENCY + 4) begin
       @(negedge clk);
       drive_maintenance();
