@@ -443,7 +443,7 @@ module tb;
 
     // random sets and clears against the model
     for (int n = 0; n < 200; n++) begin
-      pulse_fault($urandom % 2, $urandom % 2, $urandom % V, $urandom % V);
+      pulse_fault(1'($urandom % 2), 1'($urandom % 2), int'($urandom % V), int'($urandom % V));
       // the model applies the clear first, so set wins a race
     end
     check_flags("after random sets and clears");
