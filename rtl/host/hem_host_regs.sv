@@ -55,13 +55,26 @@ module hem_host_regs
     input  logic             [ACCT_W-1:0]                 acct_used_i,
     input  logic             [ACCT_W-1:0]                 class_free_i,
     input  logic             [ACCT_W-1:0]                 class_deferred_i,
+    // lookup-path ECC
+    input  hem_ecc_log_t                                  ecc_log_i,
+    input  logic             [ECC_COUNT_W-1:0]            ecc_corrected_i,
+    input  logic             [ECC_COUNT_W-1:0]            ecc_uncorrectable_i,
+    input  logic                                          ecc_error_event_i,
+    output logic                                          ecc_log_clear_o,
+    output logic                                          ecc_corrected_clear_o,
+    output logic                                          ecc_uncorrectable_clear_o,
+    output logic             [VRF_W-1:0]                  fault_select_o,
+    input  logic                                          fault_selected_i,
+    input  logic             [VRF_W:0]                    fault_count_i,
+    input  hem_vrf_use_t                                  fault_event_i,
+    output hem_vrf_use_t                                  fault_clear_o,
     output logic                                          irq_o
 );
 
   // REGISTER MAP
   localparam logic [31:0] BLOCK_ID = 32'h48454D01;
   localparam int unsigned WORD_W = 32;
-  localparam int unsigned IRQ_W = 5;
+  localparam int unsigned IRQ_W = 7;
   localparam int unsigned GLOBAL_OFF_W = 8;
   localparam int unsigned PART_OFF_W = 6;
   localparam int unsigned PART_IDX_W = (P > 1) ? $clog2(P) : 1;
@@ -90,6 +103,14 @@ module hem_host_regs
   localparam logic [GLOBAL_OFF_W-1:0] REG_CLASS_DEFERRED = 8'h54;
   localparam logic [GLOBAL_OFF_W-1:0] REG_ACCT_STATUS = 8'h58;
   localparam int unsigned ACCT_CLASS_LSB = 8;
+  localparam logic [GLOBAL_OFF_W-1:0] REG_ECC_LOG_STATUS = 8'h60;
+  localparam logic [GLOBAL_OFF_W-1:0] REG_ECC_LOG_WORD = 8'h64;
+  localparam logic [GLOBAL_OFF_W-1:0] REG_ECC_LOG_SYNDROME = 8'h68;
+  localparam logic [GLOBAL_OFF_W-1:0] REG_ECC_CORRECTED = 8'h6C;
+  localparam logic [GLOBAL_OFF_W-1:0] REG_ECC_UNCORRECTABLE = 8'h70;
+  localparam logic [GLOBAL_OFF_W-1:0] REG_FAULT_VRF = 8'h74;
+  localparam logic [GLOBAL_OFF_W-1:0] REG_FAULT_STATUS = 8'h78;
+  localparam logic [GLOBAL_OFF_W-1:0] REG_FAULT_LAST = 8'h7C;
 
   localparam logic [PART_OFF_W-1:0] REG_CMD_BASE_LO = 6'h00;
   localparam logic [PART_OFF_W-1:0] REG_CMD_BASE_HI = 6'h04;
@@ -111,6 +132,7 @@ module hem_host_regs
   localparam int unsigned IRQ_MAP_REFUSED = 2;
   localparam int unsigned IRQ_ECC = 3;
   localparam int unsigned IRQ_RESV_REFUSED = 4;
+  localparam int unsigned IRQ_FAULT = 6;
 
   localparam int unsigned CMD_ALIGN_W = 5;  // 32-byte commands
   localparam int unsigned CPL_ALIGN_W = 4;  // 16-byte completions
@@ -263,6 +285,7 @@ module hem_host_regs
   logic [WEIGHT_W-1:0] max_weight_q;
   logic [         7:0] scrub_period_q;
   logic                map_refused_q;
+  logic [   VRF_W-1:0] fault_vrf_q;
   logic [   IRQ_W-1:0] irq_set;
   logic [   IRQ_W-1:0] irq_clear;
   logic                global_write;
@@ -288,14 +311,14 @@ module hem_host_regs
   assign map_answer   = map_wr_q.valid && map_wr_i.valid;
   assign global_write = write_go && !map_write && !acct_write && write_decode.global_hit;
 
-  // ECC has no source in this release.
   always_comb begin
     irq_set                   = '0;
     irq_set[IRQ_CPL]          = cpl_any;
     irq_set[IRQ_RING_ERROR]   = error_any;
     irq_set[IRQ_MAP_REFUSED]  = map_answer && !map_wr_i.ok;
-    irq_set[IRQ_ECC]          = 1'b0;
+    irq_set[IRQ_ECC]          = ecc_error_event_i;
     irq_set[IRQ_RESV_REFUSED] = acct_answer && acct_write_refused_i;
+    irq_set[IRQ_FAULT]        = fault_event_i.valid;
   end
 
   always_comb begin
@@ -306,6 +329,7 @@ module hem_host_regs
       REG_SCRUB_PERIOD: global_old = WORD_W'(scrub_period_q);
       REG_MAP_VRF:      global_old = WORD_W'(map_vrf_q);
       REG_ACCT_SELECT:  global_old = WORD_W'({acct_class_q, 3'b000, acct_partition_q});
+      REG_FAULT_VRF:    global_old = WORD_W'(fault_vrf_q);
       default:          global_old = '0;
     endcase
   end
@@ -354,6 +378,43 @@ module hem_host_regs
   end
 
   assign irq_o        = |(irq_status_q & irq_enable_q);
+
+  // ECC REGISTERS
+  // A write to a count clears it, whatever the data. Log and fault flag clear
+  // on a one in bit 0.
+  hem_vrf_use_t     fault_last_q;
+  logic             ecc_write;
+
+  assign ecc_write = global_write && w_strb_q[0];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fault_vrf_q               <= '0;
+      fault_last_q              <= '0;
+      ecc_log_clear_o           <= 1'b0;
+      ecc_corrected_clear_o     <= 1'b0;
+      ecc_uncorrectable_clear_o <= 1'b0;
+      fault_clear_o             <= '0;
+    end else begin
+      if (global_write && write_decode.global_offset == REG_FAULT_VRF) begin
+        fault_vrf_q <= global_new[VRF_W-1:0];
+      end
+      if (fault_event_i.valid) begin
+        fault_last_q <= fault_event_i;
+      end
+      ecc_log_clear_o <= ecc_write && write_decode.global_offset == REG_ECC_LOG_STATUS
+          && w_data_q[0];
+      ecc_corrected_clear_o <= ecc_write && write_decode.global_offset == REG_ECC_CORRECTED;
+      ecc_uncorrectable_clear_o <= ecc_write
+          && write_decode.global_offset == REG_ECC_UNCORRECTABLE;
+      fault_clear_o <= '{
+          valid: ecc_write && write_decode.global_offset == REG_FAULT_STATUS && w_data_q[0],
+          vrf: fault_vrf_q
+      };
+    end
+  end
+
+  assign fault_select_o = fault_vrf_q;
   assign max_weight_o = (max_weight_q == '0) ? WEIGHT_W'(1) : max_weight_q;
   assign scrub_period_o = scrub_period_q;
   assign acct_answer = acct_wr_valid_q && acct_write_done_i;
@@ -507,6 +568,20 @@ module hem_host_regs
         REG_CLASS_FREE:   read_value = WORD_W'(class_free_i);
         REG_CLASS_DEFERRED: read_value = WORD_W'(class_deferred_i);
         REG_ACCT_STATUS:  read_value = WORD_W'(acct_refused_q);
+        REG_ECC_LOG_STATUS: begin
+          read_value = WORD_W'({
+            ecc_log_i.source, 3'b000, ecc_log_i.replica, 2'b00, ecc_log_i.overflow, ecc_log_i.valid
+          });
+        end
+        REG_ECC_LOG_WORD: read_value = WORD_W'(ecc_log_i.word);
+        REG_ECC_LOG_SYNDROME: begin
+          read_value = WORD_W'({ecc_log_i.granule, 7'b0, ecc_log_i.syndrome});
+        end
+        REG_ECC_CORRECTED: read_value = WORD_W'(ecc_corrected_i);
+        REG_ECC_UNCORRECTABLE: read_value = WORD_W'(ecc_uncorrectable_i);
+        REG_FAULT_VRF: read_value = WORD_W'(fault_vrf_q);
+        REG_FAULT_STATUS: read_value = WORD_W'({fault_count_i, 15'b0, fault_selected_i});
+        REG_FAULT_LAST: read_value = {fault_last_q.valid, 19'b0, fault_last_q.vrf};
         default:          read_value = '0;
       endcase
     end else if (read_decode.part_hit) begin
@@ -572,7 +647,9 @@ module hem_host_regs
     s_axil_araddr[1:0],
     global_new[WORD_W-1:VRF_W],
     map_rd_i.ok,
-    map_wr_i.partition
+    map_rd_i.faulted,
+    map_wr_i.partition,
+    map_wr_i.faulted
   };
 
   // ASSERTIONS
