@@ -76,6 +76,12 @@ Units
    * - Tree update engine
      - ``hem_tree_engine``
      - probes, node edits, completions
+   * - Scrubber
+     - ``hem_scrub``
+     - background read of every stored word, write-back and repair
+   * - VRF counters
+     - ``hem_vrf_counters``
+     - hit, miss and error counts per VRF, one instance per lane
 
 Lane timing
 -----------
@@ -197,3 +203,309 @@ Memories
 
 Every array over 4,096 bits is tiled from ASAP7 fakeram macros inside
 ``hem_ram_sp``. Smaller arrays are flops.
+
+Scrubber
+--------
+
+``hem_scrub`` reads every word of every level memory, the root table and
+the default table, in both replicas, through the sequencer's scrubber port.
+A scrubber wave carries exactly one operation and no probe: a read
+(``MNT_READ``) of one word, or the write-back of one word (``MNT_WRITE``).
+The read returns each replica's word on its own lane's tap, already
+corrected, with its SECDED outcome.
+
+Walk
+~~~~
+
+The walk visits the memories in this order and every word of each from
+address 0 upwards:
+
+- the level memories of IPv4 stages 0 to 7, then of IPv6 stages 0 to 7,
+  skipping stages without a memory of the family;
+- the root table, IPv4 then IPv6, one word per VRF;
+- the default table, IPv4 then IPv6, one word per VRF.
+
+After the last default word the walk starts again at the first memory, and
+the pass counter is advanced when the decision for that last word is made.
+The overflow table is held in flops and is not scrubbed.
+
+The scrubber offers a read in every slot-0 cycle in which it has nothing
+else to send, so up to three of its reads can be in flight. Every read in
+flight is for the same memory. The walk moves to the next memory only once
+every scrubber wave has finished, so the taps of its reads reach it in
+distinct cycles and the tap mux is selected by a register that changes only
+between memories.
+
+Decision
+~~~~~~~~
+
+The decision for a word is made in the cycle after both taps of its read
+arrive.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Replica 0
+     - Replica 1
+     - Action
+   * - clean
+     - clean
+     - none
+   * - corrected or clean
+     - corrected or clean, one at least corrected
+     - write back the corrected word to both replicas
+   * - uncorrectable
+     - clean or corrected
+     - write back replica 1's word to both replicas
+   * - clean or corrected
+     - uncorrectable
+     - write back replica 0's word to both replicas
+   * - uncorrectable
+     - uncorrectable
+     - no write, log the word, count it and raise ``IRQ_STATUS.SCRUB``
+
+When a word needs a write-back, every other scrubber read in flight is
+discarded and the walk is set back to the word after the one being written
+back. No read is offered until the write-back is taken or dropped. The
+scrubber therefore holds at most one word for writing, and a discarded read
+is simply made again.
+
+Write-back race
+~~~~~~~~~~~~~~~
+
+Up to three waves are in flight and each memory is written at its own
+offset in the wave, so an engine write to the word can be taken after the
+scrubber's read and still be applied before the scrubber's write-back.
+Because both waves meet the memory at the same offset, they are applied in
+the order the sequencer took them. The scrubber therefore watches the
+engine's handshake (``wave_valid``, ``wave_ready`` and ``wave`` at the top
+level) instead of the memory ports.
+
+- Every engine wave taken after the scrubber's read wave is compared, op by
+  op, with the word: target, family, stage (node words only) and address.
+  A matching ``MNT_WRITE`` marks the word dirty.
+- A dirty write-back is dropped and counted in ``SCRUB_DROPPED``. The word
+  is read again on the next pass.
+- The write-back is offered only in slot-0 cycles and only while it is
+  clean. An offer that is not taken is withdrawn after that cycle and
+  decided again at the next slot 0, because an engine wave taken in the
+  meantime may have made it dirty. ``scrub_valid_o`` is therefore high only
+  in slot-0 cycles, for reads and write-backs alike.
+
+The engine's ops are registered in the cycle after they are taken and
+compared in the cycle after that, which is always before the next slot 0.
+
+Pass time
+~~~~~~~~~
+
+A pass reads every word once. With the engine leaving slot 0 idle, the
+scrubber reads one word per frame, plus up to two frames at each change of
+memory and about three frames for each write-back. With the engine taking
+every slot 0 it still gets one frame in ``SCRUB_PERIOD``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Configuration
+     - Words per pass
+     - Engine idle
+     - Engine saturated, period 16
+   * - Full size
+     - 213,340
+     - about 2.13 M cycles (6.4 ms)
+     - about 34.1 M cycles (102 ms)
+   * - Reduced
+     - 42,780
+     - about 428 K cycles
+     - about 6.85 M cycles
+   * - Proof
+     - 52
+     - about 560 cycles
+     - about 8.3 K cycles
+
+Ports
+~~~~~
+
+.. list-table:: ``hem_scrub`` ports
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Description
+   * - ``clk``, ``rst_n``
+     - in
+     - clock and asynchronous active-low reset
+   * - ``slot_i``
+     - in
+     - frame slot, 0 in the reserved cycle
+   * - ``init_done_i``
+     - in
+     - no wave is offered before init is done
+   * - ``enable_i``
+     - in
+     - ``SCRUB_CTRL.ENABLE``. When low no new read is offered, and a
+       pending write-back is still offered
+   * - ``clear_i``
+     - in
+     - one-cycle pulse, clears the counts, the log and the pass count
+   * - ``scrub_valid_o``
+     - out
+     - a wave is offered, only in slot-0 cycles
+   * - ``scrub_ready_i``
+     - in
+     - the sequencer takes the scrubber's wave in this cycle
+   * - ``scrub_wave_o``
+     - out
+     - ``hem_wave_t`` with ``ops[0]`` only, no probes
+   * - ``wave_id_i``
+     - in
+     - the sequencer's ``wave_id_o``, the id of the wave taken in this
+       slot-0 cycle
+   * - ``scrub_done_i``
+     - in
+     - the sequencer's ``scrub_done_o``, one pulse when a scrubber wave has
+       passed the last stage
+   * - ``done_id_i``
+     - in
+     - the sequencer's ``wave_done_id_o``, valid with ``scrub_done_i``
+   * - ``engine_valid_i``
+     - in
+     - the engine's ``wave_valid``
+   * - ``engine_ready_i``
+     - in
+     - the sequencer's ``wave_ready_o`` to the engine
+   * - ``engine_wave_i``
+     - in
+     - the engine's ``wave``
+   * - ``tap_root_i[lane]``
+     - in
+     - root table taps of both lanes
+   * - ``tap_default_i[lane]``
+     - in
+     - default table taps of both lanes
+   * - ``tap_node_i[lane][family][stage]``
+     - in
+     - level memory taps of both lanes
+   * - ``corrected_o``
+     - out
+     - ``SCRUB_CORRECTED``, 32 bits
+   * - ``uncorrectable_o``
+     - out
+     - ``SCRUB_UNCORRECTABLE``, 32 bits
+   * - ``lost_o``
+     - out
+     - ``SCRUB_LOST``, 32 bits
+   * - ``dropped_o``
+     - out
+     - ``SCRUB_DROPPED``, 32 bits
+   * - ``passes_o``
+     - out
+     - ``SCRUB_PASSES``, 32 bits
+   * - ``pass_frames_o``
+     - out
+     - ``SCRUB_PASS_FRAMES``, 32 bits
+   * - ``log_o``
+     - out
+     - ``SCRUB_LOG`` in its register format
+   * - ``lost_event_o``
+     - out
+     - one-cycle pulse when a word is uncorrectable in both replicas, sets
+       ``IRQ_STATUS.SCRUB``
+
+A tap is taken as the scrubber's when both lanes' taps of the memory being
+walked are valid and carry the wave id of a scrubber read in flight. Every
+scrubber read must give both taps before or in the cycle of its
+``scrub_done_i``, which an assertion checks.
+
+Per-VRF counters
+----------------
+
+Each lane has one ``hem_vrf_counters``. It keeps a hit, a miss and an error
+count per VRF in one word of a ``hem_ram_1r1w`` array (three counts of
+``counter_w`` bits, 144 bits at full size). It counts the lane's responses
+in the cycle they leave the lane, so both lanes count at full rate. Status
+hit and default count as hits, miss as a miss and error as an error. A
+response whose VRF is at or above the configured number of VRFs is not
+counted.
+
+Update pipeline
+~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Work
+   * - A
+     - response on the lane, array read at its VRF
+   * - B
+     - read data registered, VRF compared with the two updates ahead
+   * - C
+     - old word from the array or from a bypass, one count incremented,
+       array written
+   * - D
+     - new word registered, kept for the bypass of the next two updates
+
+An update reads in A and writes in C, so the array alone misses the two
+updates ahead of it: the one writing in the next cycle and the one writing
+in the same cycle as the read, which the wrapper does not forward. Each
+stage-C update takes its old word from the younger matching update in D or
+E before the array, so back-to-back lookups of one VRF count exactly. Counts
+wrap modulo 2\ :sup:`counter_w`.
+
+Host access
+~~~~~~~~~~~
+
+A host request (VRF, and a clear flag) is served in the response bubble:
+the cycle in which slot ``lookup_latency() mod frame_len`` is seen, which
+is empty on every lane because no lookup is accepted in slot 0. It passes
+A, B and C like an update with nothing to add, so it sees every update
+ahead of it through the bypass. With the clear flag it writes zero, and the
+updates behind it bypass from that zero. The counts before the clear are
+returned in D with ``host_done_o``. Both lanes serve one request in the same
+cycle, and the register block adds the two lanes.
+
+After reset the unit writes zero to every word, one word per cycle, which
+ends long before init. A host request waits for it.
+
+.. list-table:: ``hem_vrf_counters`` ports
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Description
+   * - ``clk``, ``rst_n``
+     - in
+     - clock and asynchronous active-low reset
+   * - ``slot_i``
+     - in
+     - frame slot
+   * - ``event_valid_i``
+     - in
+     - the lane's ``rsp_valid_o``
+   * - ``event_status_i``
+     - in
+     - the lane's ``rsp_o.status``
+   * - ``event_vrf_i``
+     - in
+     - VRF of that response, carried in the lane
+   * - ``host_valid_i``
+     - in
+     - request, held until ``host_done_o``
+   * - ``host_vrf_i``
+     - in
+     - VRF to read
+   * - ``host_clear_i``
+     - in
+     - zero the VRF's counts at the same point
+   * - ``host_done_o``
+     - out
+     - one-cycle pulse with the counts
+   * - ``hit_o``, ``miss_o``, ``error_o``
+     - out
+     - counts at the snapshot point, ``counter_w`` bits each, valid with
+       ``host_done_o``
+
+``hem_lane`` passes the request in on ``ctr_valid_i``, ``ctr_vrf_i`` and
+``ctr_clear_i`` and the answer out on ``ctr_done_o``, ``ctr_hit_o``,
+``ctr_miss_o`` and ``ctr_error_o``.
