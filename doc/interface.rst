@@ -339,6 +339,116 @@ cap exceeded before anything is written. A reservation write is refused
 (``IRQ_STATUS.RESV_REFUSED``) when the sum of the unused reservations plus
 the maintenance reserve would exceed the words not in use.
 
+Scrubbing
+---------
+
+After init a scrubber reads every word of every node memory, the root
+table and the default table, in both copies, and repairs what it can. It
+uses the reserved slots that the update engine leaves idle, one word per
+frame, and goes ahead of the engine in one frame of every ``SCRUB_PERIOD``
+frames. ``SCRUB_PERIOD`` = 0 gives it no frame of its own. A word is read
+from both copies in the same slot, and the scrubber then acts on the SECDED
+outcome of each copy.
+
+.. list-table:: Scrubber action per word
+   :header-rows: 1
+
+   * - Copy 0
+     - Copy 1
+     - Action
+     - Counted in
+   * - clean
+     - clean
+     - none
+     - nothing
+   * - clean or corrected, one at least corrected
+     - clean or corrected
+     - the corrected word is written to both copies
+     - ``SCRUB_CORRECTED``, once per corrected copy
+   * - uncorrectable
+     - clean or corrected
+     - copy 1's word, corrected, is written to both copies
+     - ``SCRUB_UNCORRECTABLE``, and ``SCRUB_CORRECTED`` if copy 1 was
+       corrected
+   * - clean or corrected
+     - uncorrectable
+     - copy 0's word, corrected, is written to both copies
+     - ``SCRUB_UNCORRECTABLE``, and ``SCRUB_CORRECTED`` if copy 0 was
+       corrected
+   * - uncorrectable
+     - uncorrectable
+     - nothing is written, ``SCRUB_LOG`` records the word and
+       ``IRQ_STATUS.SCRUB`` is set
+     - ``SCRUB_UNCORRECTABLE`` twice, ``SCRUB_LOST`` once
+
+A write-back writes the word's own contents again, so lookups see no
+change. It is dropped when the update engine has written the same word
+after the scrubber read it. The engine's later write then stands, and the
+drop is counted in ``SCRUB_DROPPED``. A word whose write-back was dropped is
+read again in the next pass.
+
+The words are visited in a fixed order: the IPv4 node memories of stages 0
+to 7, then the IPv6 node memories of stages 0 to 7 (stages without a memory
+of the family are skipped), then the root table and the default table,
+each with every IPv4 VRF followed by every IPv6 VRF. Within a node memory
+the words go up from 0. A pass ends when the last default table word has
+been checked, and the walk starts again at the first word. The overflow
+table is not scrubbed.
+
+With the engine idle a pass takes about one frame per word, plus two
+frames at each change of memory and about three frames per write-back.
+With the engine using every other slot it takes ``SCRUB_PERIOD`` frames per
+word.
+
+.. list-table:: Words and pass time
+   :header-rows: 1
+
+   * - Size
+     - Words per pass
+     - Engine idle
+     - Engine saturated, ``SCRUB_PERIOD`` = 16
+   * - Full
+     - 213,340
+     - about 2.13 M cycles (6.4 ms at 333 MHz)
+     - about 34.1 M cycles (102 ms)
+   * - Reduced
+     - 42,780
+     - about 428 K cycles
+     - about 6.85 M cycles
+
+Clearing ``SCRUB_CTRL.ENABLE`` stops new reads. A write-back that is
+already waiting is still made. Setting it again resumes the walk where it
+stopped.
+
+Lookup counters
+---------------
+
+Every lookup response is counted against its VRF: status hit or default as
+a hit, miss as a miss and error as an error. Each lane counts its own
+responses and software sees the sum of both lanes. A request whose VRF is at
+or above the configured number of VRFs is not counted. Counts are 48 bits
+wide and wrap to 0 after 2\ :sup:`48` - 1. Init sets every count to 0.
+
+Software reads the counts of one VRF through a snapshot.
+
+1. Write the VRF to ``CTR_VRF``.
+2. Write ``CTR_CTRL`` with ``SNAPSHOT`` set, or with ``CLEAR`` set to read
+   and zero the counts at once.
+3. After the write response, read ``CTR_HIT``, ``CTR_MISS`` and
+   ``CTR_ERROR`` (``LO`` then ``HI`` in either order).
+
+The snapshot is taken in one cycle *T*, 2 to 11 cycles after the later of
+the two write channels of the ``CTR_CTRL`` write was accepted, and
+``s_axil_bvalid`` rises 4 cycles after *T*. No lane gives a response in
+cycle *T*. The snapshot holds exactly the responses that left either lane
+before *T*. With ``CLEAR`` the counts become 0 at *T*, and every
+response from *T* on is counted from 0, so a clear loses and repeats no
+lookup. A lookup response is therefore counted either in this snapshot or
+after it, never partly. The snapshot registers keep their value until the
+next snapshot, and ``CTR_VRF`` may change meanwhile. A snapshot of a VRF at
+or above the configured number reads 0 and clears nothing. A ``CTR_CTRL``
+write during init waits until the counts have been zeroed and returns 0.
+
 Ordering
 --------
 
@@ -356,6 +466,12 @@ These rules cover every case where two requests meet on one resource.
 - A map write and a command for the same VRF cannot overlap, because the map
   write is refused while a command for the VRF is queued or running. A
   command fetched after a map write is checked against the new map.
+- A scrubber write-back and an engine write of the same word: if the engine's
+  write comes after the scrubber's read, the write-back is dropped, so the
+  word ends with the engine's contents.
+- A lookup response and a counter snapshot of its VRF: the response is in
+  the snapshot if it left its lane before the snapshot cycle *T*, and is
+  counted after a clear otherwise.
 - Two register writes take effect in the order of their write responses.
   A register read returns the value after every write whose response has
   been returned.
@@ -401,7 +517,8 @@ The software view is ``include/hem_regs.h``.
      - RW1C
      - 0
      - bit 0 ``CPL`` (a completion was written), bit 1 ``RING_ERROR``, bit 2
-       ``MAP_REFUSED``, bit 3 ``ECC``, bit 4 ``RESV_REFUSED``
+       ``MAP_REFUSED``, bit 3 ``ECC``, bit 4 ``RESV_REFUSED``, bit 5
+       ``SCRUB``
    * - 0x014
      - ``IRQ_ENABLE``
      - RW
@@ -438,6 +555,124 @@ The software view is ``include/hem_regs.h``.
      - RO
      - 0
      - bit ``p`` is ``STATUS.STOPPED`` of partition ``p``
+
+Scrubber registers
+~~~~~~~~~~~~~~~~~~
+
+The counts saturate at 0xFFFFFFFF.
+
+.. list-table:: Scrubber registers
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Description
+   * - 0x080
+     - ``SCRUB_CTRL``
+     - RW
+     - 0x1
+     - bit 0 ``ENABLE``. Bit 1 ``CLEAR`` reads 0, and writing 1 sets
+       ``SCRUB_CORRECTED`` to ``SCRUB_PASSES`` and ``SCRUB_LOG`` to 0. An
+       event in the cycle of the clear is counted after it
+   * - 0x084
+     - ``SCRUB_CORRECTED``
+     - RO
+     - 0
+     - copies found with a correctable error
+   * - 0x088
+     - ``SCRUB_UNCORRECTABLE``
+     - RO
+     - 0
+     - copies found with an uncorrectable error
+   * - 0x08C
+     - ``SCRUB_LOST``
+     - RO
+     - 0
+     - words found uncorrectable in both copies
+   * - 0x090
+     - ``SCRUB_DROPPED``
+     - RO
+     - 0
+     - write-backs dropped because the engine wrote the word
+   * - 0x094
+     - ``SCRUB_PASSES``
+     - RO
+     - 0
+     - passes completed
+   * - 0x098
+     - ``SCRUB_PASS_FRAMES``
+     - RO
+     - 0
+     - frames that the last completed pass took, counted from the end of
+       the previous pass (from init for the first)
+   * - 0x09C
+     - ``SCRUB_LOG``
+     - RO
+     - 0
+     - the first word found uncorrectable in both copies since the last
+       clear. Bit 31 ``VALID``, bit 30 ``MORE`` (another such word was
+       found later), bits 25:24 target (0 node, 1 root table, 2 default
+       table), bit 23 family, bits 22:20 stage (0 for the tables), bits 16:0
+       the node pointer, or the VRF for the tables
+
+Lookup counter registers
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table:: Lookup counter registers
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Description
+   * - 0x0A0
+     - ``CTR_VRF``
+     - RW
+     - 0
+     - bits 11:0, the VRF of the next snapshot
+   * - 0x0A4
+     - ``CTR_CTRL``
+     - W
+     - 0
+     - bit 0 ``SNAPSHOT``, bit 1 ``CLEAR``. Reads 0. A write with either bit
+       set takes a snapshot of ``CTR_VRF``, and ``CLEAR`` zeroes its counts
+       at the same cycle. The write response waits for the snapshot
+   * - 0x0A8
+     - ``CTR_HIT_LO``
+     - RO
+     - 0
+     - snapshot hit count, bits 31:0
+   * - 0x0AC
+     - ``CTR_HIT_HI``
+     - RO
+     - 0
+     - snapshot hit count, bits 47:32 in bits 15:0
+   * - 0x0B0
+     - ``CTR_MISS_LO``
+     - RO
+     - 0
+     - snapshot miss count, bits 31:0
+   * - 0x0B4
+     - ``CTR_MISS_HI``
+     - RO
+     - 0
+     - snapshot miss count, bits 47:32 in bits 15:0
+   * - 0x0B8
+     - ``CTR_ERROR_LO``
+     - RO
+     - 0
+     - snapshot error count, bits 31:0
+   * - 0x0BC
+     - ``CTR_ERROR_HI``
+     - RO
+     - 0
+     - snapshot error count, bits 47:32 in bits 15:0
+
+Partition registers
+~~~~~~~~~~~~~~~~~~~
 
 Each partition ``p`` has a block of registers at 0x100 + 0x40 * ``p``.
 

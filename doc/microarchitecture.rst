@@ -222,8 +222,11 @@ address 0 upwards:
 
 - the level memories of IPv4 stages 0 to 7, then of IPv6 stages 0 to 7,
   skipping stages without a memory of the family;
-- the root table, IPv4 then IPv6, one word per VRF;
-- the default table, IPv4 then IPv6, one word per VRF.
+- the root table, every IPv4 VRF then every IPv6 VRF;
+- the default table in the same order.
+
+Each table is one memory of the walk, with its words numbered
+``{family, vrf}``, so the VRF count must be a power of two.
 
 After the last default word the walk starts again at the first memory, and
 the pass counter is advanced when the decision for that last word is made.
@@ -320,7 +323,7 @@ every slot 0 it still gets one frame in ``SCRUB_PERIOD``.
      - about 6.85 M cycles
    * - Proof
      - 52
-     - about 560 cycles
+     - about 640 cycles
      - about 8.3 K cycles
 
 Ports

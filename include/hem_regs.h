@@ -26,13 +26,54 @@
 #define HEM_IRQ_MAP_REFUSED        (1u << 2)
 #define HEM_IRQ_ECC                (1u << 3)
 #define HEM_IRQ_RESV_REFUSED       (1u << 4)
-#define HEM_IRQ_ALL                0x1Fu
+#define HEM_IRQ_SCRUB              (1u << 5)
+#define HEM_IRQ_ALL                0x3Fu
 
 #define HEM_MAX_WEIGHT_MASK        0xFFu
 #define HEM_SCRUB_PERIOD_MASK      0xFFu
 #define HEM_MAP_VRF_MASK           0xFFFu
 #define HEM_MAP_PARTITION_MASK     0xFu
 #define HEM_MAP_STATUS_REFUSED     (1u << 1)
+
+/* SCRUBBER REGISTERS */
+#define HEM_SCRUB_CTRL             0x080u
+#define HEM_SCRUB_CORRECTED        0x084u
+#define HEM_SCRUB_UNCORRECTABLE    0x088u
+#define HEM_SCRUB_LOST             0x08Cu
+#define HEM_SCRUB_DROPPED          0x090u
+#define HEM_SCRUB_PASSES           0x094u
+#define HEM_SCRUB_PASS_FRAMES      0x098u
+#define HEM_SCRUB_LOG              0x09Cu
+
+#define HEM_SCRUB_CTRL_ENABLE      (1u << 0)
+#define HEM_SCRUB_CTRL_CLEAR       (1u << 1)
+
+#define HEM_SCRUB_LOG_VALID        (1u << 31)
+#define HEM_SCRUB_LOG_MORE         (1u << 30)
+#define HEM_SCRUB_LOG_TARGET_SHIFT 24u
+#define HEM_SCRUB_LOG_TARGET_MASK  (0x3u << HEM_SCRUB_LOG_TARGET_SHIFT)
+#define HEM_SCRUB_LOG_FAMILY       (1u << 23)
+#define HEM_SCRUB_LOG_STAGE_SHIFT  20u
+#define HEM_SCRUB_LOG_STAGE_MASK   (0x7u << HEM_SCRUB_LOG_STAGE_SHIFT)
+#define HEM_SCRUB_LOG_ADDR_MASK    0x1FFFFu
+#define HEM_SCRUB_TARGET_NODE      0u
+#define HEM_SCRUB_TARGET_ROOT      1u
+#define HEM_SCRUB_TARGET_DEFAULT   2u
+
+/* VRF COUNTER REGISTERS */
+#define HEM_CTR_VRF                0x0A0u
+#define HEM_CTR_CTRL               0x0A4u
+#define HEM_CTR_HIT_LO             0x0A8u
+#define HEM_CTR_HIT_HI             0x0ACu
+#define HEM_CTR_MISS_LO            0x0B0u
+#define HEM_CTR_MISS_HI            0x0B4u
+#define HEM_CTR_ERROR_LO           0x0B8u
+#define HEM_CTR_ERROR_HI           0x0BCu
+
+#define HEM_CTR_VRF_MASK           0xFFFu
+#define HEM_CTR_CTRL_SNAPSHOT      (1u << 0)
+#define HEM_CTR_CTRL_CLEAR         (1u << 1)
+#define HEM_CTR_HI_MASK            0xFFFFu
 
 /* PARTITION REGISTERS */
 #define HEM_PART_BASE              0x100u

@@ -9,6 +9,7 @@ rtl/lookup/hem_level_mem.sv
 rtl/lookup/hem_level_stage.sv
 rtl/lookup/hem_lane_ingress.sv
 rtl/lookup/hem_lane_result.sv
+rtl/lookup/hem_vrf_counters.sv
 rtl/lookup/hem_lane.sv
 rtl/lookup/hem_ovf_match.sv
 rtl/lookup/hem_ovf_table.sv
@@ -28,4 +29,5 @@ rtl/update/hem_leaf_edit.sv
 rtl/update/hem_wave_build.sv
 rtl/update/hem_cmd_outcome.sv
 rtl/update/hem_tree_engine.sv
+rtl/update/hem_scrub.sv
 rtl/top/hem_top.sv

@@ -8,7 +8,8 @@ module hem_host_regs
     /* verilator lint_off VARHIDDEN */
     parameter int unsigned ADDR_W = 16,
     /* verilator lint_on VARHIDDEN */
-    localparam int unsigned P = CFG.partitions
+    localparam int unsigned P = CFG.partitions,
+    localparam int unsigned CTR_W = CFG.counter_w
 ) (
     input  logic                                          clk,
     input  logic                                          rst_n,
@@ -41,13 +42,30 @@ module hem_host_regs
     input  hem_map_rsp_t                                  map_wr_i,
     output hem_map_req_t                                  map_rd_o,
     input  hem_map_rsp_t                                  map_rd_i,
+    output logic                                          scrub_enable_o,
+    output logic                                          scrub_clear_o,
+    input  logic             [        31:0]               scrub_corrected_i,
+    input  logic             [        31:0]               scrub_uncorrectable_i,
+    input  logic             [        31:0]               scrub_lost_i,
+    input  logic             [        31:0]               scrub_dropped_i,
+    input  logic             [        31:0]               scrub_passes_i,
+    input  logic             [        31:0]               scrub_pass_frames_i,
+    input  logic             [        31:0]               scrub_log_i,
+    input  logic                                          scrub_event_i,
+    output logic                                          ctr_valid_o,
+    output logic             [   VRF_W-1:0]               ctr_vrf_o,
+    output logic                                          ctr_clear_o,
+    input  logic             [         1:0]               ctr_done_i,
+    input  logic             [         1:0][   CTR_W-1:0] ctr_hit_i,
+    input  logic             [         1:0][   CTR_W-1:0] ctr_miss_i,
+    input  logic             [         1:0][   CTR_W-1:0] ctr_error_i,
     output logic                                          irq_o
 );
 
   // REGISTER MAP
   localparam logic [31:0] BLOCK_ID = 32'h48454D01;
   localparam int unsigned WORD_W = 32;
-  localparam int unsigned IRQ_W = 5;
+  localparam int unsigned IRQ_W = 6;
   localparam int unsigned GLOBAL_OFF_W = 8;
   localparam int unsigned PART_OFF_W = 6;
   localparam int unsigned PART_IDX_W = (P > 1) ? $clog2(P) : 1;
@@ -87,6 +105,7 @@ module hem_host_regs
   localparam int unsigned IRQ_MAP_REFUSED = 2;
   localparam int unsigned IRQ_ECC = 3;
   localparam int unsigned IRQ_RESV_REFUSED = 4;
+  localparam int unsigned IRQ_SCRUB = 5;
 
   localparam int unsigned CMD_ALIGN_W = 5;  // 32-byte commands
   localparam int unsigned CPL_ALIGN_W = 4;  // 16-byte completions
@@ -146,6 +165,9 @@ module hem_host_regs
   decode_t                   write_decode;
   logic                      map_write;
   logic         [ VRF_W-1:0] map_vrf_q;
+  logic                      ctr_write;
+  logic                      ctr_valid_q;
+  logic                      ctr_answer;
 
   assign s_axil_awready = open_q && !aw_held_q;
   assign s_axil_wready = open_q && !w_held_q;
@@ -153,7 +175,7 @@ module hem_host_regs
   assign s_axil_bresp = RESP_OKAY;
 
   assign write_decode = decode(aw_addr_q[ADDR_W-1:2]);
-  assign write_go = aw_held_q && w_held_q && !bvalid_q && !map_wr_q.valid;
+  assign write_go = aw_held_q && w_held_q && !bvalid_q && !map_wr_q.valid && !ctr_valid_q;
   assign map_write    = write_decode.global_hit && write_decode.global_offset == REG_MAP_PARTITION
       && w_strb_q[0];
   assign write_done = bvalid_q && s_axil_bready;
@@ -192,7 +214,8 @@ module hem_host_regs
         map_wr_q.valid <= 1'b0;
       end
 
-      if ((write_go && !map_write) || (map_wr_q.valid && map_wr_i.valid)) begin
+      if ((write_go && !map_write && !ctr_write) || (map_wr_q.valid && map_wr_i.valid) || ctr_answer)
+          begin
         bvalid_q <= 1'b1;
       end else if (write_done) begin
         bvalid_q <= 1'b0;
@@ -227,7 +250,7 @@ module hem_host_regs
   end
 
   assign map_answer   = map_wr_q.valid && map_wr_i.valid;
-  assign global_write = write_go && !map_write && write_decode.global_hit;
+  assign global_write = write_go && !map_write && !ctr_write && write_decode.global_hit;
 
   // ECC and RESV_REFUSED have no source in this release.
   always_comb begin
@@ -237,6 +260,7 @@ module hem_host_regs
     irq_set[IRQ_MAP_REFUSED]  = map_answer && !map_wr_i.ok;
     irq_set[IRQ_ECC]          = 1'b0;
     irq_set[IRQ_RESV_REFUSED] = 1'b0;
+    irq_set[IRQ_SCRUB]        = scrub_event_i;
   end
 
   always_comb begin
@@ -392,6 +416,8 @@ module hem_host_regs
   decode_t                   read_decode;
   logic         [WORD_W-1:0] read_value;
   logic         [     P-1:0] stopped;
+  logic         [WORD_W-1:0] scrub_read_value;
+  logic         [WORD_W-1:0] ctr_read_value;
 
   always_comb begin
     for (int unsigned p = 0; p < P; p++) begin
@@ -425,7 +451,7 @@ module hem_host_regs
         REG_MAP_VRF:      read_value = WORD_W'(map_vrf_q);
         REG_MAP_STATUS:   read_value = WORD_W'({map_refused_q, 1'b0});
         REG_RING_STOPPED: read_value = WORD_W'(stopped);
-        default:          read_value = '0;
+        default:          read_value = scrub_read_value | ctr_read_value;
       endcase
     end else if (read_decode.part_hit) begin
       case (read_decode.part_offset)
@@ -481,6 +507,131 @@ module hem_host_regs
 
   assign map_rd_o = map_rd_q;
 
+  // SCRUBBER REGISTERS
+  localparam logic [GLOBAL_OFF_W-1:0] REG_SCRUB_CTRL = 8'h80;
+  localparam logic [GLOBAL_OFF_W-1:0] REG_SCRUB_CORRECTED = 8'h84;
+  localparam logic [GLOBAL_OFF_W-1:0] REG_SCRUB_UNCORRECTABLE = 8'h88;
+  localparam logic [GLOBAL_OFF_W-1:0] REG_SCRUB_LOST = 8'h8C;
+  localparam logic [GLOBAL_OFF_W-1:0] REG_SCRUB_DROPPED = 8'h90;
+  localparam logic [GLOBAL_OFF_W-1:0] REG_SCRUB_PASSES = 8'h94;
+  localparam logic [GLOBAL_OFF_W-1:0] REG_SCRUB_PASS_FRAMES = 8'h98;
+  localparam logic [GLOBAL_OFF_W-1:0] REG_SCRUB_LOG = 8'h9C;
+
+  logic scrub_enable_q;
+  logic scrub_clear_q;
+  logic scrub_ctrl_write;
+
+  assign scrub_ctrl_write = global_write && write_decode.global_offset == REG_SCRUB_CTRL
+      && w_strb_q[0];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scrub_enable_q <= 1'b1;
+      scrub_clear_q  <= 1'b0;
+    end else begin
+      scrub_clear_q <= scrub_ctrl_write && w_data_q[1];
+      if (scrub_ctrl_write) begin
+        scrub_enable_q <= w_data_q[0];
+      end
+    end
+  end
+
+  assign scrub_enable_o = scrub_enable_q;
+  assign scrub_clear_o  = scrub_clear_q;
+
+  always_comb begin
+    case (read_decode.global_offset)
+      REG_SCRUB_CTRL:          scrub_read_value = WORD_W'(scrub_enable_q);
+      REG_SCRUB_CORRECTED:     scrub_read_value = scrub_corrected_i;
+      REG_SCRUB_UNCORRECTABLE: scrub_read_value = scrub_uncorrectable_i;
+      REG_SCRUB_LOST:          scrub_read_value = scrub_lost_i;
+      REG_SCRUB_DROPPED:       scrub_read_value = scrub_dropped_i;
+      REG_SCRUB_PASSES:        scrub_read_value = scrub_passes_i;
+      REG_SCRUB_PASS_FRAMES:   scrub_read_value = scrub_pass_frames_i;
+      REG_SCRUB_LOG:           scrub_read_value = scrub_log_i;
+      default:                 scrub_read_value = '0;
+    endcase
+  end
+
+  // VRF COUNTER REGISTERS
+  // A write of CTR_CTRL with SNAPSHOT or CLEAR asks both lanes for the counts
+  // of CTR_VRF, and its write response waits for the answer.
+  localparam logic [GLOBAL_OFF_W-1:0] REG_CTR_VRF = 8'hA0;
+  localparam logic [GLOBAL_OFF_W-1:0] REG_CTR_CTRL = 8'hA4;
+  localparam logic [GLOBAL_OFF_W-1:0] REG_CTR_HIT_LO = 8'hA8;
+  localparam logic [GLOBAL_OFF_W-1:0] REG_CTR_HIT_HI = 8'hAC;
+  localparam logic [GLOBAL_OFF_W-1:0] REG_CTR_MISS_LO = 8'hB0;
+  localparam logic [GLOBAL_OFF_W-1:0] REG_CTR_MISS_HI = 8'hB4;
+  localparam logic [GLOBAL_OFF_W-1:0] REG_CTR_ERROR_LO = 8'hB8;
+  localparam logic [GLOBAL_OFF_W-1:0] REG_CTR_ERROR_HI = 8'hBC;
+  localparam int unsigned CTR_PAD_W = 2 * WORD_W;
+
+  logic [ VRF_W-1:0] ctr_vrf_q;
+  logic              ctr_clear_q;
+  logic [ CTR_W-1:0] ctr_hit_q;
+  logic [ CTR_W-1:0] ctr_miss_q;
+  logic [ CTR_W-1:0] ctr_error_q;
+  logic [WORD_W-1:0] ctr_vrf_new;
+  logic              ctr_vrf_write;
+
+  assign ctr_write = write_decode.global_hit && write_decode.global_offset == REG_CTR_CTRL
+      && w_strb_q[0] && (w_data_q[0] || w_data_q[1]);
+  assign ctr_answer = ctr_valid_q && ctr_done_i[0] && ctr_done_i[1];
+  assign ctr_vrf_write = global_write && write_decode.global_offset == REG_CTR_VRF;
+  assign ctr_vrf_new = merge_bytes(WORD_W'(ctr_vrf_q), w_data_q, w_strb_q);
+
+  // Counts of the two lanes wrap together, so their sum wraps the same way.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctr_vrf_q   <= '0;
+      ctr_valid_q <= 1'b0;
+      ctr_clear_q <= 1'b0;
+      ctr_hit_q   <= '0;
+      ctr_miss_q  <= '0;
+      ctr_error_q <= '0;
+    end else begin
+      if (ctr_vrf_write) begin
+        ctr_vrf_q <= ctr_vrf_new[VRF_W-1:0];
+      end
+
+      if (write_go && ctr_write) begin
+        ctr_valid_q <= 1'b1;
+        ctr_clear_q <= w_data_q[1];
+      end else if (ctr_answer) begin
+        ctr_valid_q <= 1'b0;
+      end
+
+      if (ctr_answer) begin
+        ctr_hit_q   <= ctr_hit_i[0] + ctr_hit_i[1];
+        ctr_miss_q  <= ctr_miss_i[0] + ctr_miss_i[1];
+        ctr_error_q <= ctr_error_i[0] + ctr_error_i[1];
+      end
+    end
+  end
+
+  assign ctr_valid_o = ctr_valid_q;
+  assign ctr_vrf_o   = ctr_vrf_q;
+  assign ctr_clear_o = ctr_clear_q;
+
+  always_comb begin
+    logic [CTR_PAD_W-1:0] hit;
+    logic [CTR_PAD_W-1:0] miss;
+    logic [CTR_PAD_W-1:0] error;
+    hit   = CTR_PAD_W'(ctr_hit_q);
+    miss  = CTR_PAD_W'(ctr_miss_q);
+    error = CTR_PAD_W'(ctr_error_q);
+    case (read_decode.global_offset)
+      REG_CTR_VRF:      ctr_read_value = WORD_W'(ctr_vrf_q);
+      REG_CTR_HIT_LO:   ctr_read_value = hit[WORD_W-1:0];
+      REG_CTR_HIT_HI:   ctr_read_value = hit[CTR_PAD_W-1:WORD_W];
+      REG_CTR_MISS_LO:  ctr_read_value = miss[WORD_W-1:0];
+      REG_CTR_MISS_HI:  ctr_read_value = miss[CTR_PAD_W-1:WORD_W];
+      REG_CTR_ERROR_LO: ctr_read_value = error[WORD_W-1:0];
+      REG_CTR_ERROR_HI: ctr_read_value = error[CTR_PAD_W-1:WORD_W];
+      default:          ctr_read_value = '0;
+    endcase
+  end
+
   // Protection bits are accepted and ignored.
   logic unused_ok;
   assign unused_ok = ^{
@@ -489,6 +640,7 @@ module hem_host_regs
     aw_addr_q[1:0],
     s_axil_araddr[1:0],
     global_new[WORD_W-1:VRF_W],
+    ctr_vrf_new[WORD_W-1:VRF_W],
     map_rd_i.ok,
     map_wr_i.partition
   };

@@ -5,7 +5,8 @@ module hem_lane
     parameter hem_cfg_t CFG = HEM_CFG_FULL,
     parameter type req_t = hem_req_t,
     parameter type rsp_t = hem_rsp_t,
-    localparam int unsigned SLOT_W = $clog2(CFG.frame_len)
+    localparam int unsigned SLOT_W = $clog2(CFG.frame_len),
+    localparam int unsigned CTR_W = CFG.counter_w
 ) (
     input  logic                                          clk,
     input  logic                                          rst_n,
@@ -28,7 +29,14 @@ module hem_lane
     /* verilator lint_on UNUSEDSIGNAL */
     output hem_tap_node_t    [       1:0][MAX_STAGES-1:0] tap_node_o,
     output hem_ovf_query_t                                ovf_query_o,
-    input  hem_ovf_result_t                               ovf_result_i
+    input  hem_ovf_result_t                               ovf_result_i,
+    input  logic                                          ctr_valid_i,
+    input  logic             [ VRF_W-1:0]                 ctr_vrf_i,
+    input  logic                                          ctr_clear_i,
+    output logic                                          ctr_done_o,
+    output logic             [ CTR_W-1:0]                 ctr_hit_o,
+    output logic             [ CTR_W-1:0]                 ctr_miss_o,
+    output logic             [ CTR_W-1:0]                 ctr_error_o
 );
 
   localparam int unsigned STAGES = CFG.stages;
@@ -153,6 +161,41 @@ module hem_lane
       .rsp_o        (rsp_o)
   );
 
+  // VRF COUNTERS
+  // The carried valid is read by an assertion only.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic             rsp_side_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [VRF_W-1:0] rsp_vrf;
+
+  hem_delay_line #(
+      .WIDTH(1 + VRF_W),
+      .DEPTH(lookup_latency(CFG) - off_default(CFG))
+  ) u_vrf_delay (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .data_i({side_default.valid, side_default.vrf}),
+      .data_o({rsp_side_valid, rsp_vrf})
+  );
+
+  hem_vrf_counters #(
+      .CFG(CFG)
+  ) u_counters (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .slot_i        (slot_i),
+      .event_valid_i (rsp_valid_o),
+      .event_status_i(rsp_o.status),
+      .event_vrf_i   (rsp_vrf),
+      .host_valid_i  (ctr_valid_i),
+      .host_vrf_i    (ctr_vrf_i),
+      .host_clear_i  (ctr_clear_i),
+      .host_done_o   (ctr_done_o),
+      .hit_o         (ctr_hit_o),
+      .miss_o        (ctr_miss_o),
+      .error_o       (ctr_error_o)
+  );
+
 
   // ASSERTIONS
   // The reset in disable iff looks like a synchronous use of rst_n to lint.
@@ -186,6 +229,9 @@ module hem_lane
 
   assert property (@(posedge clk) disable iff (!rst_n) slot_i == '0 |-> !req_ready_o)
   else $error("hem_lane: ready in the reserved slot");
+
+  assert property (@(posedge clk) disable iff (!rst_n) rsp_valid_o == rsp_side_valid)
+  else $error("hem_lane: VRF carried to the counters is out of step with the response");
 `endif
 
 endmodule

@@ -79,6 +79,7 @@ module hem_top
 
   localparam int unsigned P = CFG.partitions;
   localparam int unsigned SLOT_W = $clog2(CFG.frame_len);
+  localparam int unsigned CTR_W = CFG.counter_w;
 
   // RESET AND FRAME
   logic              rst_sync_n;
@@ -142,6 +143,13 @@ module hem_top
   hem_tap_node_t [1:0][1:0][MAX_STAGES-1:0]    tap_node;
   hem_probe_rsp_t [1:0]                        probe_rsp;
   hem_ovf_probe_rsp_t                          ovf_probe_rsp;
+  logic                                        ctr_valid;
+  logic [VRF_W-1:0]                            ctr_vrf;
+  logic                                        ctr_clear;
+  logic [1:0]                                  ctr_done;
+  logic [1:0][CTR_W-1:0]                       ctr_hit;
+  logic [1:0][CTR_W-1:0]                       ctr_miss;
+  logic [1:0][CTR_W-1:0]                       ctr_error;
 
   for (genvar lane = 0; lane < 2; lane++) begin : g_lane
     hem_lane #(
@@ -167,7 +175,14 @@ module hem_top
         .mnt_node_i   (mnt_node),
         .tap_node_o   (tap_node[lane]),
         .ovf_query_o  (ovf_query[lane]),
-        .ovf_result_i (ovf_result[lane])
+        .ovf_result_i (ovf_result[lane]),
+        .ctr_valid_i  (ctr_valid),
+        .ctr_vrf_i    (ctr_vrf),
+        .ctr_clear_i  (ctr_clear),
+        .ctr_done_o   (ctr_done[lane]),
+        .ctr_hit_o    (ctr_hit[lane]),
+        .ctr_miss_o   (ctr_miss[lane]),
+        .ctr_error_o  (ctr_error[lane])
     );
   end
 
@@ -193,6 +208,16 @@ module hem_top
   hem_map_rsp_t             map_wr_rsp;
   hem_map_req_t             map_rd;
   hem_map_rsp_t             map_rd_rsp;
+  logic                     scrub_enable;
+  logic                     scrub_clear;
+  logic [31:0]              scrub_corrected;
+  logic [31:0]              scrub_uncorrectable;
+  logic [31:0]              scrub_lost;
+  logic [31:0]              scrub_dropped;
+  logic [31:0]              scrub_passes;
+  logic [31:0]              scrub_pass_frames;
+  logic [31:0]              scrub_log;
+  logic                     scrub_event;
 
   hem_host_regs #(
       .CFG   (CFG),
@@ -229,6 +254,23 @@ module hem_top
       .map_wr_i      (map_wr_rsp),
       .map_rd_o      (map_rd),
       .map_rd_i      (map_rd_rsp),
+      .scrub_enable_o(scrub_enable),
+      .scrub_clear_o (scrub_clear),
+      .scrub_corrected_i(scrub_corrected),
+      .scrub_uncorrectable_i(scrub_uncorrectable),
+      .scrub_lost_i  (scrub_lost),
+      .scrub_dropped_i(scrub_dropped),
+      .scrub_passes_i(scrub_passes),
+      .scrub_pass_frames_i(scrub_pass_frames),
+      .scrub_log_i   (scrub_log),
+      .scrub_event_i (scrub_event),
+      .ctr_valid_o   (ctr_valid),
+      .ctr_vrf_o     (ctr_vrf),
+      .ctr_clear_o   (ctr_clear),
+      .ctr_done_i    (ctr_done),
+      .ctr_hit_i     (ctr_hit),
+      .ctr_miss_i    (ctr_miss),
+      .ctr_error_i   (ctr_error),
       .irq_o         (irq_o)
   );
 
@@ -433,6 +475,54 @@ module hem_top
       .tap_node_i     (tap_node),
       .probe_rsp_i    (probe_rsp),
       .ovf_probe_rsp_i(ovf_probe_rsp)
+  );
+
+  // SCRUBBER
+  logic                 scrub_valid;
+  logic                 scrub_ready;
+  hem_wave_t            scrub_wave;
+  logic [WAVE_ID_W-1:0] wave_id;
+  logic                 scrub_done;
+  logic [WAVE_ID_W-1:0] wave_done_id;
+
+  // The sequencer has no scrubber port yet, so the scrubber is never served.
+  assign scrub_ready  = 1'b0;
+  assign wave_id      = '0;
+  assign scrub_done   = 1'b0;
+  assign wave_done_id = '0;
+
+  logic unused_scrub;
+  assign unused_scrub = ^{scrub_valid, scrub_wave};
+
+  hem_scrub #(
+      .CFG(CFG)
+  ) u_scrub (
+      .clk            (clk),
+      .rst_n          (rst_sync_n),
+      .slot_i         (slot),
+      .init_done_i    (init_done),
+      .enable_i       (scrub_enable),
+      .clear_i        (scrub_clear),
+      .scrub_valid_o  (scrub_valid),
+      .scrub_ready_i  (scrub_ready),
+      .scrub_wave_o   (scrub_wave),
+      .wave_id_i      (wave_id),
+      .scrub_done_i   (scrub_done),
+      .done_id_i      (wave_done_id),
+      .engine_valid_i (wave_valid),
+      .engine_ready_i (wave_ready),
+      .engine_wave_i  (wave),
+      .tap_root_i     (tap_root),
+      .tap_default_i  (tap_default),
+      .tap_node_i     (tap_node),
+      .corrected_o    (scrub_corrected),
+      .uncorrectable_o(scrub_uncorrectable),
+      .lost_o         (scrub_lost),
+      .dropped_o      (scrub_dropped),
+      .passes_o       (scrub_passes),
+      .pass_frames_o  (scrub_pass_frames),
+      .log_o          (scrub_log),
+      .lost_event_o   (scrub_event)
   );
 
   // ASSERTIONS

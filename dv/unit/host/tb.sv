@@ -192,6 +192,23 @@ module tb;
       .map_wr_i      (map_wr_rsp),
       .map_rd_o      (map_rd),
       .map_rd_i      (map_rd_rsp),
+      .scrub_enable_o(),
+      .scrub_clear_o (),
+      .scrub_corrected_i('0),
+      .scrub_uncorrectable_i('0),
+      .scrub_lost_i  ('0),
+      .scrub_dropped_i('0),
+      .scrub_passes_i('0),
+      .scrub_pass_frames_i('0),
+      .scrub_log_i   ('0),
+      .scrub_event_i (1'b0),
+      .ctr_valid_o   (),
+      .ctr_vrf_o     (),
+      .ctr_clear_o   (),
+      .ctr_done_i    ('0),
+      .ctr_hit_i     ('0),
+      .ctr_miss_i    ('0),
+      .ctr_error_i   ('0),
       .irq_o         (irq)
   );
 
@@ -905,7 +922,7 @@ module tb;
     axil_write(R_MAP_VRF, 32'h0000_0A00, 4'b0010);
     expect_reg(R_MAP_VRF, 32'hAFF, "MAP_VRF high byte");
     axil_write(R_IRQ_ENABLE, 32'hFFFF_FFFF);
-    expect_reg(R_IRQ_ENABLE, 32'h1F, "IRQ_ENABLE");
+    expect_reg(R_IRQ_ENABLE, 32'h3F, "IRQ_ENABLE");
     axil_write(R_IRQ_ENABLE, 32'h0);
 
     // Read-only and unmapped addresses

@@ -61,7 +61,14 @@ module tb
       .mnt_node_i   (mnt_node),
       .tap_node_o   (tap_node),
       .ovf_query_o  (ovf_query),
-      .ovf_result_i (ovf_result)
+      .ovf_result_i (ovf_result),
+      .ctr_valid_i  (1'b0),
+      .ctr_vrf_i    ('0),
+      .ctr_clear_i  (1'b0),
+      .ctr_done_o   (),
+      .ctr_hit_o    (),
+      .ctr_miss_o   (),
+      .ctr_error_o  ()
   );
 
   initial begin
@@ -796,8 +803,10 @@ module tb
         end
       end
     end
+    // Init lasts at least one cycle per VRF, the time the lane's counters
+    // take to zero their words.
     busy = 1;
-    for (int unsigned n = 0; n < 2 * VRFS_USED || busy != 0; n++) begin
+    for (int unsigned n = 0; n < 2 * VRFS_USED || n < CFG.vrfs || busy != 0; n++) begin
       @(negedge clk);
       drive_request(50);
       busy = 0;
