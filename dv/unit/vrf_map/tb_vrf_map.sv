@@ -115,8 +115,16 @@ module tb;
     if (ok) part_of[vrf] = partition;
   endtask
 
+  // ENGINE
+  // The engine runs one command at a time and hands over a route delta when
+  // that command completes, so the delta's VRF is on engine_vrf in the same
+  // cycle. Requesters that model a running command share it through a lock.
+  semaphore engine_lock = new(1);
+
   task automatic do_delta(int vrf, bit decrement);
+    engine_lock.get(1);
     @(negedge clk);
+    engine_vrf = '{valid: 1'b1, vrf: VRF_W'(vrf)};
     delta.valid = 1'b1;
     delta.vrf = VRF_W'(vrf);
     delta.decrement = decrement;
@@ -124,6 +132,8 @@ module tb;
     last_delta[vrf] = cycle;
     @(negedge clk);
     delta.valid = 1'b0;
+    engine_vrf  = '0;
+    engine_lock.put(1);
   endtask
 
   task automatic reset_all();
@@ -197,6 +207,7 @@ module tb;
 
     // a delta handed over just before the write counts
     @(negedge clk);
+    engine_vrf = '{valid: 1'b1, vrf: VRF_W'(v)};
     delta.valid = 1'b1;
     delta.vrf = VRF_W'(v);
     delta.decrement = 1'b0;
@@ -205,6 +216,7 @@ module tb;
     map_wr.partition = PART_W'(1);
     @(negedge clk);
     delta.valid = 1'b0;
+    engine_vrf  = '0;
     routes[v]   = 1;
     while (!map_wr_rsp.valid) @(negedge clk);
     map_wr.valid = 1'b0;
@@ -280,12 +292,16 @@ module tb;
     while (!stop_random) begin
       v = $urandom % V;
       busy = $urandom % 4 == 0;
-      if (busy) engine_vrf = '{valid: 1'b1, vrf: VRF_W'(v)};
+      if (busy) begin
+        engine_lock.get(1);
+        engine_vrf = '{valid: 1'b1, vrf: VRF_W'(v)};
+      end
       start = cycle;
       do_write(v, $urandom % P, ok);
       if (busy) begin
         check(!ok, "random write to a busy VRF refused");
         engine_vrf = '0;
+        engine_lock.put(1);
       end else if (last_delta[v] >= start) begin
         // a delta handed over during the write may land on either side
       end else if (routes[v] != 0) begin
