@@ -383,6 +383,7 @@ module tb;
   logic        [ 63:0] watch_write_addr;
   int unsigned         watch_writes;
   int unsigned         watch_reads;
+  bit                  bresp_hold;  // keeps every write response back
 
   function automatic logic [127:0] mem_read(logic [63:0] key);
     if (mem.exists(key)) return mem[key];
@@ -497,7 +498,7 @@ module tb;
         void'(write_resps.pop_front());
         write_wait = -1;
       end
-      if (!(m_axi_bvalid && !m_axi_bready) && write_resps.size() > 0) begin
+      if (!(m_axi_bvalid && !m_axi_bready) && write_resps.size() > 0 && !bresp_hold) begin
         if (write_wait < 0) begin
           write_wait = $urandom_range(0, max_write_latency);
         end
@@ -1306,6 +1307,70 @@ module tb;
     expect_idle_indices(1);
   endtask
 
+  // Software reads a completion and hands its slot back while the write
+  // response of that completion is still held by the memory, so CPL_CONS
+  // passes CPL_PROD. The places already given to started commands must stay
+  // given, and every later completion must still arrive, in order.
+  bit          credit_watch;
+  int unsigned credit_drops;
+
+  always @(posedge clk) begin
+    if (rst_n && credit_watch && started[2] > 32'(cpl_free[2])) begin
+      credit_drops++;
+      if (credit_drops < 5) begin
+        $display("FAIL at %0t: partition 2 has %0d commands started and %0d places", $time,
+                 started[2], cpl_free[2]);
+      end
+    end
+  end
+
+  task automatic test_cpl_consumed_early();
+    localparam int unsigned PART = 2;
+    localparam int unsigned WAIT_LIMIT = 2000;
+    int unsigned count;
+    int unsigned done_before;
+    int unsigned waited;
+    logic [31:0] value;
+    hem_cpl_t    entry;
+    ring_setup(PART, 3, 3);
+    done_before  = completed[PART];
+    pop_percent  = 100;
+    max_exec     = 300;
+    credit_drops = 0;
+    credit_watch = 1'b1;
+    bresp_hold   = 1'b1;
+    submit(PART, 6, count);
+    check(count == 6, $sformatf("%0d of 6 commands submitted", count));
+
+    waited = 0;
+    do begin
+      wait_cycles(1);
+      waited++;
+      entry = hem_cpl_t'(mem_read(cpl_base(PART) >> 4));
+    end while (entry.phase != sw_phase[PART] && waited < WAIT_LIMIT);
+    check(entry.phase == sw_phase[PART], "first completion written with its response held");
+    check(started[PART] > 0, "commands still running when the first completion is seen");
+    axil_read(preg(PART, R_CPL_PROD), value);
+    check(value == 32'd0, $sformatf("CPL_PROD %0d before the write response", value));
+
+    consume(PART);
+    check(completed[PART] > done_before, "first completion consumed early");
+    axil_read(preg(PART, R_CPL_PROD), value);
+    check(value == 32'd0, $sformatf("CPL_PROD %0d still waits for the response", value));
+    wait_cycles(50);
+    bresp_hold = 1'b0;
+
+    run_traffic('0, 4'(1 << PART), 0, 20000);
+    credit_watch = 1'b0;
+    check(completed[PART] == done_before + 6, $sformatf(
+          "%0d of 6 completions after an early consume", completed[PART] - done_before));
+    check(credit_drops == 0, $sformatf("completion places taken back in %0d cycles",
+                                        credit_drops));
+    expect_idle_indices(PART);
+    pop_percent = 50;
+    max_exec    = 20;
+  endtask
+
   // MAIN
   initial begin
     passed              = 0;
@@ -1324,6 +1389,8 @@ module tb;
     max_exec            = 20;
     cpl_pick            = 0;
     bresp_time          = 0;
+    bresp_hold          = 1'b0;
+    credit_watch        = 1'b0;
     map_answer_time     = 0;
     axil_busy           = 1'b0;
     init_done           = 1'b0;
@@ -1384,6 +1451,8 @@ module tb;
     test_random_traffic();
     $display("%0t: test_reset_mid_traffic", $time);
     test_reset_mid_traffic();
+    $display("%0t: test_cpl_consumed_early", $time);
+    test_cpl_consumed_early();
 
     check(protocol_errors == 0, $sformatf("%0d memory-side protocol errors", protocol_errors));
     check(held_violations == 0, "no write response while a map write waits");
