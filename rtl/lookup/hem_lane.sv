@@ -8,35 +8,36 @@ module hem_lane
     localparam int unsigned SLOT_W = $clog2(CFG.frame_len),
     localparam int unsigned CTR_W = CFG.counter_w
 ) (
-    input  logic                                          clk,
-    input  logic                                          rst_n,
-    input  logic             [SLOT_W-1:0]                 slot_i,
-    input  logic                                          init_done_i,
-    input  logic                                          req_valid_i,
-    output logic                                          req_ready_o,
-    input  req_t                                          req_i,
-    output logic                                          rsp_valid_o,
-    output rsp_t                                          rsp_o,
-    input  hem_probe_t                                    probe_i,
-    output hem_probe_rsp_t                                probe_rsp_o,
-    input  hem_mnt_root_t                                 mnt_root_i,
-    output hem_tap_root_t                                 tap_root_o,
-    input  hem_mnt_default_t                              mnt_default_i,
-    output hem_tap_default_t                              tap_default_o,
+    input  logic                                              clk,
+    input  logic                                              rst_n,
+    input  logic             [    SLOT_W-1:0]                 slot_i,
+    input  logic                                              init_done_i,
+    input  logic                                              req_valid_i,
+    output logic                                              req_ready_o,
+    input  req_t                                              req_i,
+    output logic                                              rsp_valid_o,
+    output rsp_t                                              rsp_o,
+    input  hem_probe_t                                        probe_i,
+    output hem_probe_rsp_t                                    probe_rsp_o,
+    input  hem_mnt_root_t                                     mnt_root_i,
+    output hem_tap_root_t                                     tap_root_o,
+    input  hem_mnt_default_t                                  mnt_default_i,
+    output hem_tap_default_t                                  tap_default_o,
     // Maintenance ports of stages past the configured depth are ignored.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  hem_mnt_node_t    [       1:0][MAX_STAGES-1:0] mnt_node_i,
+    input  hem_mnt_node_t    [           1:0][MAX_STAGES-1:0] mnt_node_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    output hem_tap_node_t    [       1:0][MAX_STAGES-1:0] tap_node_o,
-    output hem_ovf_query_t                                ovf_query_o,
-    input  hem_ovf_result_t                               ovf_result_i,
-    input  logic                                          ctr_valid_i,
-    input  logic             [ VRF_W-1:0]                 ctr_vrf_i,
-    input  logic                                          ctr_clear_i,
-    output logic                                          ctr_done_o,
-    output logic             [ CTR_W-1:0]                 ctr_hit_o,
-    output logic             [ CTR_W-1:0]                 ctr_miss_o,
-    output logic             [ CTR_W-1:0]                 ctr_error_o
+    output hem_tap_node_t    [           1:0][MAX_STAGES-1:0] tap_node_o,
+    output hem_ovf_query_t                                    ovf_query_o,
+    input  hem_ovf_result_t                                   ovf_result_i,
+    input  logic                                              ctr_valid_i,
+    input  logic             [     VRF_W-1:0]                 ctr_vrf_i,
+    input  logic                                              ctr_clear_i,
+    output logic                                              ctr_done_o,
+    output logic             [     CTR_W-1:0]                 ctr_hit_o,
+    output logic             [     CTR_W-1:0]                 ctr_miss_o,
+    output logic             [     CTR_W-1:0]                 ctr_error_o,
+    output hem_ecc_event_t   [ECC_EVENTS-1:0]                 ecc_event_o
 );
 
   localparam int unsigned STAGES = CFG.stages;
@@ -64,7 +65,8 @@ module hem_lane
       .tap_root_o (tap_root_o),
       .ovf_query_o(ovf_query_o),
       .pipe_o     (pipe[0]),
-      .tag_o      (tag)
+      .tag_o      (tag),
+      .ecc_event_o(ecc_event_o[ECC_EVENT_ROOT])
   );
 
   // LEVEL STAGES
@@ -79,12 +81,13 @@ module hem_lane
           .CFG  (CFG),
           .STAGE(s)
       ) u_stage (
-          .clk   (clk),
-          .rst_n (rst_n),
-          .pipe_i(pipe[s]),
-          .pipe_o(pipe[s+1]),
-          .mnt_i (stage_mnt),
-          .tap_o (stage_tap)
+          .clk        (clk),
+          .rst_n      (rst_n),
+          .pipe_i     (pipe[s]),
+          .pipe_o     (pipe[s+1]),
+          .mnt_i      (stage_mnt),
+          .tap_o      (stage_tap),
+          .ecc_event_o(ecc_event_o[s])
       );
 
       assign tap_node_o[FAM_V4][s] = stage_tap[FAM_V4];
@@ -92,6 +95,7 @@ module hem_lane
     end else begin : g_unused
       assign tap_node_o[FAM_V4][s] = '0;
       assign tap_node_o[FAM_V6][s] = '0;
+      assign ecc_event_o[s] = '0;
     end
   end
 
@@ -158,7 +162,8 @@ module hem_lane
       .probe_rsp_o  (probe_rsp_o),
       .tap_default_o(tap_default_o),
       .rsp_valid_o  (rsp_valid_o),
-      .rsp_o        (rsp_o)
+      .rsp_o        (rsp_o),
+      .ecc_event_o  (ecc_event_o[ECC_EVENT_DEFAULT])
   );
 
   // VRF COUNTERS

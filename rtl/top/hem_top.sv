@@ -150,6 +150,7 @@ module hem_top
   logic [1:0][CTR_W-1:0]                       ctr_hit;
   logic [1:0][CTR_W-1:0]                       ctr_miss;
   logic [1:0][CTR_W-1:0]                       ctr_error;
+  hem_ecc_event_t [1:0][ECC_EVENTS-1:0]        ecc_event;
 
   for (genvar lane = 0; lane < 2; lane++) begin : g_lane
     hem_lane #(
@@ -182,9 +183,32 @@ module hem_top
         .ctr_done_o   (ctr_done[lane]),
         .ctr_hit_o    (ctr_hit[lane]),
         .ctr_miss_o   (ctr_miss[lane]),
-        .ctr_error_o  (ctr_error[lane])
+        .ctr_error_o  (ctr_error[lane]),
+        .ecc_event_o  (ecc_event[lane])
     );
   end
+
+  // LOOKUP-PATH ECC
+  hem_ecc_log_t             ecc_log;
+  logic [ECC_COUNT_W-1:0]   ecc_corrected;
+  logic [ECC_COUNT_W-1:0]   ecc_uncorrectable;
+  logic                     ecc_error_event;
+  logic                     ecc_log_clear;
+  logic                     ecc_corrected_clear;
+  logic                     ecc_uncorrectable_clear;
+
+  hem_ecc_log u_ecc_log (
+      .clk                  (clk),
+      .rst_n                (rst_sync_n),
+      .event_i              (ecc_event),
+      .log_clear_i          (ecc_log_clear),
+      .corrected_clear_i    (ecc_corrected_clear),
+      .uncorrectable_clear_i(ecc_uncorrectable_clear),
+      .log_o                (ecc_log),
+      .corrected_o          (ecc_corrected),
+      .uncorrectable_o      (ecc_uncorrectable),
+      .uncorrectable_event_o(ecc_error_event)
+  );
 
   hem_ovf_table #(
       .CFG(CFG)
@@ -218,6 +242,11 @@ module hem_top
   logic [31:0]              scrub_pass_frames;
   logic [31:0]              scrub_log;
   logic                     scrub_event;
+  logic [VRF_W-1:0]         fault_select;
+  logic                     fault_selected;
+  logic [VRF_W:0]           fault_count;
+  hem_vrf_use_t             fault_event;
+  hem_vrf_use_t             fault_clear;
 
   hem_host_regs #(
       .CFG   (CFG),
@@ -271,6 +300,18 @@ module hem_top
       .ctr_hit_i     (ctr_hit),
       .ctr_miss_i    (ctr_miss),
       .ctr_error_i   (ctr_error),
+      .ecc_log_i     (ecc_log),
+      .ecc_corrected_i(ecc_corrected),
+      .ecc_uncorrectable_i(ecc_uncorrectable),
+      .ecc_error_event_i(ecc_error_event),
+      .ecc_log_clear_o(ecc_log_clear),
+      .ecc_corrected_clear_o(ecc_corrected_clear),
+      .ecc_uncorrectable_clear_o(ecc_uncorrectable_clear),
+      .fault_select_o(fault_select),
+      .fault_selected_i(fault_selected),
+      .fault_count_i (fault_count),
+      .fault_event_i (fault_event),
+      .fault_clear_o (fault_clear),
       .irq_o         (irq_o)
   );
 
@@ -418,6 +459,10 @@ module hem_top
   hem_map_rsp_t     part_answer;
   hem_route_delta_t route_delta;
   hem_vrf_use_t     engine_vrf;
+  hem_vrf_use_t     fault_set;
+
+  // The engine does not mark faulted VRFs yet.
+  assign fault_set = '0;
 
   hem_vrf_map #(
       .CFG(CFG)
@@ -433,7 +478,13 @@ module hem_top
       .route_delta_i  (route_delta),
       .queue_vrf_i    (queue_vrf),
       .suspended_vrf_i(suspended_vrf),
-      .engine_vrf_i   (engine_vrf)
+      .engine_vrf_i   (engine_vrf),
+      .fault_set_i    (fault_set),
+      .fault_clear_i  (fault_clear),
+      .fault_select_i (fault_select),
+      .fault_selected_o(fault_selected),
+      .fault_count_o  (fault_count),
+      .fault_event_o  (fault_event)
   );
 
   // TREE UPDATE ENGINE
