@@ -7,6 +7,10 @@ dv/models/fakeram7_64x256.sv
 dv/models/fakeregfile_128x64.sv
 dv/models/fakeregfile_32x46.sv
 dv/models/fakeregfile_64x64.sv
+rtl/common/hem_secded_enc.sv
+rtl/common/hem_secded_dec.sv
+rtl/common/hem_secded_word_enc.sv
+rtl/common/hem_secded_word_dec.sv
 rtl/common/hem_ram_sp.sv
 rtl/common/hem_ram_1r1w.sv
 rtl/lookup/hem_frame.sv
