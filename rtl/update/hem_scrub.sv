@@ -529,7 +529,13 @@ module hem_scrub
   assert property (@(posedge clk) disable iff (!rst_n) scrub_valid_o |-> !$isunknown(scrub_wave_o))
   else $error("hem_scrub: unknown wave offered");
 
-  assert property (@(posedge clk) disable iff (!rst_n) slot_i == '0 |-> snoop_q == '0)
+  logic [WAVE_WRITES-1:0] snoop_valid;
+
+  always_comb begin
+    for (int unsigned i = 0; i < WAVE_WRITES; i++) snoop_valid[i] = snoop_q[i].valid;
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) slot_i == '0 |-> snoop_valid == '0)
   else $error("hem_scrub: engine write compared in slot 0, after the offer");
 `endif
   // verilator lint_on SYNCASYNCNET
