@@ -35,7 +35,8 @@ outstanding transaction unless the interconnect is reset with it.
 
 After reset the block runs *init*. It writes every word of every node
 memory with an empty node, invalidates every root and default entry, clears
-the overflow table, maps every VRF to partition 0 and fills the free lists.
+the overflow table, maps every VRF to partition 0, sets every lookup count
+to 0 and fills the free lists.
 Init takes one cycle per word of the deepest node memory (22,103 cycles in
 the reduced configuration and 78,996 at full size, plus a few cycles).
 ``STATUS.INIT_DONE`` is set when it ends.

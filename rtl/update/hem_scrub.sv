@@ -52,10 +52,14 @@ module hem_scrub
   localparam int unsigned VRF_IDX_W = (CFG.vrfs > 1) ? $clog2(CFG.vrfs) : 1;
   localparam int unsigned IDS = 2 ** WAVE_ID_W;
 
-  typedef logic [MEMS-1:0][PTR_W-1:0] addr_table_t;
-  typedef logic [MEMS-1:0][MEM_W-1:0] mem_table_t;
+  // Tables cover every value of a memory number, so no index runs past them.
+  localparam int unsigned MEM_CODES = 2 ** MEM_W;
+
+  typedef logic [MEM_CODES-1:0][PTR_W-1:0] addr_table_t;
+  typedef logic [MEM_CODES-1:0][MEM_W-1:0] mem_table_t;
 
   function automatic bit mem_used(int unsigned mem);
+    if (mem >= MEMS) return 1'b0;
     if (mem >= NODE_MEMS) return 1'b1;
     return has_memory(CFG, mem[3], mem % MAX_STAGES);
   endfunction
@@ -67,7 +71,7 @@ module hem_scrub
 
   function automatic addr_table_t last_table();
     addr_table_t table_out;
-    for (int unsigned mem = 0; mem < MEMS; mem++) begin
+    for (int unsigned mem = 0; mem < MEM_CODES; mem++) begin
       table_out[mem] = mem_used(mem) ? PTR_W'(mem_words(mem) - 1) : '0;
     end
     return table_out;
@@ -76,7 +80,7 @@ module hem_scrub
   function automatic mem_table_t next_table();
     mem_table_t  table_out;
     int unsigned next;
-    for (int unsigned mem = 0; mem < MEMS; mem++) begin
+    for (int unsigned mem = 0; mem < MEM_CODES; mem++) begin
       next = (mem + 1) % MEMS;
       while (!mem_used(next)) next = (next + 1) % MEMS;
       table_out[mem] = MEM_W'(next);
