@@ -979,10 +979,8 @@ module tb
         end
       end
     end
-    // Init lasts at least one cycle per VRF, the time the lane's counters
-    // take to zero their words.
     busy = 1;
-    for (int unsigned n = 0; n < 2 * VRFS_USED || n < CFG.vrfs || busy != 0; n++) begin
+    for (int unsigned n = 0; n < 2 * VRFS_USED || busy != 0; n++) begin
       @(negedge clk);
       drive_request(50);
       busy = 0;
@@ -1025,6 +1023,9 @@ module tb
     mnt_root = '0;
     mnt_default = '0;
     clear_node_ports();
+    // Init lasts at least one cycle per VRF, the time the lane's counters take
+    // to zero their words. Whole frames keep the phase of the traffic.
+    repeat ((CFG.vrfs + CFG.frame_len - 1) / CFG.frame_len * CFG.frame_len) @(negedge clk);
     check(accepted_before_ready(), "request accepted before init done");
   endtask
 
