@@ -41,7 +41,13 @@ module tb_formal_vrf_map
       .route_delta_i  (route_delta_i),
       .queue_vrf_i    (queue_vrf_i),
       .suspended_vrf_i(suspended_vrf_i),
-      .engine_vrf_i   (engine_vrf_i)
+      .engine_vrf_i   (engine_vrf_i),
+      .fault_set_i    ('0),
+      .fault_clear_i  ('0),
+      .fault_select_i ('0),
+      .fault_selected_o(),
+      .fault_count_o  (),
+      .fault_event_o  ()
   );
   // verilator lint_on PINCONNECTEMPTY
 

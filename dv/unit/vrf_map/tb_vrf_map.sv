@@ -46,7 +46,13 @@ module tb;
       .route_delta_i  (delta),
       .queue_vrf_i    (queue_vrf),
       .suspended_vrf_i(suspended_vrf),
-      .engine_vrf_i   (engine_vrf)
+      .engine_vrf_i   (engine_vrf),
+      .fault_set_i    ('0),
+      .fault_clear_i  ('0),
+      .fault_select_i ('0),
+      .fault_selected_o(),
+      .fault_count_o  (),
+      .fault_event_o  ()
   );
 
   // CHECK COUNTS
