@@ -398,8 +398,8 @@ table is not scrubbed.
 
 With the engine idle a pass takes about one frame per word, plus two
 frames at each change of memory and about three frames per write-back.
-With the engine using every other slot it takes ``SCRUB_PERIOD`` frames per
-word.
+When the engine offers a wave in every frame, the scrubber has only its own
+frames and a pass takes ``SCRUB_PERIOD`` frames per word.
 
 .. list-table:: Words and pass time
    :header-rows: 1

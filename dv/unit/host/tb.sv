@@ -209,6 +209,18 @@ module tb;
       .ctr_hit_i     ('0),
       .ctr_miss_i    ('0),
       .ctr_error_i   ('0),
+      .ecc_log_i     ('0),
+      .ecc_corrected_i('0),
+      .ecc_uncorrectable_i('0),
+      .ecc_error_event_i(1'b0),
+      .ecc_log_clear_o(),
+      .ecc_corrected_clear_o(),
+      .ecc_uncorrectable_clear_o(),
+      .fault_select_o(),
+      .fault_selected_i(1'b0),
+      .fault_count_i ('0),
+      .fault_event_i ('0),
+      .fault_clear_o (),
       .irq_o         (irq)
   );
 
@@ -923,7 +935,7 @@ module tb;
     axil_write(R_MAP_VRF, 32'h0000_0A00, 4'b0010);
     expect_reg(R_MAP_VRF, 32'hAFF, "MAP_VRF high byte");
     axil_write(R_IRQ_ENABLE, 32'hFFFF_FFFF);
-    expect_reg(R_IRQ_ENABLE, 32'h3F, "IRQ_ENABLE");
+    expect_reg(R_IRQ_ENABLE, 32'h7F, "IRQ_ENABLE");
     axil_write(R_IRQ_ENABLE, 32'h0);
 
     // Read-only and unmapped addresses
