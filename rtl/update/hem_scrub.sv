@@ -230,8 +230,10 @@ module hem_scrub
   endfunction
 
   // OFFER
-  // A wave is offered only in slot 0 and is decided afresh at every slot 0,
-  // so a write-back made dirty while waiting is never taken.
+  // A wave is offered only when the sequencer will take it at once, and is
+  // decided afresh at every slot 0. A write-back made dirty while it waits is
+  // therefore never held on the port, where it could no longer be withdrawn.
+  // The sequencer's ready does not depend on this valid.
   logic any_entry;
   logic writeback_offer;
   logic read_offer;
@@ -245,8 +247,9 @@ module hem_scrub
   assign read_offer = enable_i && !writeback_q && !capture_q
       && (cursor_q.mem == active_mem_q || !any_entry);
 
-  assign scrub_valid_o = init_done_i && slot_i == '0 && (writeback_offer || read_offer);
-  assign take = scrub_valid_o && scrub_ready_i;
+  assign scrub_valid_o = init_done_i && slot_i == '0 && scrub_ready_i
+      && (writeback_offer || read_offer);
+  assign take = scrub_valid_o;
   assign writeback_take = take && writeback_offer;
   assign read_take = take && !writeback_offer;
   assign writeback_drop = writeback_q && writeback_dirty_q;

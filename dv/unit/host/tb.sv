@@ -221,6 +221,19 @@ module tb;
       .fault_count_i ('0),
       .fault_event_i ('0),
       .fault_clear_o (),
+      .scrub_period_o(),
+      .acct_partition_o(),
+      .acct_class_o  (),
+      .acct_write_valid_o(),
+      .acct_write_cap_o(),
+      .acct_write_value_o(),
+      .acct_write_done_i(1'b0),
+      .acct_write_refused_i(1'b0),
+      .acct_reservation_i('0),
+      .acct_cap_i    ('0),
+      .acct_used_i   ('0),
+      .class_free_i  ('0),
+      .class_deferred_i('0),
       .irq_o         (irq)
   );
 
