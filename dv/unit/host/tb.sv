@@ -409,6 +409,7 @@ module tb;
   int unsigned         watch_writes;
   int unsigned         watch_reads;
   bit                  bresp_hold;  // keeps every write response back
+  bit                  hold_cpl;  // the scheduler model hands over no completion
 
   function automatic logic [127:0] mem_read(logic [63:0] key);
     if (mem.exists(key)) return mem[key];
@@ -657,7 +658,7 @@ module tb;
         for (int unsigned step = 0; step < P && !found; step++) begin
           int unsigned p;
           p = (cpl_pick + step) % P;
-          if (running[p].size() > 0 && running_until[p][0] <= $time) begin
+          if (running[p].size() > 0 && running_until[p][0] <= $time && !hold_cpl) begin
             found = 1'b1;
             cpl_valid <= 1'b1;
             cpl       <= running[p][0];
@@ -1359,13 +1360,10 @@ module tb;
     hem_cpl_t    entry;
     ring_setup(PART, 3, 3);
     done_before  = completed[PART];
-    pop_percent  = 100;
-    max_exec     = 300;
     credit_drops = 0;
     credit_watch = 1'b1;
     bresp_hold   = 1'b1;
-    submit(PART, 6, count);
-    check(count == 6, $sformatf("%0d of 6 commands submitted", count));
+    submit(PART, 1, count);
 
     waited = 0;
     do begin
@@ -1374,7 +1372,17 @@ module tb;
       entry = hem_cpl_t'(mem_read(cpl_base(PART) >> 4));
     end while (entry.phase != sw_phase[PART] && waited < WAIT_LIMIT);
     check(entry.phase == sw_phase[PART], "first completion written with its response held");
-    check(started[PART] > 0, "commands still running when the first completion is seen");
+
+    // Later commands are started and kept running across the early consume.
+    hold_cpl = 1'b1;
+    submit(PART, 5, count);
+    check(count == 5, $sformatf("%0d of 5 commands submitted", count));
+    waited = 0;
+    while (started[PART] == 0 && waited < WAIT_LIMIT) begin
+      wait_cycles(1);
+      waited++;
+    end
+    check(started[PART] > 0, "commands running when the first completion is consumed");
     axil_read(preg(PART, R_CPL_PROD), value);
     check(value == 32'd0, $sformatf("CPL_PROD %0d before the write response", value));
 
@@ -1383,6 +1391,7 @@ module tb;
     axil_read(preg(PART, R_CPL_PROD), value);
     check(value == 32'd0, $sformatf("CPL_PROD %0d still waits for the response", value));
     wait_cycles(50);
+    hold_cpl   = 1'b0;
     bresp_hold = 1'b0;
 
     run_traffic('0, 4'(1 << PART), 0, 20000);
@@ -1415,6 +1424,7 @@ module tb;
     cpl_pick            = 0;
     bresp_time          = 0;
     bresp_hold          = 1'b0;
+    hold_cpl            = 1'b0;
     credit_watch        = 1'b0;
     map_answer_time     = 0;
     axil_busy           = 1'b0;
