@@ -401,7 +401,7 @@ the class depth minus the words in the tree.
 Scrubbing
 ---------
 
-After init a scrubber reads every word of every node memory, the root
+Once enabled, a scrubber reads every word of every node memory, the root
 table and the default table, in both copies, and repairs what it can. It
 uses the reserved slots that the update engine leaves idle, one word per
 frame, and goes ahead of the engine in one frame of every ``SCRUB_PERIOD``
@@ -475,7 +475,8 @@ frames and a pass takes ``SCRUB_PERIOD`` frames per word.
      - about 428 K cycles
      - about 6.85 M cycles
 
-Clearing ``SCRUB_CTRL.ENABLE`` stops new reads. A write-back that is
+The scrubber is off after reset and starts when software sets
+``SCRUB_CTRL.ENABLE``. Clearing ``ENABLE`` stops new reads. A write-back that is
 already waiting is still made. Setting it again resumes the walk where it
 stopped.
 
@@ -677,7 +678,7 @@ The counts saturate at 0xFFFFFFFF.
    * - 0x080
      - ``SCRUB_CTRL``
      - RW
-     - 0x1
+     - 0
      - bit 0 ``ENABLE``. Bit 1 ``CLEAR`` reads 0, and writing 1 sets
        ``SCRUB_CORRECTED`` to ``SCRUB_PASSES`` and ``SCRUB_LOG`` to 0. An
        event in the cycle of the clear is counted after it

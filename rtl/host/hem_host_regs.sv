@@ -683,7 +683,7 @@ module hem_host_regs
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      scrub_enable_q <= 1'b1;
+      scrub_enable_q <= 1'b0;
       scrub_clear_q  <= 1'b0;
     end else begin
       scrub_clear_q <= scrub_ctrl_write && w_data_q[1];
