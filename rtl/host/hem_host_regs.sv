@@ -9,66 +9,84 @@ module hem_host_regs
     parameter int unsigned ADDR_W = 16,
     /* verilator lint_on VARHIDDEN */
     parameter int unsigned ACCT_W = 17,
-    localparam int unsigned P = CFG.partitions
+    localparam int unsigned P = CFG.partitions,
+    localparam int unsigned CTR_W = CFG.counter_w
 ) (
-    input  logic                                          clk,
-    input  logic                                          rst_n,
-    input  logic                                          s_axil_awvalid,
-    output logic                                          s_axil_awready,
-    input  logic             [  ADDR_W-1:0]               s_axil_awaddr,
-    input  logic             [         2:0]               s_axil_awprot,
-    input  logic                                          s_axil_wvalid,
-    output logic                                          s_axil_wready,
-    input  logic             [        31:0]               s_axil_wdata,
-    input  logic             [         3:0]               s_axil_wstrb,
-    output logic                                          s_axil_bvalid,
-    input  logic                                          s_axil_bready,
-    output logic             [         1:0]               s_axil_bresp,
-    input  logic                                          s_axil_arvalid,
-    output logic                                          s_axil_arready,
-    input  logic             [  ADDR_W-1:0]               s_axil_araddr,
-    input  logic             [         2:0]               s_axil_arprot,
-    output logic                                          s_axil_rvalid,
-    input  logic                                          s_axil_rready,
-    output logic             [        31:0]               s_axil_rdata,
-    output logic             [         1:0]               s_axil_rresp,
-    input  logic                                          init_done_i,
-    output hem_ring_cfg_t    [       P-1:0]               ring_cfg_o,
-    output logic             [       P-1:0]               ring_restart_o,
-    input  hem_ring_status_t [       P-1:0]               ring_status_i,
-    output logic             [       P-1:0][WEIGHT_W-1:0] weight_o,
-    output logic             [WEIGHT_W-1:0]               max_weight_o,
-    output hem_map_req_t                                  map_wr_o,
-    input  hem_map_rsp_t                                  map_wr_i,
-    output hem_map_req_t                                  map_rd_o,
-    input  hem_map_rsp_t                                  map_rd_i,
-    output logic             [         7:0]               scrub_period_o,
-    output logic             [  PART_W-1:0]               acct_partition_o,
-    output logic             [ CLASS_W-1:0]               acct_class_o,
-    output logic                                          acct_write_valid_o,
-    output logic                                          acct_write_cap_o,
-    output logic             [        31:0]               acct_write_value_o,
-    input  logic                                          acct_write_done_i,
-    input  logic                                          acct_write_refused_i,
-    input  logic             [ACCT_W-1:0]                 acct_reservation_i,
-    input  logic             [ACCT_W-1:0]                 acct_cap_i,
-    input  logic             [ACCT_W-1:0]                 acct_used_i,
-    input  logic             [ACCT_W-1:0]                 class_free_i,
-    input  logic             [ACCT_W-1:0]                 class_deferred_i,
+    input  logic                                             clk,
+    input  logic                                             rst_n,
+    input  logic                                             s_axil_awvalid,
+    output logic                                             s_axil_awready,
+    input  logic             [     ADDR_W-1:0]               s_axil_awaddr,
+    input  logic             [            2:0]               s_axil_awprot,
+    input  logic                                             s_axil_wvalid,
+    output logic                                             s_axil_wready,
+    input  logic             [           31:0]               s_axil_wdata,
+    input  logic             [            3:0]               s_axil_wstrb,
+    output logic                                             s_axil_bvalid,
+    input  logic                                             s_axil_bready,
+    output logic             [            1:0]               s_axil_bresp,
+    input  logic                                             s_axil_arvalid,
+    output logic                                             s_axil_arready,
+    input  logic             [     ADDR_W-1:0]               s_axil_araddr,
+    input  logic             [            2:0]               s_axil_arprot,
+    output logic                                             s_axil_rvalid,
+    input  logic                                             s_axil_rready,
+    output logic             [           31:0]               s_axil_rdata,
+    output logic             [            1:0]               s_axil_rresp,
+    input  logic                                             init_done_i,
+    output hem_ring_cfg_t    [          P-1:0]               ring_cfg_o,
+    output logic             [          P-1:0]               ring_restart_o,
+    input  hem_ring_status_t [          P-1:0]               ring_status_i,
+    output logic             [          P-1:0][WEIGHT_W-1:0] weight_o,
+    output logic             [   WEIGHT_W-1:0]               max_weight_o,
+    output hem_map_req_t                                     map_wr_o,
+    input  hem_map_rsp_t                                     map_wr_i,
+    output hem_map_req_t                                     map_rd_o,
+    input  hem_map_rsp_t                                     map_rd_i,
+    output logic                                             scrub_enable_o,
+    output logic                                             scrub_clear_o,
+    input  logic             [           31:0]               scrub_corrected_i,
+    input  logic             [           31:0]               scrub_uncorrectable_i,
+    input  logic             [           31:0]               scrub_lost_i,
+    input  logic             [           31:0]               scrub_dropped_i,
+    input  logic             [           31:0]               scrub_passes_i,
+    input  logic             [           31:0]               scrub_pass_frames_i,
+    input  logic             [           31:0]               scrub_log_i,
+    input  logic                                             scrub_event_i,
+    output logic                                             ctr_valid_o,
+    output logic             [      VRF_W-1:0]               ctr_vrf_o,
+    output logic                                             ctr_clear_o,
+    input  logic             [            1:0]               ctr_done_i,
+    input  logic             [            1:0][   CTR_W-1:0] ctr_hit_i,
+    input  logic             [            1:0][   CTR_W-1:0] ctr_miss_i,
+    input  logic             [            1:0][   CTR_W-1:0] ctr_error_i,
     // lookup-path ECC
-    input  hem_ecc_log_t                                  ecc_log_i,
-    input  logic             [ECC_COUNT_W-1:0]            ecc_corrected_i,
-    input  logic             [ECC_COUNT_W-1:0]            ecc_uncorrectable_i,
-    input  logic                                          ecc_error_event_i,
-    output logic                                          ecc_log_clear_o,
-    output logic                                          ecc_corrected_clear_o,
-    output logic                                          ecc_uncorrectable_clear_o,
-    output logic             [VRF_W-1:0]                  fault_select_o,
-    input  logic                                          fault_selected_i,
-    input  logic             [VRF_W:0]                    fault_count_i,
-    input  hem_vrf_use_t                                  fault_event_i,
-    output hem_vrf_use_t                                  fault_clear_o,
-    output logic                                          irq_o
+    input  hem_ecc_log_t                                     ecc_log_i,
+    input  logic             [ECC_COUNT_W-1:0]               ecc_corrected_i,
+    input  logic             [ECC_COUNT_W-1:0]               ecc_uncorrectable_i,
+    input  logic                                             ecc_error_event_i,
+    output logic                                             ecc_log_clear_o,
+    output logic                                             ecc_corrected_clear_o,
+    output logic                                             ecc_uncorrectable_clear_o,
+    output logic             [      VRF_W-1:0]               fault_select_o,
+    input  logic                                             fault_selected_i,
+    input  logic             [        VRF_W:0]               fault_count_i,
+    input  hem_vrf_use_t                                     fault_event_i,
+    output hem_vrf_use_t                                     fault_clear_o,
+    output logic             [            7:0]               scrub_period_o,
+    output logic             [     PART_W-1:0]               acct_partition_o,
+    output logic             [    CLASS_W-1:0]               acct_class_o,
+    output logic                                             acct_write_valid_o,
+    output logic                                             acct_write_cap_o,
+    output logic             [           31:0]               acct_write_value_o,
+    input  logic                                             acct_write_done_i,
+    input  logic                                             acct_write_refused_i,
+    input  logic             [     ACCT_W-1:0]               acct_reservation_i,
+    input  logic             [     ACCT_W-1:0]               acct_cap_i,
+    input  logic             [     ACCT_W-1:0]               acct_used_i,
+    input  logic             [     ACCT_W-1:0]               class_free_i,
+    input  logic             [     ACCT_W-1:0]               class_deferred_i,
+    output logic                                             irq_o
 );
 
   // REGISTER MAP
@@ -94,6 +112,14 @@ module hem_host_regs
   localparam logic [GLOBAL_OFF_W-1:0] REG_MAP_STATUS = 8'h28;
   localparam logic [GLOBAL_OFF_W-1:0] REG_RING_STOPPED = 8'h2C;
 
+  localparam logic [GLOBAL_OFF_W-1:0] REG_ECC_LOG_STATUS = 8'h60;
+  localparam logic [GLOBAL_OFF_W-1:0] REG_ECC_LOG_WORD = 8'h64;
+  localparam logic [GLOBAL_OFF_W-1:0] REG_ECC_LOG_SYNDROME = 8'h68;
+  localparam logic [GLOBAL_OFF_W-1:0] REG_ECC_CORRECTED = 8'h6C;
+  localparam logic [GLOBAL_OFF_W-1:0] REG_ECC_UNCORRECTABLE = 8'h70;
+  localparam logic [GLOBAL_OFF_W-1:0] REG_FAULT_VRF = 8'h74;
+  localparam logic [GLOBAL_OFF_W-1:0] REG_FAULT_STATUS = 8'h78;
+  localparam logic [GLOBAL_OFF_W-1:0] REG_FAULT_LAST = 8'h7C;
   // ACCOUNT REGISTERS
   localparam logic [GLOBAL_OFF_W-1:0] REG_ACCT_SELECT = 8'h40;
   localparam logic [GLOBAL_OFF_W-1:0] REG_ACCT_RESERVATION = 8'h44;
@@ -103,14 +129,6 @@ module hem_host_regs
   localparam logic [GLOBAL_OFF_W-1:0] REG_CLASS_DEFERRED = 8'h54;
   localparam logic [GLOBAL_OFF_W-1:0] REG_ACCT_STATUS = 8'h58;
   localparam int unsigned ACCT_CLASS_LSB = 8;
-  localparam logic [GLOBAL_OFF_W-1:0] REG_ECC_LOG_STATUS = 8'h60;
-  localparam logic [GLOBAL_OFF_W-1:0] REG_ECC_LOG_WORD = 8'h64;
-  localparam logic [GLOBAL_OFF_W-1:0] REG_ECC_LOG_SYNDROME = 8'h68;
-  localparam logic [GLOBAL_OFF_W-1:0] REG_ECC_CORRECTED = 8'h6C;
-  localparam logic [GLOBAL_OFF_W-1:0] REG_ECC_UNCORRECTABLE = 8'h70;
-  localparam logic [GLOBAL_OFF_W-1:0] REG_FAULT_VRF = 8'h74;
-  localparam logic [GLOBAL_OFF_W-1:0] REG_FAULT_STATUS = 8'h78;
-  localparam logic [GLOBAL_OFF_W-1:0] REG_FAULT_LAST = 8'h7C;
 
   localparam logic [PART_OFF_W-1:0] REG_CMD_BASE_LO = 6'h00;
   localparam logic [PART_OFF_W-1:0] REG_CMD_BASE_HI = 6'h04;
@@ -132,6 +150,7 @@ module hem_host_regs
   localparam int unsigned IRQ_MAP_REFUSED = 2;
   localparam int unsigned IRQ_ECC = 3;
   localparam int unsigned IRQ_RESV_REFUSED = 4;
+  localparam int unsigned IRQ_SCRUB = 5;
   localparam int unsigned IRQ_FAULT = 6;
 
   localparam int unsigned CMD_ALIGN_W = 5;  // 32-byte commands
@@ -192,6 +211,9 @@ module hem_host_regs
   decode_t                   write_decode;
   logic                      map_write;
   logic         [ VRF_W-1:0] map_vrf_q;
+  logic                      ctr_write;
+  logic                      ctr_valid_q;
+  logic                      ctr_answer;
   logic                      acct_write;
   logic                      acct_wr_valid_q;
   logic                      acct_wr_cap_q;
@@ -203,7 +225,8 @@ module hem_host_regs
   assign s_axil_bresp = RESP_OKAY;
 
   assign write_decode = decode(aw_addr_q[ADDR_W-1:2]);
-  assign write_go = aw_held_q && w_held_q && !bvalid_q && !map_wr_q.valid && !acct_wr_valid_q;
+  assign write_go = aw_held_q && w_held_q && !bvalid_q && !map_wr_q.valid && !ctr_valid_q
+      && !acct_wr_valid_q;
   assign map_write    = write_decode.global_hit && write_decode.global_offset == REG_MAP_PARTITION
       && w_strb_q[0];
   assign acct_write   = write_decode.global_hit && (write_decode.global_offset == REG_ACCT_RESERVATION
@@ -244,8 +267,8 @@ module hem_host_regs
         map_wr_q.valid <= 1'b0;
       end
 
-      if ((write_go && !map_write && !acct_write) || (map_wr_q.valid && map_wr_i.valid)
-          || (acct_wr_valid_q && acct_write_done_i)) begin
+      if ((write_go && !map_write && !ctr_write && !acct_write) || (map_wr_q.valid && map_wr_i.valid)
+          || (acct_wr_valid_q && acct_write_done_i) || ctr_answer) begin
         bvalid_q <= 1'b1;
       end else if (write_done) begin
         bvalid_q <= 1'b0;
@@ -264,7 +287,7 @@ module hem_host_regs
       acct_wr_value_q <= '0;
     end else if (write_go && acct_write) begin
       acct_wr_valid_q <= 1'b1;
-      acct_wr_cap_q   <= write_decode.global_offset == REG_ACCT_CAP;
+      acct_wr_cap_q <= write_decode.global_offset == REG_ACCT_CAP;
       acct_wr_value_q <= merge_bytes(
           WORD_W'(write_decode.global_offset == REG_ACCT_CAP ? acct_cap_i : acct_reservation_i),
           w_data_q,
@@ -308,8 +331,9 @@ module hem_host_regs
     end
   end
 
-  assign map_answer   = map_wr_q.valid && map_wr_i.valid;
-  assign global_write = write_go && !map_write && !acct_write && write_decode.global_hit;
+  assign map_answer = map_wr_q.valid && map_wr_i.valid;
+  assign global_write = write_go && !map_write && !ctr_write && !acct_write
+      && write_decode.global_hit;
 
   always_comb begin
     irq_set                   = '0;
@@ -318,6 +342,7 @@ module hem_host_regs
     irq_set[IRQ_MAP_REFUSED]  = map_answer && !map_wr_i.ok;
     irq_set[IRQ_ECC]          = ecc_error_event_i;
     irq_set[IRQ_RESV_REFUSED] = acct_answer && acct_write_refused_i;
+    irq_set[IRQ_SCRUB]        = scrub_event_i;
     irq_set[IRQ_FAULT]        = fault_event_i.valid;
   end
 
@@ -328,8 +353,8 @@ module hem_host_regs
       REG_MAX_WEIGHT:   global_old = WORD_W'(max_weight_q);
       REG_SCRUB_PERIOD: global_old = WORD_W'(scrub_period_q);
       REG_MAP_VRF:      global_old = WORD_W'(map_vrf_q);
-      REG_ACCT_SELECT:  global_old = WORD_W'({acct_class_q, 3'b000, acct_partition_q});
       REG_FAULT_VRF:    global_old = WORD_W'(fault_vrf_q);
+      REG_ACCT_SELECT:  global_old = WORD_W'({acct_class_q, 3'b000, acct_partition_q});
       default:          global_old = '0;
     endcase
   end
@@ -341,12 +366,12 @@ module hem_host_regs
   // A status event in the same cycle as its clear leaves the bit set.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      irq_status_q   <= '0;
-      irq_enable_q   <= '0;
-      max_weight_q   <= WEIGHT_W'(1);
-      scrub_period_q <= 8'd16;
-      map_vrf_q      <= '0;
-      map_refused_q  <= 1'b0;
+      irq_status_q     <= '0;
+      irq_enable_q     <= '0;
+      max_weight_q     <= WEIGHT_W'(1);
+      scrub_period_q   <= 8'd16;
+      map_vrf_q        <= '0;
+      map_refused_q    <= 1'b0;
       acct_partition_q <= '0;
       acct_class_q     <= '0;
       acct_refused_q   <= 1'b0;
@@ -377,13 +402,13 @@ module hem_host_regs
     end
   end
 
-  assign irq_o        = |(irq_status_q & irq_enable_q);
+  assign irq_o = |(irq_status_q & irq_enable_q);
 
   // ECC REGISTERS
   // A write to a count clears it, whatever the data. Log and fault flag clear
   // on a one in bit 0.
-  hem_vrf_use_t     fault_last_q;
-  logic             ecc_write;
+  hem_vrf_use_t fault_last_q;
+  logic         ecc_write;
 
   assign ecc_write = global_write && w_strb_q[0];
 
@@ -405,8 +430,7 @@ module hem_host_regs
       ecc_log_clear_o <= ecc_write && write_decode.global_offset == REG_ECC_LOG_STATUS
           && w_data_q[0];
       ecc_corrected_clear_o <= ecc_write && write_decode.global_offset == REG_ECC_CORRECTED;
-      ecc_uncorrectable_clear_o <= ecc_write
-          && write_decode.global_offset == REG_ECC_UNCORRECTABLE;
+      ecc_uncorrectable_clear_o <= ecc_write && write_decode.global_offset == REG_ECC_UNCORRECTABLE;
       fault_clear_o <= '{
           valid: ecc_write && write_decode.global_offset == REG_FAULT_STATUS && w_data_q[0],
           vrf: fault_vrf_q
@@ -528,6 +552,8 @@ module hem_host_regs
   decode_t                   read_decode;
   logic         [WORD_W-1:0] read_value;
   logic         [     P-1:0] stopped;
+  logic         [WORD_W-1:0] scrub_read_value;
+  logic         [WORD_W-1:0] ctr_read_value;
 
   always_comb begin
     for (int unsigned p = 0; p < P; p++) begin
@@ -550,39 +576,39 @@ module hem_host_regs
     ring       = ring_cfg_o[read_decode.part];
     if (read_decode.global_hit) begin
       case (read_decode.global_offset)
-        REG_ID:           read_value = BLOCK_ID;
-        REG_VRFS:         read_value = WORD_W'(CFG.vrfs);
-        REG_PARTITIONS:   read_value = WORD_W'(CFG.partitions);
-        REG_STATUS:       read_value = WORD_W'(init_done_i);
-        REG_IRQ_STATUS:   read_value = WORD_W'(irq_status_q);
-        REG_IRQ_ENABLE:   read_value = WORD_W'(irq_enable_q);
-        REG_MAX_WEIGHT:   read_value = WORD_W'(max_weight_q);
-        REG_SCRUB_PERIOD: read_value = WORD_W'(scrub_period_q);
-        REG_MAP_VRF:      read_value = WORD_W'(map_vrf_q);
-        REG_MAP_STATUS:   read_value = WORD_W'({map_refused_q, 1'b0});
-        REG_RING_STOPPED: read_value = WORD_W'(stopped);
-        REG_ACCT_SELECT:  read_value = WORD_W'({acct_class_q, 3'b000, acct_partition_q});
-        REG_ACCT_RESERVATION: read_value = WORD_W'(acct_reservation_i);
-        REG_ACCT_CAP:     read_value = WORD_W'(acct_cap_i);
-        REG_ACCT_USED:    read_value = WORD_W'(acct_used_i);
-        REG_CLASS_FREE:   read_value = WORD_W'(class_free_i);
-        REG_CLASS_DEFERRED: read_value = WORD_W'(class_deferred_i);
-        REG_ACCT_STATUS:  read_value = WORD_W'(acct_refused_q);
+        REG_ID:                read_value = BLOCK_ID;
+        REG_VRFS:              read_value = WORD_W'(CFG.vrfs);
+        REG_PARTITIONS:        read_value = WORD_W'(CFG.partitions);
+        REG_STATUS:            read_value = WORD_W'(init_done_i);
+        REG_IRQ_STATUS:        read_value = WORD_W'(irq_status_q);
+        REG_IRQ_ENABLE:        read_value = WORD_W'(irq_enable_q);
+        REG_MAX_WEIGHT:        read_value = WORD_W'(max_weight_q);
+        REG_SCRUB_PERIOD:      read_value = WORD_W'(scrub_period_q);
+        REG_MAP_VRF:           read_value = WORD_W'(map_vrf_q);
+        REG_MAP_STATUS:        read_value = WORD_W'({map_refused_q, 1'b0});
+        REG_RING_STOPPED:      read_value = WORD_W'(stopped);
         REG_ECC_LOG_STATUS: begin
           read_value = WORD_W'({
             ecc_log_i.source, 3'b000, ecc_log_i.replica, 2'b00, ecc_log_i.overflow, ecc_log_i.valid
           });
         end
-        REG_ECC_LOG_WORD: read_value = WORD_W'(ecc_log_i.word);
+        REG_ECC_LOG_WORD:      read_value = WORD_W'(ecc_log_i.word);
         REG_ECC_LOG_SYNDROME: begin
           read_value = WORD_W'({ecc_log_i.granule, 7'b0, ecc_log_i.syndrome});
         end
-        REG_ECC_CORRECTED: read_value = WORD_W'(ecc_corrected_i);
+        REG_ECC_CORRECTED:     read_value = WORD_W'(ecc_corrected_i);
         REG_ECC_UNCORRECTABLE: read_value = WORD_W'(ecc_uncorrectable_i);
-        REG_FAULT_VRF: read_value = WORD_W'(fault_vrf_q);
-        REG_FAULT_STATUS: read_value = WORD_W'({fault_count_i, 15'b0, fault_selected_i});
-        REG_FAULT_LAST: read_value = {fault_last_q.valid, 19'b0, fault_last_q.vrf};
-        default:          read_value = '0;
+        REG_FAULT_VRF:         read_value = WORD_W'(fault_vrf_q);
+        REG_FAULT_STATUS:      read_value = WORD_W'({fault_count_i, 15'b0, fault_selected_i});
+        REG_FAULT_LAST:        read_value = {fault_last_q.valid, 19'b0, fault_last_q.vrf};
+        REG_ACCT_SELECT:       read_value = WORD_W'({acct_class_q, 3'b000, acct_partition_q});
+        REG_ACCT_RESERVATION:  read_value = WORD_W'(acct_reservation_i);
+        REG_ACCT_CAP:          read_value = WORD_W'(acct_cap_i);
+        REG_ACCT_USED:         read_value = WORD_W'(acct_used_i);
+        REG_CLASS_FREE:        read_value = WORD_W'(class_free_i);
+        REG_CLASS_DEFERRED:    read_value = WORD_W'(class_deferred_i);
+        REG_ACCT_STATUS:       read_value = WORD_W'(acct_refused_q);
+        default:               read_value = scrub_read_value | ctr_read_value;
       endcase
     end else if (read_decode.part_hit) begin
       case (read_decode.part_offset)
@@ -638,6 +664,131 @@ module hem_host_regs
 
   assign map_rd_o = map_rd_q;
 
+  // SCRUBBER REGISTERS
+  localparam logic [GLOBAL_OFF_W-1:0] REG_SCRUB_CTRL = 8'h80;
+  localparam logic [GLOBAL_OFF_W-1:0] REG_SCRUB_CORRECTED = 8'h84;
+  localparam logic [GLOBAL_OFF_W-1:0] REG_SCRUB_UNCORRECTABLE = 8'h88;
+  localparam logic [GLOBAL_OFF_W-1:0] REG_SCRUB_LOST = 8'h8C;
+  localparam logic [GLOBAL_OFF_W-1:0] REG_SCRUB_DROPPED = 8'h90;
+  localparam logic [GLOBAL_OFF_W-1:0] REG_SCRUB_PASSES = 8'h94;
+  localparam logic [GLOBAL_OFF_W-1:0] REG_SCRUB_PASS_FRAMES = 8'h98;
+  localparam logic [GLOBAL_OFF_W-1:0] REG_SCRUB_LOG = 8'h9C;
+
+  logic scrub_enable_q;
+  logic scrub_clear_q;
+  logic scrub_ctrl_write;
+
+  assign scrub_ctrl_write = global_write && write_decode.global_offset == REG_SCRUB_CTRL
+      && w_strb_q[0];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scrub_enable_q <= 1'b0;
+      scrub_clear_q  <= 1'b0;
+    end else begin
+      scrub_clear_q <= scrub_ctrl_write && w_data_q[1];
+      if (scrub_ctrl_write) begin
+        scrub_enable_q <= w_data_q[0];
+      end
+    end
+  end
+
+  assign scrub_enable_o = scrub_enable_q;
+  assign scrub_clear_o  = scrub_clear_q;
+
+  always_comb begin
+    case (read_decode.global_offset)
+      REG_SCRUB_CTRL:          scrub_read_value = WORD_W'(scrub_enable_q);
+      REG_SCRUB_CORRECTED:     scrub_read_value = scrub_corrected_i;
+      REG_SCRUB_UNCORRECTABLE: scrub_read_value = scrub_uncorrectable_i;
+      REG_SCRUB_LOST:          scrub_read_value = scrub_lost_i;
+      REG_SCRUB_DROPPED:       scrub_read_value = scrub_dropped_i;
+      REG_SCRUB_PASSES:        scrub_read_value = scrub_passes_i;
+      REG_SCRUB_PASS_FRAMES:   scrub_read_value = scrub_pass_frames_i;
+      REG_SCRUB_LOG:           scrub_read_value = scrub_log_i;
+      default:                 scrub_read_value = '0;
+    endcase
+  end
+
+  // VRF COUNTER REGISTERS
+  // A write of CTR_CTRL with SNAPSHOT or CLEAR asks both lanes for the counts
+  // of CTR_VRF, and its write response waits for the answer.
+  localparam logic [GLOBAL_OFF_W-1:0] REG_CTR_VRF = 8'hA0;
+  localparam logic [GLOBAL_OFF_W-1:0] REG_CTR_CTRL = 8'hA4;
+  localparam logic [GLOBAL_OFF_W-1:0] REG_CTR_HIT_LO = 8'hA8;
+  localparam logic [GLOBAL_OFF_W-1:0] REG_CTR_HIT_HI = 8'hAC;
+  localparam logic [GLOBAL_OFF_W-1:0] REG_CTR_MISS_LO = 8'hB0;
+  localparam logic [GLOBAL_OFF_W-1:0] REG_CTR_MISS_HI = 8'hB4;
+  localparam logic [GLOBAL_OFF_W-1:0] REG_CTR_ERROR_LO = 8'hB8;
+  localparam logic [GLOBAL_OFF_W-1:0] REG_CTR_ERROR_HI = 8'hBC;
+  localparam int unsigned CTR_PAD_W = 2 * WORD_W;
+
+  logic [ VRF_W-1:0] ctr_vrf_q;
+  logic              ctr_clear_q;
+  logic [ CTR_W-1:0] ctr_hit_q;
+  logic [ CTR_W-1:0] ctr_miss_q;
+  logic [ CTR_W-1:0] ctr_error_q;
+  logic [WORD_W-1:0] ctr_vrf_new;
+  logic              ctr_vrf_write;
+
+  assign ctr_write = write_decode.global_hit && write_decode.global_offset == REG_CTR_CTRL
+      && w_strb_q[0] && (w_data_q[0] || w_data_q[1]);
+  assign ctr_answer = ctr_valid_q && ctr_done_i[0] && ctr_done_i[1];
+  assign ctr_vrf_write = global_write && write_decode.global_offset == REG_CTR_VRF;
+  assign ctr_vrf_new = merge_bytes(WORD_W'(ctr_vrf_q), w_data_q, w_strb_q);
+
+  // Counts of the two lanes wrap together, so their sum wraps the same way.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctr_vrf_q   <= '0;
+      ctr_valid_q <= 1'b0;
+      ctr_clear_q <= 1'b0;
+      ctr_hit_q   <= '0;
+      ctr_miss_q  <= '0;
+      ctr_error_q <= '0;
+    end else begin
+      if (ctr_vrf_write) begin
+        ctr_vrf_q <= ctr_vrf_new[VRF_W-1:0];
+      end
+
+      if (write_go && ctr_write) begin
+        ctr_valid_q <= 1'b1;
+        ctr_clear_q <= w_data_q[1];
+      end else if (ctr_answer) begin
+        ctr_valid_q <= 1'b0;
+      end
+
+      if (ctr_answer) begin
+        ctr_hit_q   <= ctr_hit_i[0] + ctr_hit_i[1];
+        ctr_miss_q  <= ctr_miss_i[0] + ctr_miss_i[1];
+        ctr_error_q <= ctr_error_i[0] + ctr_error_i[1];
+      end
+    end
+  end
+
+  assign ctr_valid_o = ctr_valid_q;
+  assign ctr_vrf_o   = ctr_vrf_q;
+  assign ctr_clear_o = ctr_clear_q;
+
+  always_comb begin
+    logic [CTR_PAD_W-1:0] hit;
+    logic [CTR_PAD_W-1:0] miss;
+    logic [CTR_PAD_W-1:0] error;
+    hit   = CTR_PAD_W'(ctr_hit_q);
+    miss  = CTR_PAD_W'(ctr_miss_q);
+    error = CTR_PAD_W'(ctr_error_q);
+    case (read_decode.global_offset)
+      REG_CTR_VRF:      ctr_read_value = WORD_W'(ctr_vrf_q);
+      REG_CTR_HIT_LO:   ctr_read_value = hit[WORD_W-1:0];
+      REG_CTR_HIT_HI:   ctr_read_value = hit[CTR_PAD_W-1:WORD_W];
+      REG_CTR_MISS_LO:  ctr_read_value = miss[WORD_W-1:0];
+      REG_CTR_MISS_HI:  ctr_read_value = miss[CTR_PAD_W-1:WORD_W];
+      REG_CTR_ERROR_LO: ctr_read_value = error[WORD_W-1:0];
+      REG_CTR_ERROR_HI: ctr_read_value = error[CTR_PAD_W-1:WORD_W];
+      default:          ctr_read_value = '0;
+    endcase
+  end
+
   // Protection bits are accepted and ignored.
   logic unused_ok;
   assign unused_ok = ^{
@@ -646,6 +797,7 @@ module hem_host_regs
     aw_addr_q[1:0],
     s_axil_araddr[1:0],
     global_new[WORD_W-1:VRF_W],
+    ctr_vrf_new[WORD_W-1:VRF_W],
     map_rd_i.ok,
     map_rd_i.faulted,
     map_wr_i.partition,

@@ -63,6 +63,13 @@ module tb
       .tap_node_o   (tap_node),
       .ovf_query_o  (ovf_query),
       .ovf_result_i (ovf_result),
+      .ctr_valid_i  (1'b0),
+      .ctr_vrf_i    ('0),
+      .ctr_clear_i  (1'b0),
+      .ctr_done_o   (),
+      .ctr_hit_o    (),
+      .ctr_miss_o   (),
+      .ctr_error_o  (),
       .ecc_event_o  (ecc_event)
   );
 
@@ -1017,6 +1024,9 @@ module tb
     mnt_root = '0;
     mnt_default = '0;
     clear_node_ports();
+    // Init lasts at least one cycle per VRF, the time the lane's counters take
+    // to zero their words. Whole frames keep the phase of the traffic.
+    repeat ((CFG.vrfs + CFG.frame_len - 1) / CFG.frame_len * CFG.frame_len) @(negedge clk);
     check(accepted_before_ready(), "request accepted before init done");
   endtask
 
