@@ -395,6 +395,22 @@ module hem_top
   );
 
   // TREE UPDATE ENGINE
+  // The sequencer in this tree takes one wave at a time and names no wave,
+  // so the id of the bubble is read from the probe port and the done names
+  // the wave last taken. Deferred free takes a word in every cycle.
+  logic [WAVE_ID_W-1:0] wave_id;
+  logic [WAVE_ID_W-1:0] wave_done_id;
+  logic                 free_ready;
+
+  assign wave_id    = probe[0].wave;
+  assign free_ready = 1'b1;
+
+  always_ff @(posedge clk) begin
+    if (wave_valid && wave_ready) begin
+      wave_done_id <= wave_id;
+    end
+  end
+
   hem_tree_engine #(
       .CFG(CFG)
   ) u_tree_engine (
@@ -423,11 +439,14 @@ module hem_top
       .pop_done_i     (pop_done),
       .pop_ptr_i      (pop_ptr),
       .free_valid_o   (free_valid),
+      .free_ready_i   (free_ready),
       .free_o         (free),
       .wave_valid_o   (wave_valid),
       .wave_ready_i   (wave_ready),
       .wave_o         (wave),
+      .wave_id_i      (wave_id),
       .wave_done_i    (wave_done),
+      .wave_done_id_i (wave_done_id),
       .tap_root_i     (tap_root),
       .tap_default_i  (tap_default),
       .tap_node_i     (tap_node),

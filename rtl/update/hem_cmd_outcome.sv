@@ -38,13 +38,15 @@ module hem_cmd_outcome
     input logic edit_bound_addr_found_i,
     input hem_value_t edit_bound_value_i,
     input logic [COUNT_W:0] edit_count_i,
-    input hem_entry_t [MAX_ENTRIES-1:0] edit_entries_i,
-    input logic [MAX_ENTRIES-1:0] edit_start_slot_i,
-    input logic [MAX_ENTRIES-1:0] edit_bound_slot_i,
+    input hem_entry_t [MAX_ENTRIES+1:0] edit_entries_i,
+    input logic [MAX_ENTRIES+1:0] edit_start_slot_i,
+    input logic [MAX_ENTRIES+1:0] edit_bound_slot_i,
+    input logic tree_full_i,  // the insert would split the top level's root
     output hem_status_e status_o,
     output logic alloc_o,  // needs one word of class_o
     output logic [CLASS_W-1:0] class_o,
-    output logic write_node_o,
+    output logic write_node_o,  // new tree, leaf and root in one wave
+    output logic edit_tree_o,  // leaf rewrite, with the splits it needs
     output logic write_root_o,
     output logic root_valid_o,
     output logic write_default_o,
@@ -53,7 +55,8 @@ module hem_cmd_outcome
     output logic [CLASS_W-1:0] free_class_o,
     output logic [PTR_W-1:0] free_ptr_o,
     output logic delta_o,  // VRF route count changes
-    output hem_node_t new_leaf_o
+    output logic [COUNT_W:0] new_count_o,
+    output hem_entry_t [MAX_ENTRIES+1:0] new_entries_o
 );
 
   // LIMITS
@@ -88,15 +91,14 @@ module hem_cmd_outcome
     end
     bound_entry.aux = VALUE_W'(1);
 
-    new_leaf_o.count    = edit_count_i[COUNT_W-1:0];
-    new_leaf_o.children = '0;
-    for (int unsigned j = 0; j < MAX_ENTRIES; j++) begin
+    new_count_o = edit_count_i;
+    for (int unsigned j = 0; j < MAX_ENTRIES + 2; j++) begin
       if (edit_start_slot_i[j]) begin
-        new_leaf_o.entries[j] = start_entry;
+        new_entries_o[j] = start_entry;
       end else if (edit_bound_slot_i[j]) begin
-        new_leaf_o.entries[j] = bound_entry;
+        new_entries_o[j] = bound_entry;
       end else begin
-        new_leaf_o.entries[j] = edit_entries_i[j];
+        new_entries_o[j] = edit_entries_i[j];
       end
     end
   end
@@ -105,13 +107,11 @@ module hem_cmd_outcome
   logic [CLASS_W-1:0] leaf_class;
   logic               root_is_leaf;
   logic               leaf_shared;
-  logic               room_ok;
   logic               fill_ok;
 
   assign leaf_class = family_i ? V6_LEAF_CLASS : V4_LEAF_CLASS;
   assign root_is_leaf = 32'(tree_root_stage_i) == LEAF_STAGE;
   assign leaf_shared = leaf_seen_i[0] && leaf_seen_i[1] && leaf_ptr_i[0] == leaf_ptr_i[1];
-  assign room_ok = 32'(edit_count_i) <= max_entries(CFG, family_i);
   assign fill_ok = root_is_leaf || 32'(edit_count_i) >= min_entries(CFG, family_i);
 
   always_comb begin
@@ -119,6 +119,7 @@ module hem_cmd_outcome
     alloc_o         = 1'b0;
     class_o         = leaf_class;
     write_node_o    = 1'b0;
+    edit_tree_o     = 1'b0;
     write_root_o    = 1'b0;
     root_valid_o    = 1'b0;
     write_default_o = 1'b0;
@@ -178,15 +179,13 @@ module hem_cmd_outcome
         status_o = ST_UNSUPPORTED;
       end else if (remove_i && !edit_found_i) begin
         status_o = ST_NOT_FOUND;
+      end else if (!remove_i && !edit_found_i && tree_full_i) begin
+        status_o = ST_TREE_FULL;
       end else if (!leaf_shared || inner_touch_i) begin
         status_o = ST_UNSUPPORTED;
       end else if (!remove_i) begin
-        if (edit_found_i || room_ok) begin
-          write_node_o = 1'b1;
-          delta_o      = !edit_found_i;
-        end else begin
-          status_o = ST_UNSUPPORTED;
-        end
+        edit_tree_o = 1'b1;
+        delta_o     = !edit_found_i;
       end else if (bound_valid_i && !edit_bound_found_i) begin
         // A route without its boundary: leave the damaged leaf alone.
         status_o = ST_UNSUPPORTED;
@@ -195,8 +194,8 @@ module hem_cmd_outcome
         free_o       = 1'b1;
         delta_o      = 1'b1;
       end else if (fill_ok) begin
-        write_node_o = 1'b1;
-        delta_o      = 1'b1;
+        edit_tree_o = 1'b1;
+        delta_o     = 1'b1;
       end else begin
         status_o = ST_UNSUPPORTED;
       end
@@ -213,15 +212,15 @@ module hem_cmd_outcome
 `ifndef SYNTHESIS
   logic any_write;
 
-  assign any_write = write_node_o || write_root_o || write_default_o || write_ovf_o || free_o ||
-      delta_o || alloc_o;
+  assign any_write = write_node_o || edit_tree_o || write_root_o || write_default_o ||
+      write_ovf_o || free_o || delta_o || alloc_o;
 
   assert property (@(posedge clk) disable iff (!rst_n) status_o != ST_SUCCESS |-> !any_write)
   else $error("hem_cmd_outcome: writes decided for a refused command");
 
   // Node, default and overflow writes share the first operation of the wave.
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
-      {write_node_o, write_default_o, write_ovf_o}
+      {write_node_o, edit_tree_o, write_default_o, write_ovf_o}
   ))
   else $error("hem_cmd_outcome: two writes decided for one wave operation");
 

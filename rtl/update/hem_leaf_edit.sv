@@ -23,12 +23,13 @@ module hem_leaf_edit
     output logic                         bound_addr_found_o,
     output hem_value_t                   bound_value_o,
     output logic       [      COUNT_W:0] new_count_o,
-    output hem_entry_t [MAX_ENTRIES-1:0] entries_o,
-    output logic       [MAX_ENTRIES-1:0] start_slot_o,
-    output logic       [MAX_ENTRIES-1:0] bound_slot_o
+    output hem_entry_t [MAX_ENTRIES+1:0] entries_o,  // two beyond a full node before a split
+    output logic       [MAX_ENTRIES+1:0] start_slot_o,
+    output logic       [MAX_ENTRIES+1:0] bound_slot_o
 );
 
   localparam int unsigned N = MAX_ENTRIES;
+  localparam int unsigned OUT = MAX_ENTRIES + 2;
   localparam int unsigned POS_W = COUNT_W + 1;
 
   typedef logic [POS_W-1:0] pos_t;
@@ -218,7 +219,7 @@ module hem_leaf_edit
 
   always_ff @(posedge clk) begin
     if (select_valid_q) begin
-      for (int unsigned j = 0; j < N; j++) begin
+      for (int unsigned j = 0; j < OUT; j++) begin
         logic       [NUM_OFFSETS-1:0] offset_pick;
         logic                         start_slot;
         logic                         bound_slot;

@@ -1,15 +1,18 @@
-// Capture of one lane's probe path: root, default, leaf word and internal-node checks.
+// Capture of one lane's probe path: node word, pointer and child index at every level.
 module hem_path_capture
   import hem_pkg::*;
 #(
     parameter hem_cfg_t CFG = HEM_CFG_FULL,
-    parameter bit KEEP_NODES = 1'b1  // keep the leaf word and check internal nodes
+    parameter bit RANGE_CHECKS = 1'b1  // check internal nodes against [s, e+1]
 ) (
     input logic clk,
     input logic rst_n,
     input logic clear_i,  // probe wave accepted
     input logic enable_i,  // probe wave in flight
+    input logic [WAVE_ID_W-1:0] wave_i,  // id of the probe wave
     input logic family_i,
+    input logic [ADDR_W-1:0] key_i,  // probe key and code of this lane
+    input logic [CODE_W-1:0] code_i,
     input logic [ADDR_W-1:0] start_addr_i,
     input logic [ADDR_W-1:0] bound_addr_i,
     input logic bound_valid_i,
@@ -18,18 +21,23 @@ module hem_path_capture
     input hem_tap_default_t tap_default_i,
     input hem_tap_node_t [1:0][MAX_STAGES-1:0] tap_node_i,
     input hem_probe_rsp_t probe_rsp_i,
+    input logic store_i,  // overwrite one buffered node
+    input logic [STAGE_W-1:0] store_stage_i,
+    input hem_node_t store_node_i,
     output logic root_seen_o,
     output hem_root_t root_o,
     output logic default_seen_o,
     output hem_default_t default_o,
-    output logic leaf_seen_o,
     output logic leaf_tap_o,  // leaf word on the tap now
     output hem_node_t leaf_tap_node_o,
-    output logic [PTR_W-1:0] leaf_ptr_o,
-    output hem_node_t leaf_o,
-    output logic inner_busy_o,
-    output logic inner_touch_o,  // entry address in [s, e+1]
-    output logic inner_match_o,  // entry {s, L}
+    output logic [MAX_STAGES-1:0] seen_o,
+    output hem_node_t [MAX_STAGES-1:0] node_o,
+    output logic [MAX_STAGES-1:0][PTR_W-1:0] ptr_o,
+    output logic [MAX_STAGES-1:0][COUNT_W:0] index_o,  // child taken, entries not above the key
+    output logic [MAX_STAGES-1:0] match_o,  // node holds the probe's {key, code}
+    output logic busy_o,  // last index still being computed
+    output logic inner_touch_o,  // internal entry address in [s, e+1]
+    output logic inner_match_o,  // internal entry {s, L}
     output logic rsp_seen_o,
     output hem_probe_rsp_t rsp_o
 );
@@ -39,30 +47,37 @@ module hem_path_capture
   // TAP SELECT
   // One probe reads one node per stage, three cycles apart, so at most one
   // tap of the lane is valid in a cycle.
-  logic                           inner_tap;
-  logic                           leaf_tap;
-  hem_tap_node_t                  inner_word;
-  hem_tap_node_t                  leaf_word;
-  logic          [MAX_STAGES-1:0] tap_valid;
+  logic          [MAX_STAGES-1:0] tap_hit;
+  logic                           any_tap;
+  logic          [   STAGE_W-1:0] tap_stage;
+  hem_tap_node_t                  tap_word;
 
   always_comb begin
-    inner_tap  = 1'b0;
-    inner_word = '0;
-    tap_valid  = '0;
-    for (int unsigned stage = 0; stage < LEAF_STAGE; stage++) begin
-      tap_valid[stage] = tap_node_i[family_i][stage].valid;
-      if (enable_i && tap_valid[stage]) begin
-        inner_tap = 1'b1;
-        inner_word |= tap_node_i[family_i][stage];
+    tap_hit   = '0;
+    any_tap   = 1'b0;
+    tap_stage = '0;
+    tap_word  = '0;
+    for (int unsigned stage = 0; stage < CFG.stages; stage++) begin
+      tap_hit[stage] = enable_i && tap_node_i[family_i][stage].valid &&
+          tap_node_i[family_i][stage].wave == wave_i;
+      if (tap_hit[stage]) begin
+        any_tap = 1'b1;
+        tap_stage = STAGE_W'(stage);
+        tap_word |= tap_node_i[family_i][stage];
       end
     end
-    tap_valid[LEAF_STAGE] = tap_node_i[family_i][LEAF_STAGE].valid;
-    leaf_tap = enable_i && tap_valid[LEAF_STAGE];
-    leaf_word = tap_node_i[family_i][LEAF_STAGE];
   end
 
-  assign leaf_tap_o      = leaf_tap;
-  assign leaf_tap_node_o = leaf_word.node;
+  assign leaf_tap_o      = tap_hit[LEAF_STAGE];
+  assign leaf_tap_node_o = tap_node_i[family_i][LEAF_STAGE].node;
+
+  logic root_hit;
+  logic default_hit;
+  logic rsp_hit;
+
+  assign root_hit    = enable_i && tap_root_i.valid && tap_root_i.wave == wave_i;
+  assign default_hit = enable_i && tap_default_i.valid && tap_default_i.wave == wave_i;
+  assign rsp_hit     = enable_i && probe_rsp_i.valid && probe_rsp_i.wave == wave_i;
 
   // ROOT, DEFAULT AND RESPONSE
   always_ff @(posedge clk or negedge rst_n) begin
@@ -70,142 +85,172 @@ module hem_path_capture
       root_seen_o    <= 1'b0;
       default_seen_o <= 1'b0;
       rsp_seen_o     <= 1'b0;
-      leaf_seen_o    <= 1'b0;
+      seen_o         <= '0;
     end else if (clear_i) begin
       root_seen_o    <= 1'b0;
       default_seen_o <= 1'b0;
       rsp_seen_o     <= 1'b0;
-      leaf_seen_o    <= 1'b0;
+      seen_o         <= '0;
     end else begin
-      if (enable_i && tap_root_i.valid) begin
+      if (root_hit) begin
         root_seen_o <= 1'b1;
       end
-      if (enable_i && tap_default_i.valid) begin
+      if (default_hit) begin
         default_seen_o <= 1'b1;
       end
-      if (enable_i && probe_rsp_i.valid) begin
+      if (rsp_hit) begin
         rsp_seen_o <= 1'b1;
       end
-      if (leaf_tap) begin
-        leaf_seen_o <= 1'b1;
-      end
+      seen_o <= seen_o | tap_hit;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (enable_i && tap_root_i.valid) begin
+    if (root_hit) begin
       root_o <= tap_root_i.root;
     end
-    if (enable_i && tap_default_i.valid) begin
+    if (default_hit) begin
       default_o <= tap_default_i.dflt;
     end
-    if (enable_i && probe_rsp_i.valid) begin
+    if (rsp_hit) begin
       rsp_o <= probe_rsp_i;
-    end
-    if (leaf_tap) begin
-      leaf_ptr_o <= leaf_word.ptr;
     end
   end
 
-  if (KEEP_NODES) begin : g_nodes
-    // LEAF WORD
-    // The count is cleared with the wave so that an empty tree edits an
-    // empty leaf.
-    logic       [    COUNT_W-1:0] leaf_count_q;
-    hem_entry_t [MAX_ENTRIES-1:0] leaf_entries_q;
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        leaf_count_q <= '0;
-      end else if (clear_i) begin
-        leaf_count_q <= '0;
-      end else if (leaf_tap) begin
-        leaf_count_q <= leaf_word.node.count;
+  // PATH BUFFER
+  // The engine reuses the buffer for the nodes it builds once the path has
+  // been judged.
+  always_ff @(posedge clk) begin
+    for (int unsigned stage = 0; stage < MAX_STAGES; stage++) begin
+      if (tap_hit[stage]) begin
+        node_o[stage] <= tap_word.node;
+        ptr_o[stage]  <= tap_word.ptr;
+      end else if (store_i && store_stage_i == STAGE_W'(stage)) begin
+        node_o[stage] <= store_node_i;
       end
     end
+  end
 
-    always_ff @(posedge clk) begin
-      if (leaf_tap) begin
-        leaf_entries_q <= leaf_word.node.entries;
-      end
+  // CHILD INDEX
+  // The rank is taken one cycle after the tap from a copy of the word, so the
+  // compare has a cycle of its own, as in a level stage.
+  logic                         rank_valid_q;
+  logic       [  STAGE_W-1:0]   rank_stage_q;
+  logic       [  COUNT_W-1:0]   rank_count_q;
+  hem_entry_t [MAX_ENTRIES-1:0] rank_entries_q;
+  logic       [MAX_ENTRIES-1:0] not_above;
+  logic       [MAX_ENTRIES-1:0] equal;
+  logic       [MAX_ENTRIES-1:0] used;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rank_valid_q <= 1'b0;
+    end else begin
+      rank_valid_q <= any_tap && !clear_i;
     end
+  end
 
-    // Leaves carry no children, so none are kept.
-    assign leaf_o = '{count: leaf_count_q, entries: leaf_entries_q, children: '0};
-
-    // INTERNAL NODE CHECKS
-    logic                         inner_valid_q;
-    logic       [    COUNT_W-1:0] inner_count_q;
-    hem_entry_t [MAX_ENTRIES-1:0] inner_entries_q;
-    logic       [MAX_ENTRIES-1:0] touch;
-    logic       [MAX_ENTRIES-1:0] match;
-
-    always_ff @(posedge clk) begin
-      if (inner_tap) begin
-        inner_count_q   <= inner_word.node.count;
-        inner_entries_q <= inner_word.node.entries;
-      end
+  always_ff @(posedge clk) begin
+    if (any_tap) begin
+      rank_stage_q   <= tap_stage;
+      rank_count_q   <= tap_word.node.count;
+      rank_entries_q <= tap_word.node.entries;
     end
+  end
 
-    always_comb begin
-      for (int unsigned i = 0; i < MAX_ENTRIES; i++) begin
-        logic              used;
-        logic [ADDR_W-1:0] addr;
-        addr     = inner_entries_q[i].addr;
-        used     = COUNT_W'(i) < inner_count_q;
-        touch[i] = used && addr >= start_addr_i && (!bound_valid_i || addr <= bound_addr_i);
-        match[i] = used && addr == start_addr_i && inner_entries_q[i].code == len_i;
-      end
+  always_comb begin
+    for (int unsigned i = 0; i < MAX_ENTRIES; i++) begin
+      used[i] = COUNT_W'(i) < rank_count_q;
+      not_above[i] = used[i] && {rank_entries_q[i].addr, rank_entries_q[i].code} <= {key_i, code_i};
+      equal[i] = used[i] && {rank_entries_q[i].addr, rank_entries_q[i].code} == {key_i, code_i};
     end
+  end
 
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        inner_valid_q <= 1'b0;
-        inner_touch_o <= 1'b0;
-        inner_match_o <= 1'b0;
-      end else if (clear_i) begin
-        inner_valid_q <= 1'b0;
-        inner_touch_o <= 1'b0;
-        inner_match_o <= 1'b0;
-      end else begin
-        inner_valid_q <= inner_tap;
-        if (inner_valid_q) begin
-          inner_touch_o <= inner_touch_o || |touch;
-          inner_match_o <= inner_match_o || |match;
+  function automatic logic [COUNT_W:0] ones(logic [MAX_ENTRIES-1:0] bits);
+    logic [COUNT_W:0] sum;
+    sum = '0;
+    for (int unsigned i = 0; i < MAX_ENTRIES; i++) begin
+      sum = sum + (COUNT_W + 1)'(bits[i]);
+    end
+    return sum;
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (rank_valid_q) begin
+      for (int unsigned stage = 0; stage < MAX_STAGES; stage++) begin
+        if (rank_stage_q == STAGE_W'(stage)) begin
+          index_o[stage] <= ones(not_above);
+          match_o[stage] <= |equal;
         end
       end
     end
+  end
 
-    assign inner_busy_o = inner_valid_q;
-  end else begin : g_no_nodes
+  assign busy_o = rank_valid_q;
+
+  // INTERNAL NODE CHECKS
+  if (RANGE_CHECKS) begin : g_checks
+    logic [MAX_ENTRIES-1:0] touch;
+    logic [MAX_ENTRIES-1:0] match;
+    logic                   inner;
+
+    assign inner = 32'(rank_stage_q) != LEAF_STAGE;
+
+    always_comb begin
+      for (int unsigned i = 0; i < MAX_ENTRIES; i++) begin
+        logic [ADDR_W-1:0] addr;
+        addr     = rank_entries_q[i].addr;
+        touch[i] = used[i] && addr >= start_addr_i && (!bound_valid_i || addr <= bound_addr_i);
+        match[i] = used[i] && addr == start_addr_i && rank_entries_q[i].code == len_i;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        inner_touch_o <= 1'b0;
+        inner_match_o <= 1'b0;
+      end else if (clear_i) begin
+        inner_touch_o <= 1'b0;
+        inner_match_o <= 1'b0;
+      end else if (rank_valid_q && inner) begin
+        inner_touch_o <= inner_touch_o || |touch;
+        inner_match_o <= inner_match_o || |match;
+      end
+    end
+  end else begin : g_no_checks
     logic unused_checks;
 
-    assign leaf_o = '0;
-    assign inner_busy_o = 1'b0;
     assign inner_touch_o = 1'b0;
     assign inner_match_o = 1'b0;
-    assign unused_checks = ^{inner_tap, inner_word, start_addr_i, bound_addr_i, bound_valid_i, len_i};
+    assign unused_checks = ^{start_addr_i, bound_addr_i, bound_valid_i, len_i};
   end
 
   logic unused_tap;
-  assign unused_tap = ^{leaf_word.valid, leaf_word.wave, leaf_word.ecc, tap_root_i.wave,
-                        tap_root_i.ecc, tap_default_i.wave, tap_default_i.ecc};
+  assign unused_tap = ^{tap_word.valid, tap_word.wave, tap_word.ecc, tap_root_i.ecc,
+                        tap_default_i.ecc};
 
   // ASSERTIONS
   // Lint reads the reset in disable iff as a synchronous use of rst_n.
   // verilator lint_off SYNCASYNCNET
 `ifndef SYNTHESIS
-  assert property (@(posedge clk) disable iff (!rst_n) enable_i |-> $onehot0(tap_valid))
-  else $error("hem_path_capture: two node taps of one lane in a cycle");
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(tap_hit))
+  else $error("hem_path_capture: two node taps of one probe in a cycle");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      leaf_tap |-> leaf_word.node.count <= COUNT_W'(max_entries(
+      tap_hit[LEAF_STAGE] |-> tap_word.node.count <= COUNT_W'(max_entries(
       CFG, family_i
   )))
-  else $error("hem_path_capture: leaf count %0d above the family's maximum", leaf_word.node.count);
+  else $error("hem_path_capture: leaf count %0d above the family's maximum", tap_word.node.count);
 
-  assert property (@(posedge clk) disable iff (!rst_n) leaf_tap |-> !leaf_seen_o)
-  else $error("hem_path_capture: second leaf tap in one probe wave");
+  assert property (@(posedge clk) disable iff (!rst_n) (tap_hit & seen_o) == '0)
+  else $error("hem_path_capture: second tap of one stage in a probe wave");
+
+  assert property (@(posedge clk) disable iff (!rst_n) rank_valid_q |-> $onehot0(equal))
+  else $error("hem_path_capture: duplicate {addr, code} in a node");
+
+  assert property (@(posedge clk) disable iff (!rst_n) store_i |-> !enable_i)
+  else $error("hem_path_capture: buffer overwritten while the probe is in flight");
 `endif
+  // verilator lint_on SYNCASYNCNET
 
 endmodule

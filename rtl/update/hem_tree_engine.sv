@@ -1,4 +1,4 @@
-// Tree update engine: probes, admission, node edits and completions.
+// Tree update engine: probes, admission, node edits, splits and completions.
 module hem_tree_engine
   import hem_pkg::*;
 #(
@@ -7,7 +7,7 @@ module hem_tree_engine
 ) (
     input  logic                                                  clk,
     input  logic                                                  rst_n,
-    input  logic               [ SLOT_W-1:0]                      slot_i,
+    input  logic               [   SLOT_W-1:0]                    slot_i,
     input  logic                                                  grant_valid_i,
     output logic                                                  grant_ready_o,
     input  hem_grant_t                                            grant_i,
@@ -26,21 +26,28 @@ module hem_tree_engine
     input  hem_adm_rsp_t                                          adm_rsp_i,
     output logic                                                  adm_release_o,
     output logic                                                  pop_valid_o,
-    output logic               [CLASS_W-1:0]                      pop_class_o,
+    output logic               [  CLASS_W-1:0]                    pop_class_o,
     input  logic                                                  pop_done_i,
-    input  logic               [  PTR_W-1:0]                      pop_ptr_i,
+    input  logic               [    PTR_W-1:0]                    pop_ptr_i,
     output logic                                                  free_valid_o,
+    input  logic                                                  free_ready_i,
     output hem_free_t                                             free_o,
     output logic                                                  wave_valid_o,
     input  logic                                                  wave_ready_i,
     output hem_wave_t                                             wave_o,
+    input  logic               [WAVE_ID_W-1:0]                    wave_id_i,
     input  logic                                                  wave_done_i,
-    input  hem_tap_root_t      [        1:0]                      tap_root_i,
-    input  hem_tap_default_t   [        1:0]                      tap_default_i,
-    input  hem_tap_node_t      [        1:0][1:0][MAX_STAGES-1:0] tap_node_i,
-    input  hem_probe_rsp_t     [        1:0]                      probe_rsp_i,
+    input  logic               [WAVE_ID_W-1:0]                    wave_done_id_i,
+    input  hem_tap_root_t      [          1:0]                    tap_root_i,
+    input  hem_tap_default_t   [          1:0]                    tap_default_i,
+    input  hem_tap_node_t      [          1:0][1:0][MAX_STAGES-1:0] tap_node_i,
+    input  hem_probe_rsp_t     [          1:0]                    probe_rsp_i,
     input  hem_ovf_probe_rsp_t                                    ovf_probe_rsp_i
 );
+
+  localparam int unsigned LEAF_STAGE = CFG.stages - 1;
+  localparam int unsigned MAX_WAVES = 3;  // waves of the engine in flight
+  localparam int unsigned FLIGHT_W = 2;
 
   typedef enum logic [3:0] {
     S_IDLE       = 4'd0,
@@ -48,13 +55,16 @@ module hem_tree_engine
     S_PREP       = 4'd2,
     S_PROBE      = 4'd3,
     S_PROBE_WAIT = 4'd4,
-    S_DECIDE     = 4'd5,
-    S_ADMIT      = 4'd6,
-    S_POP        = 4'd7,
-    S_WRITE      = 4'd8,
-    S_WRITE_WAIT = 4'd9,
-    S_CPL        = 4'd10,
-    S_STEP       = 4'd11
+    S_PLAN       = 4'd5,
+    S_DECIDE     = 4'd6,
+    S_ADMIT      = 4'd7,
+    S_POP        = 4'd8,
+    S_BUILD      = 4'd9,
+    S_WRITE      = 4'd10,
+    S_DRAIN      = 4'd11,
+    S_FREE       = 4'd12,
+    S_CPL        = 4'd13,
+    S_STEP       = 4'd14
   } state_e;
 
   typedef enum logic [1:0] {
@@ -146,69 +156,111 @@ module hem_tree_engine
 
   assign part_query_o = '{valid: query_pending_q, vrf: cmd_q.vrf, partition: '0};
 
-  // WAVE HANDSHAKE
-  logic wave_accept;
-  logic probe_accept;
-  logic probe_live_q;
-  logic wave_busy_q;
+  // WAVES IN FLIGHT
+  // Waves leave in the order they were taken, so a done names the oldest of
+  // ours or a wave of another source.
+  logic                                      wave_accept;
+  logic                                      wave_retire;
+  logic [ FLIGHT_W-1:0]                      flight_q;
+  logic [MAX_WAVES-1:0][WAVE_ID_W-1:0]       flight_id_q;
 
-  assign wave_accept  = wave_valid_o && wave_ready_i;
+  assign wave_accept = wave_valid_o && wave_ready_i;
+  assign wave_retire = wave_done_i && flight_q != '0 && wave_done_id_i == flight_id_q[0];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flight_q <= '0;
+    end else begin
+      flight_q <= flight_q + FLIGHT_W'(wave_accept) - FLIGHT_W'(wave_retire);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned i = 0; i < MAX_WAVES; i++) begin
+      logic [WAVE_ID_W-1:0] id;
+      id = (wave_retire && i + 1 < MAX_WAVES) ? flight_id_q[i+1] : flight_id_q[i];
+      if (wave_accept && FLIGHT_W'(i) == flight_q - FLIGHT_W'(wave_retire)) begin
+        id = wave_id_i;
+      end
+      flight_id_q[i] <= id;
+    end
+  end
+
+  // PROBE WAVE
+  logic                 probe_accept;
+  logic                 probe_live_q;
+  logic                 probe_done;
+  logic [WAVE_ID_W-1:0] probe_id_q;
+
   assign probe_accept = wave_accept && state_q == S_PROBE;
+  assign probe_done   = probe_live_q && wave_done_i && wave_done_id_i == probe_id_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       probe_live_q <= 1'b0;
-      wave_busy_q  <= 1'b0;
-    end else begin
-      if (probe_accept) begin
-        probe_live_q <= 1'b1;
-      end else if (wave_done_i) begin
-        probe_live_q <= 1'b0;
-      end
-      if (wave_accept) begin
-        wave_busy_q <= 1'b1;
-      end else if (wave_done_i) begin
-        wave_busy_q <= 1'b0;
-      end
+    end else if (probe_accept) begin
+      probe_live_q <= 1'b1;
+    end else if (probe_done) begin
+      probe_live_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (probe_accept) begin
+      probe_id_q <= wave_id_i;
     end
   end
 
   // PATH CAPTURE
-  // Taps of the wave's last cycle are still taken, since wave_done_i may
-  // coincide with the last tap.
-  logic                            capture_enable;
-  logic           [1:0]            root_seen;
-  hem_root_t      [1:0]            root;
-  logic           [1:0]            default_seen;
-  hem_default_t   [1:0]            dflt;
-  logic           [1:0]            leaf_seen;
-  logic           [1:0]            leaf_tap;
-  hem_node_t      [1:0]            leaf_tap_node;
-  logic           [1:0][PTR_W-1:0] leaf_ptr;
-  hem_node_t      [1:0]            leaf;
-  logic           [1:0]            inner_busy;
-  logic           [1:0]            inner_touch;
-  logic           [1:0]            inner_match;
-  logic           [1:0]            rsp_seen;
-  hem_probe_rsp_t [1:0]            rsp;
+  // Lane 0 follows {s, L} and lane 1 the boundary {e+1, 0}. Taps of the
+  // wave's last cycle are still taken, since its done may coincide with the
+  // last tap.
+  logic           [1:0]                                root_seen;
+  hem_root_t      [1:0]                                root;
+  logic           [1:0]                                default_seen;
+  hem_default_t   [1:0]                                dflt;
+  logic           [1:0]                                leaf_tap;
+  hem_node_t      [1:0]                                leaf_tap_node;
+  logic           [1:0][MAX_STAGES-1:0]                path_seen;
+  hem_node_t      [1:0][MAX_STAGES-1:0]                path_node;
+  logic           [1:0][MAX_STAGES-1:0][  PTR_W-1:0]   path_ptr;
+  logic           [1:0][MAX_STAGES-1:0][  COUNT_W:0]   path_index;
+  logic           [1:0][MAX_STAGES-1:0]                path_match;
+  logic           [1:0]                                path_busy;
+  logic           [1:0]                                inner_touch;
+  logic           [1:0]                                inner_match;
+  logic           [1:0]                                rsp_seen;
+  hem_probe_rsp_t [1:0]                                rsp;
+  logic           [1:0][ ADDR_W-1:0]                   probe_key;
+  logic           [1:0][ CODE_W-1:0]                   probe_code;
+  logic           [1:0]                                store;
+  logic           [1:0][STAGE_W-1:0]                   store_stage;
+  hem_node_t      [1:0]                                store_node;
 
-  assign capture_enable = probe_live_q;
+  assign probe_key[0]  = start_q;
+  assign probe_code[0] = len_q;
+  assign probe_key[1]  = bound_valid_q ? bound_q : start_q;
+  assign probe_code[1] = bound_valid_q ? '0 : len_q;
 
-  // Lane 1 only confirms the leaf and returns the predecessor of e+1.
+  // Lane 1 serves the plan and the boundary value only.
   logic unused_lane1;
   assign unused_lane1 = ^{root_seen[1], root[1], default_seen[1], dflt[1], leaf_tap[1],
-                          leaf_tap_node[1], leaf[1], inner_busy[1], inner_touch[1], inner_match[1]};
+                          leaf_tap_node[1], inner_touch[1], inner_match[1], path_index[1],
+                          path_match[0]};
 
   for (genvar lane = 0; lane < 2; lane++) begin : g_capture
     hem_path_capture #(
-        .CFG       (CFG),
-        .KEEP_NODES(lane == 0)
+        .CFG         (CFG),
+        .RANGE_CHECKS(lane == 0)
     ) u_capture (
         .clk            (clk),
         .rst_n          (rst_n),
         .clear_i        (probe_accept),
-        .enable_i       (capture_enable),
+        .enable_i       (probe_live_q),
+        .wave_i         (probe_id_q),
         .family_i       (cmd_q.family),
+        .key_i          (probe_key[lane]),
+        .code_i         (probe_code[lane]),
         .start_addr_i   (start_q),
         .bound_addr_i   (bound_q),
         .bound_valid_i  (bound_valid_q),
@@ -217,16 +269,21 @@ module hem_tree_engine
         .tap_default_i  (tap_default_i[lane]),
         .tap_node_i     (tap_node_i[lane]),
         .probe_rsp_i    (probe_rsp_i[lane]),
+        .store_i        (store[lane]),
+        .store_stage_i  (store_stage[lane]),
+        .store_node_i   (store_node[lane]),
         .root_seen_o    (root_seen[lane]),
         .root_o         (root[lane]),
         .default_seen_o (default_seen[lane]),
         .default_o      (dflt[lane]),
-        .leaf_seen_o    (leaf_seen[lane]),
         .leaf_tap_o     (leaf_tap[lane]),
         .leaf_tap_node_o(leaf_tap_node[lane]),
-        .leaf_ptr_o     (leaf_ptr[lane]),
-        .leaf_o         (leaf[lane]),
-        .inner_busy_o   (inner_busy[lane]),
+        .seen_o         (path_seen[lane]),
+        .node_o         (path_node[lane]),
+        .ptr_o          (path_ptr[lane]),
+        .index_o        (path_index[lane]),
+        .match_o        (path_match[lane]),
+        .busy_o         (path_busy[lane]),
         .inner_touch_o  (inner_touch[lane]),
         .inner_match_o  (inner_match[lane]),
         .rsp_seen_o     (rsp_seen[lane]),
@@ -236,19 +293,22 @@ module hem_tree_engine
 
   logic               ovf_seen_q;
   hem_ovf_probe_rsp_t ovf_rsp_q;
+  logic               ovf_hit;
+
+  assign ovf_hit = probe_live_q && ovf_probe_rsp_i.valid && ovf_probe_rsp_i.wave == probe_id_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ovf_seen_q <= 1'b0;
     end else if (probe_accept) begin
       ovf_seen_q <= 1'b0;
-    end else if (capture_enable && ovf_probe_rsp_i.valid) begin
+    end else if (ovf_hit) begin
       ovf_seen_q <= 1'b1;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (capture_enable && ovf_probe_rsp_i.valid) begin
+    if (ovf_hit) begin
       ovf_rsp_q <= ovf_probe_rsp_i;
     end
   end
@@ -263,6 +323,7 @@ module hem_tree_engine
   // leaf once the wave is done.
   logic                         edit_start;
   hem_node_t                    edit_node;
+  hem_node_t                    edit_held;
   logic                         edit_started_q;
   logic                         edit_done;
   logic                         edit_found;
@@ -273,13 +334,14 @@ module hem_tree_engine
   logic                         edit_bound_addr_found;
   hem_value_t                   edit_bound_value;
   logic       [      COUNT_W:0] edit_count;
-  hem_entry_t [MAX_ENTRIES-1:0] edit_entries;
-  logic       [MAX_ENTRIES-1:0] edit_start_slot;
-  logic       [MAX_ENTRIES-1:0] edit_bound_slot;
+  hem_entry_t [MAX_ENTRIES+1:0] edit_entries;
+  logic       [MAX_ENTRIES+1:0] edit_start_slot;
+  logic       [MAX_ENTRIES+1:0] edit_bound_slot;
 
   assign edit_start = kind == KIND_TREE && !edit_started_q &&
-      (leaf_tap[0] || (state_q == S_DECIDE && !leaf_seen[0]));
+      (leaf_tap[0] || (state_q == S_PLAN && !path_seen[0][LEAF_STAGE]));
   assign edit_node = leaf_tap[0] ? leaf_tap_node[0] : '0;
+  assign edit_held = path_seen[0][LEAF_STAGE] ? path_node[0][LEAF_STAGE] : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -297,7 +359,7 @@ module hem_tree_engine
       .clear_i           (probe_accept),
       .start_i           (edit_start),
       .node_i            (edit_node),
-      .held_node_i       (leaf[0]),
+      .held_node_i       (edit_held),
       .remove_i          (remove_q),
       .start_addr_i      (start_q),
       .bound_addr_i      (bound_q),
@@ -318,24 +380,66 @@ module hem_tree_engine
       .bound_slot_o      (edit_bound_slot)
   );
 
-  // OUTCOME
-  logic                      decide_ready;
-  hem_status_e               decide_status;
-  logic                      decide_alloc;
-  logic        [CLASS_W-1:0] decide_class;
-  logic                      decide_node;
-  logic                      decide_root;
-  logic                      decide_root_valid;
-  logic                      decide_default;
-  logic                      decide_ovf;
-  logic                      decide_free;
-  logic        [CLASS_W-1:0] decide_free_class;
-  logic        [  PTR_W-1:0] decide_free_ptr;
-  logic                      decide_delta;
-  hem_node_t                 new_leaf;
+  // SPLIT PLAN
+  logic                              plan_ready;
+  logic                              plan_start;
+  logic                              plan_valid;
+  logic                              leaf_shared;
+  logic        [    MAX_STAGES-1:0] plan_split;
+  logic        [    MAX_STAGES-1:0] plan_bound_split;
+  logic                              plan_root_split;
+  logic                              plan_tree_full;
+  logic                              plan_alloc;
+  logic        [NUM_CLASSES-1:0][2:0] plan_count;
+  logic        [NUM_CLASSES-1:0][2:0] plan_shadow;
 
-  assign decide_ready = map_done_q &&
-      (kind != KIND_TREE || (edit_started_q && edit_done && !inner_busy[0]));
+  assign plan_ready = map_done_q && (kind != KIND_TREE ||
+      (edit_started_q && edit_done && path_busy == '0));
+  assign plan_start = state_q == S_PLAN && plan_ready;
+  assign leaf_shared = path_seen[0][LEAF_STAGE] && path_seen[1][LEAF_STAGE] &&
+      path_ptr[0][LEAF_STAGE] == path_ptr[1][LEAF_STAGE];
+
+  hem_split_plan #(
+      .CFG(CFG)
+  ) u_split_plan (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .start_i      (plan_start),
+      .tree_i       (kind == KIND_TREE && root_seen[0] && root[0].valid),
+      .family_i     (cmd_q.family),
+      .root_stage_i (root[0].stage),
+      .same_leaf_i  (leaf_shared || !bound_valid_q),
+      .leaf_count_i (edit_count),
+      .add_start_i  (!remove_q && !edit_found),
+      .add_bound_i  (!remove_q && bound_valid_q && (path_match[1] & path_seen[1]) == '0),
+      .node_i       (path_node),
+      .ptr_i        (path_ptr),
+      .valid_o      (plan_valid),
+      .split_o      (plan_split),
+      .bound_split_o(plan_bound_split),
+      .root_split_o (plan_root_split),
+      .tree_full_o  (plan_tree_full),
+      .alloc_o      (plan_alloc),
+      .count_o      (plan_count),
+      .shadow_o     (plan_shadow)
+  );
+
+  // OUTCOME
+  hem_status_e                              decide_status;
+  logic                                     decide_alloc;
+  logic        [      CLASS_W-1:0]          decide_class;
+  logic                                     decide_node;
+  logic                                     decide_edit;
+  logic                                     decide_root;
+  logic                                     decide_root_valid;
+  logic                                     decide_default;
+  logic                                     decide_ovf;
+  logic                                     decide_free;
+  logic        [      CLASS_W-1:0]          decide_free_class;
+  logic        [        PTR_W-1:0]          decide_free_ptr;
+  logic                                     decide_delta;
+  logic        [        COUNT_W:0]          new_count;
+  hem_entry_t  [    MAX_ENTRIES+1:0]        new_entries;
 
   hem_cmd_outcome #(
       .CFG(CFG)
@@ -357,8 +461,8 @@ module hem_tree_engine
       .tree_root_stage_i      (root[0].stage),
       .default_seen_i         (default_seen[0]),
       .default_present_i      (dflt[0].valid),
-      .leaf_seen_i            (leaf_seen),
-      .leaf_ptr_i             (leaf_ptr),
+      .leaf_seen_i            ({path_seen[1][LEAF_STAGE], path_seen[0][LEAF_STAGE]}),
+      .leaf_ptr_i             ({path_ptr[1][LEAF_STAGE], path_ptr[0][LEAF_STAGE]}),
       .inner_touch_i          (inner_touch[0]),
       .inner_match_i          (inner_match[0]),
       .rsp_seen_i             (rsp_seen),
@@ -377,10 +481,12 @@ module hem_tree_engine
       .edit_entries_i         (edit_entries),
       .edit_start_slot_i      (edit_start_slot),
       .edit_bound_slot_i      (edit_bound_slot),
+      .tree_full_i            (plan_tree_full),
       .status_o               (decide_status),
       .alloc_o                (decide_alloc),
       .class_o                (decide_class),
       .write_node_o           (decide_node),
+      .edit_tree_o            (decide_edit),
       .write_root_o           (decide_root),
       .root_valid_o           (decide_root_valid),
       .write_default_o        (decide_default),
@@ -389,13 +495,30 @@ module hem_tree_engine
       .free_class_o           (decide_free_class),
       .free_ptr_o             (decide_free_ptr),
       .delta_o                (decide_delta),
-      .new_leaf_o             (new_leaf)
+      .new_count_o            (new_count),
+      .new_entries_o          (new_entries)
   );
 
-  // WRITE SET
+  hem_node_t new_leaf;
+
+  always_comb begin
+    new_leaf.count    = new_count[COUNT_W-1:0];
+    new_leaf.children = '0;
+    for (int unsigned j = 0; j < MAX_ENTRIES; j++) begin
+      new_leaf.entries[j] = new_entries[j];
+    end
+  end
+
+  logic needs_words;
+
+  assign needs_words = decide_alloc || (decide_edit && plan_alloc);
+
+  // DECISION
   hem_status_e                 status_q;
   logic        [  CLASS_W-1:0] alloc_class_q;
+  logic                        alloc_one_q;
   logic                        write_node_q;
+  logic                        edit_tree_q;
   logic                        write_root_q;
   logic                        root_valid_q;
   logic                        write_default_q;
@@ -403,31 +526,34 @@ module hem_tree_engine
   logic        [    PTR_W-1:0] node_ptr_q;
   hem_node_t                   node_q;
   logic        [OVF_IDX_W-1:0] ovf_index_q;
-  logic                        free_pending_q;
-  hem_free_t                   free_q;
+  hem_free_t                   free_one_q;
   logic                        delta_q;
-  logic                        release_q;
   logic                        cpl_taken_q;
   logic        [ FRAMES_W-1:0] frames_q;
+  logic        [MAX_STAGES-1:0] split_q;
+  logic                        root_split_q;
+  logic        [NUM_CLASSES-1:0][2:0] count_q;
+  logic        [NUM_CLASSES-1:0][2:0] shadow_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q         <= S_IDLE;
       status_q        <= ST_SUCCESS;
+      alloc_one_q     <= 1'b0;
       write_node_q    <= 1'b0;
+      edit_tree_q     <= 1'b0;
       write_root_q    <= 1'b0;
       root_valid_q    <= 1'b0;
       write_default_q <= 1'b0;
       write_ovf_q     <= 1'b0;
-      free_pending_q  <= 1'b0;
       delta_q         <= 1'b0;
-      release_q       <= 1'b0;
       cpl_taken_q     <= 1'b0;
       frames_q        <= '0;
       alloc_class_q   <= '0;
+      split_q         <= '0;
+      root_split_q    <= 1'b0;
     end else begin
-      state_q   <= state_next;
-      release_q <= state_q == S_POP && pop_done_i;
+      state_q <= state_next;
 
       if (grant_valid_i && grant_ready_o) begin
         frames_q <= FRAMES_W'(slot_i == '0);
@@ -437,13 +563,16 @@ module hem_tree_engine
 
       case (state_q)
         S_IDLE: begin
+          alloc_one_q     <= 1'b0;
           write_node_q    <= 1'b0;
+          edit_tree_q     <= 1'b0;
           write_root_q    <= 1'b0;
           write_default_q <= 1'b0;
           write_ovf_q     <= 1'b0;
-          free_pending_q  <= 1'b0;
           delta_q         <= 1'b0;
           cpl_taken_q     <= 1'b0;
+          split_q         <= '0;
+          root_split_q    <= 1'b0;
         end
 
         S_PREP: begin
@@ -453,26 +582,29 @@ module hem_tree_engine
         end
 
         S_DECIDE: begin
-          if (decide_ready) begin
-            status_q        <= decide_status;
-            alloc_class_q   <= decide_class;
-            write_node_q    <= decide_node;
-            write_root_q    <= decide_root;
-            root_valid_q    <= decide_root_valid;
-            write_default_q <= decide_default;
-            write_ovf_q     <= decide_ovf;
-            free_pending_q  <= decide_free;
-            delta_q         <= decide_delta;
-          end
+          status_q        <= decide_status;
+          alloc_class_q   <= decide_class;
+          alloc_one_q     <= decide_alloc;
+          write_node_q    <= decide_node;
+          edit_tree_q     <= decide_edit;
+          write_root_q    <= decide_root;
+          root_valid_q    <= decide_root_valid;
+          write_default_q <= decide_default;
+          write_ovf_q     <= decide_ovf;
+          delta_q         <= decide_delta;
+          split_q         <= decide_edit ? plan_split : '0;
+          root_split_q    <= decide_edit && plan_root_split;
         end
 
         S_ADMIT: begin
           if (adm_done_i && !adm_rsp_i.ok) begin
-            status_q     <= alloc_class_q == CLASS_W'(CLASS_OVF) ? ST_OVF_FULL : adm_rsp_i.status;
-            write_node_q <= 1'b0;
-            write_root_q <= 1'b0;
-            write_ovf_q  <= 1'b0;
-            delta_q      <= 1'b0;
+            status_q        <= alloc_class_q == CLASS_W'(CLASS_OVF) && !edit_tree_q ?
+                ST_OVF_FULL : adm_rsp_i.status;
+            write_node_q    <= 1'b0;
+            edit_tree_q     <= 1'b0;
+            write_root_q    <= 1'b0;
+            write_ovf_q     <= 1'b0;
+            delta_q         <= 1'b0;
           end
         end
 
@@ -488,17 +620,414 @@ module hem_tree_engine
   end
 
   always_ff @(posedge clk) begin
-    if (state_q == S_DECIDE && decide_ready) begin
+    if (state_q == S_DECIDE) begin
       node_q      <= new_leaf;
-      node_ptr_q  <= leaf_ptr[0];
-      ovf_index_q <= ovf_rsp_q.index;
-      free_q      <= '{partition: part_q, class_id: decide_free_class, ptr: decide_free_ptr};
-    end
-    if (state_q == S_POP && pop_done_i) begin
-      node_ptr_q  <= pop_ptr_i;
-      ovf_index_q <= pop_ptr_i[OVF_IDX_W-1:0];
+      free_one_q  <= '{partition: part_q, class_id: decide_free_class, ptr: decide_free_ptr};
+      count_q     <= plan_count;
+      shadow_q    <= plan_shadow;
     end
   end
+
+  // The boundary pass is planned for admission and tree full only. A command
+  // that needs it is refused before any word is asked for.
+  logic unused_plan;
+  assign unused_plan = ^plan_bound_split;
+
+  // WORD POPS
+  // Pops go one at a time: the single word of a new leaf or overflow entry,
+  // then both halves of every split, then the new root.
+  logic                                  pop_one_q;
+  logic [MAX_STAGES-1:0]                 pop_left_q;
+  logic [MAX_STAGES-1:0]                 pop_right_q;
+  logic                                  pop_root_q;
+  logic                                  pop_busy_q;
+  logic [MAX_STAGES-1:0][PTR_W-1:0]      left_ptr_q;
+  logic [MAX_STAGES-1:0][PTR_W-1:0]      right_ptr_q;
+  logic [   PTR_W-1:0]                   new_root_ptr_q;
+  logic                                  pop_any;
+  logic [ STAGE_W-1:0]                   new_root_stage;
+
+  assign pop_any = pop_one_q || pop_left_q != '0 || pop_right_q != '0 || pop_root_q;
+  assign new_root_stage = root[0].stage - 1'b1;
+
+  // Pick of the next pop, in a fixed order.
+  logic                         pick_one;
+  logic [MAX_STAGES-1:0]        pick_left;
+  logic [MAX_STAGES-1:0]        pick_right;
+  logic                         pick_root;
+  logic [   CLASS_W-1:0]        pick_class;
+
+  always_comb begin
+    logic found;
+    pick_one   = 1'b0;
+    pick_left  = '0;
+    pick_right = '0;
+    pick_root  = 1'b0;
+    pick_class = alloc_class_q;
+    found      = 1'b0;
+    if (pop_one_q) begin
+      pick_one = 1'b1;
+      found    = 1'b1;
+    end
+    for (int stage = MAX_STAGES - 1; stage >= 0; stage--) begin
+      if (!found && pop_left_q[stage]) begin
+        pick_left[stage] = 1'b1;
+        pick_class = CLASS_W'(class_of(cmd_q.family, unsigned'(stage)));
+        found = 1'b1;
+      end
+    end
+    for (int stage = MAX_STAGES - 1; stage >= 0; stage--) begin
+      if (!found && pop_right_q[stage]) begin
+        pick_right[stage] = 1'b1;
+        pick_class = CLASS_W'(class_of(cmd_q.family, unsigned'(stage)));
+        found = 1'b1;
+      end
+    end
+    if (!found && pop_root_q) begin
+      pick_root  = 1'b1;
+      pick_class = CLASS_W'(class_of(cmd_q.family, 32'(new_root_stage)));
+    end
+  end
+
+  logic                  held_one_q;
+  logic [MAX_STAGES-1:0] held_left_q;
+  logic [MAX_STAGES-1:0] held_right_q;
+  logic                  held_root_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pop_one_q   <= 1'b0;
+      pop_left_q  <= '0;
+      pop_right_q <= '0;
+      pop_root_q  <= 1'b0;
+      pop_busy_q  <= 1'b0;
+    end else if (state_q == S_ADMIT && adm_done_i) begin
+      pop_one_q   <= adm_rsp_i.ok && alloc_one_q;
+      pop_left_q  <= adm_rsp_i.ok ? split_q : '0;
+      pop_right_q <= adm_rsp_i.ok ? split_q : '0;
+      pop_root_q  <= adm_rsp_i.ok && root_split_q;
+      pop_busy_q  <= 1'b0;
+    end else if (pop_valid_o) begin
+      pop_busy_q <= 1'b1;
+    end else if (pop_busy_q && pop_done_i) begin
+      pop_busy_q  <= 1'b0;
+      pop_one_q   <= pop_one_q && !held_one_q;
+      pop_left_q  <= pop_left_q & ~held_left_q;
+      pop_right_q <= pop_right_q & ~held_right_q;
+      pop_root_q  <= pop_root_q && !held_root_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (state_q == S_DECIDE) begin
+      ovf_index_q <= ovf_rsp_q.index;
+    end
+    if (pop_valid_o) begin
+      held_one_q   <= pick_one;
+      held_left_q  <= pick_left;
+      held_right_q <= pick_right;
+      held_root_q  <= pick_root;
+    end
+    if (pop_busy_q && pop_done_i) begin
+      if (held_one_q) begin
+        node_ptr_q  <= pop_ptr_i;
+        ovf_index_q <= pop_ptr_i[OVF_IDX_W-1:0];
+      end
+      for (int unsigned stage = 0; stage < MAX_STAGES; stage++) begin
+        if (held_left_q[stage]) begin
+          left_ptr_q[stage] <= pop_ptr_i;
+        end
+        if (held_right_q[stage]) begin
+          right_ptr_q[stage] <= pop_ptr_i;
+        end
+      end
+      if (held_root_q) begin
+        new_root_ptr_q <= pop_ptr_i;
+      end
+    end
+  end
+
+  assign pop_valid_o   = state_q == S_POP && !pop_busy_q && pop_any;
+  assign pop_class_o   = pick_class;
+  assign adm_release_o = state_q == S_POP && !pop_busy_q && !pop_any;
+
+  // SPLIT CASCADE
+  // The leaf after its edit is taken whole. Each overfull node leaves its
+  // halves in the path buffers (left in lane 0's, right in lane 1's) and
+  // sends its median to the parent, up to a node that keeps it or a new root.
+  logic                    build_start_q;
+  logic                    build_insert_q;
+  logic [   STAGE_W-1:0]   build_stage_q;
+  hem_entry_t              carry_q;
+  logic [     PTR_W-1:0]   carry_left_q;
+  logic [     PTR_W-1:0]   carry_right_q;
+  logic                    split_done;
+  logic                    split_fits;
+  hem_node_t               split_whole;
+  hem_node_t               split_left;
+  hem_node_t               split_right;
+  hem_entry_t              split_median;
+  logic                    build_enter;
+  logic                    build_at_root;
+
+  assign build_enter   = state_q != S_BUILD && state_next == S_BUILD;
+  assign build_at_root = build_stage_q == root[0].stage;
+
+  hem_node_split #(
+      .CFG(CFG)
+  ) u_node_split (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .start_i       (build_start_q),
+      .family_i      (cmd_q.family),
+      .insert_i      (build_insert_q),
+      .wide_count_i  (new_count),
+      .wide_entries_i(new_entries),
+      .node_i        (path_node[0][build_stage_q]),
+      .index_i       (path_index[0][build_stage_q]),
+      .carry_i       (carry_q),
+      .left_ptr_i    (carry_left_q),
+      .right_ptr_i   (carry_right_q),
+      .done_o        (split_done),
+      .fits_o        (split_fits),
+      .whole_o       (split_whole),
+      .left_o        (split_left),
+      .right_o       (split_right),
+      .median_o      (split_median)
+  );
+
+  logic build_done;
+
+  assign build_done = state_q == S_BUILD && split_done && (split_fits || build_at_root);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      build_start_q  <= 1'b0;
+      build_insert_q <= 1'b0;
+      build_stage_q  <= '0;
+    end else if (build_enter) begin
+      build_start_q  <= 1'b1;
+      build_insert_q <= 1'b0;
+      build_stage_q  <= STAGE_W'(LEAF_STAGE);
+    end else if (state_q == S_BUILD && split_done && !build_done) begin
+      build_start_q  <= 1'b1;
+      build_insert_q <= 1'b1;
+      build_stage_q  <= build_stage_q - 1'b1;
+    end else begin
+      build_start_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (state_q == S_BUILD && split_done && !split_fits) begin
+      carry_q       <= split_median;
+      carry_left_q  <= left_ptr_q[build_stage_q];
+      carry_right_q <= right_ptr_q[build_stage_q];
+    end
+  end
+
+  assign store[0]       = state_q == S_BUILD && split_done;
+  assign store_stage[0] = build_stage_q;
+  assign store_node[0]  = split_fits ? split_whole : split_left;
+  assign store[1]       = state_q == S_BUILD && split_done && !split_fits;
+  assign store_stage[1] = build_stage_q;
+  assign store_node[1]  = split_right;
+
+  // DEFERRED FREE
+  // Replaced words are handed over one per cycle once every wave of the
+  // command is done. The engine holds a word until the allocator takes it.
+  logic [MAX_STAGES-1:0] free_split_q;  // old words of the split nodes
+  logic                  free_one_pending_q;
+  logic [MAX_STAGES-1:0] free_pick;
+  hem_free_t             free_split;
+
+  always_comb begin
+    logic found;
+    free_pick  = '0;
+    free_split = '{partition: part_q, class_id: '0, ptr: '0};
+    found      = 1'b0;
+    for (int stage = MAX_STAGES - 1; stage >= 0; stage--) begin
+      if (!found && free_split_q[stage]) begin
+        free_pick[stage]    = 1'b1;
+        free_split.class_id = CLASS_W'(class_of(cmd_q.family, unsigned'(stage)));
+        free_split.ptr      = path_ptr[0][stage];
+        found               = 1'b1;
+      end
+    end
+  end
+
+  assign free_valid_o = state_q == S_FREE && (free_one_pending_q || free_split_q != '0);
+  assign free_o       = free_one_pending_q ? free_one_q : free_split;
+
+  // WRITE SET
+  logic                  simple_pending_q;
+  logic [MAX_STAGES-1:0] left_pending_q;
+  logic [MAX_STAGES-1:0] right_pending_q;
+  logic                  new_root_pending_q;
+  logic                  link_pending_q;
+  logic                  link_root_q;
+  logic [   STAGE_W-1:0] top_stage_q;
+  hem_node_t             new_root_q;
+  logic [MAX_STAGES-1:0] left_pick_q;
+  logic [MAX_STAGES-1:0] right_pick_q;
+  logic                  new_root_pick_q;
+  logic                  link_pick_q;
+  logic                  tree_accept;
+
+  assign tree_accept = wave_accept && state_q == S_WRITE && edit_tree_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      simple_pending_q   <= 1'b0;
+      left_pending_q     <= '0;
+      right_pending_q    <= '0;
+      new_root_pending_q <= 1'b0;
+      link_pending_q     <= 1'b0;
+      link_root_q        <= 1'b0;
+      top_stage_q        <= '0;
+      free_split_q       <= '0;
+      free_one_pending_q <= 1'b0;
+    end else if (state_q == S_IDLE) begin
+      simple_pending_q   <= 1'b0;
+      left_pending_q     <= '0;
+      right_pending_q    <= '0;
+      new_root_pending_q <= 1'b0;
+      link_pending_q     <= 1'b0;
+      link_root_q        <= 1'b0;
+      free_split_q       <= '0;
+      free_one_pending_q <= 1'b0;
+    end else begin
+      if (state_next == S_WRITE && state_q != S_WRITE && state_q != S_BUILD) begin
+        simple_pending_q <= 1'b1;
+      end else if (wave_accept && state_q == S_WRITE && !edit_tree_q) begin
+        simple_pending_q <= 1'b0;
+      end
+
+      if (state_q == S_DECIDE) begin
+        free_one_pending_q <= decide_free && decide_status == ST_SUCCESS;
+      end else if (state_q == S_FREE && free_ready_i && free_valid_o && free_one_pending_q) begin
+        free_one_pending_q <= 1'b0;
+      end
+
+      if (state_q == S_BUILD && split_done) begin
+        if (split_fits) begin
+          link_pending_q <= 1'b1;
+          link_root_q    <= 1'b0;
+          top_stage_q    <= build_stage_q;
+        end else begin
+          left_pending_q[build_stage_q]  <= 1'b1;
+          right_pending_q[build_stage_q] <= 1'b1;
+          free_split_q[build_stage_q]    <= 1'b1;
+          if (build_at_root) begin
+            new_root_pending_q <= 1'b1;
+            link_pending_q     <= 1'b1;
+            link_root_q        <= 1'b1;
+          end
+        end
+      end else if (tree_accept) begin
+        left_pending_q     <= left_pending_q & ~left_pick_q;
+        right_pending_q    <= right_pending_q & ~right_pick_q;
+        new_root_pending_q <= new_root_pending_q && !new_root_pick_q;
+        link_pending_q     <= link_pending_q && !link_pick_q;
+      end else if (state_q == S_FREE && free_ready_i && free_valid_o && !free_one_pending_q) begin
+        free_split_q <= free_split_q & ~free_pick;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (state_q == S_BUILD && split_done && !split_fits && build_at_root) begin
+      new_root_q             <= '0;
+      new_root_q.count       <= COUNT_W'(1);
+      new_root_q.entries[0]  <= split_median;
+      new_root_q.children[0] <= left_ptr_q[build_stage_q];
+      new_root_q.children[1] <= right_ptr_q[build_stage_q];
+    end
+  end
+
+  // WAVES
+  logic                  tree_pending;
+  logic                  want_offer;
+  logic                  offer_q;
+  hem_wave_t             wave_build;
+  hem_wave_t             wave_q;
+  logic [MAX_STAGES-1:0] left_pick;
+  logic [MAX_STAGES-1:0] right_pick;
+  logic                  new_root_pick;
+  logic                  link_pick;
+
+  assign tree_pending = left_pending_q != '0 || right_pending_q != '0 || new_root_pending_q ||
+      link_pending_q;
+  assign want_offer = 32'(flight_q) < MAX_WAVES && (state_q == S_PROBE ||
+      (state_q == S_WRITE && (edit_tree_q ? tree_pending : simple_pending_q)));
+
+  hem_wave_build #(
+      .CFG(CFG)
+  ) u_wave_build (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .probe_i           (state_q == S_PROBE),
+      .default_i         (default_q),
+      .overflow_i        (overflow_q),
+      .remove_i          (remove_q),
+      .vrf_i             (cmd_q.vrf),
+      .family_i          (cmd_q.family),
+      .len_i             (cmd_q.len),
+      .next_hop_i        (cmd_q.next_hop),
+      .start_i           (start_q),
+      .bound_i           (bound_q),
+      .bound_valid_i     (bound_valid_q),
+      .ovf_prefix_i      (ovf_prefix_q),
+      .write_node_i      (write_node_q),
+      .write_root_i      (write_root_q),
+      .root_valid_i      (root_valid_q),
+      .write_default_i   (write_default_q),
+      .write_ovf_i       (write_ovf_q),
+      .node_ptr_i        (node_ptr_q),
+      .node_i            (node_q),
+      .ovf_index_i       (ovf_index_q),
+      .tree_i            (state_q == S_WRITE && edit_tree_q),
+      .left_pending_i    (left_pending_q),
+      .right_pending_i   (right_pending_q),
+      .new_root_pending_i(new_root_pending_q),
+      .link_pending_i    (link_pending_q),
+      .link_root_i       (link_root_q),
+      .left_node_i       (path_node[0]),
+      .right_node_i      (path_node[1]),
+      .left_ptr_i        (left_ptr_q),
+      .right_ptr_i       (right_ptr_q),
+      .top_stage_i       (top_stage_q),
+      .top_ptr_i         (path_ptr[0][top_stage_q]),
+      .new_root_i        (new_root_q),
+      .new_root_stage_i  (new_root_stage),
+      .new_root_ptr_i    (new_root_ptr_q),
+      .left_pick_o       (left_pick),
+      .right_pick_o      (right_pick),
+      .new_root_pick_o   (new_root_pick),
+      .link_pick_o       (link_pick),
+      .wave_o            (wave_build)
+  );
+
+  // The wave is registered, so it is offered from the cycle after the
+  // state it was built from, and never in the cycle after an accept.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      offer_q <= 1'b0;
+    end else begin
+      offer_q <= want_offer && !wave_accept;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    wave_q          <= wave_build;
+    left_pick_q     <= left_pick;
+    right_pick_q    <= right_pick;
+    new_root_pick_q <= new_root_pick;
+    link_pick_q     <= link_pick;
+  end
+
+  assign wave_valid_o = offer_q;
+  assign wave_o       = wave_q;
 
   // CONTROL
   always_comb begin
@@ -507,23 +1036,38 @@ module hem_tree_engine
       S_IDLE:       if (grant_valid_i && grant_ready_o) state_next = S_SETUP;
       S_SETUP:      state_next = S_PREP;
       S_PREP:       state_next = bad_q ? S_CPL : S_PROBE;
-      S_PROBE:      if (wave_ready_i) state_next = S_PROBE_WAIT;
-      S_PROBE_WAIT: if (wave_done_i) state_next = S_DECIDE;
+      S_PROBE:      if (wave_accept) state_next = S_PROBE_WAIT;
+      S_PROBE_WAIT: if (probe_done) state_next = S_PLAN;
+      S_PLAN:       if (plan_ready) state_next = S_DECIDE;
       S_DECIDE: begin
-        if (decide_ready) begin
-          if (decide_status != ST_SUCCESS) begin
-            state_next = S_CPL;
-          end else if (decide_alloc) begin
-            state_next = S_ADMIT;
-          end else begin
-            state_next = S_WRITE;
-          end
+        if (decide_status != ST_SUCCESS) begin
+          state_next = S_CPL;
+        end else if (needs_words) begin
+          state_next = S_ADMIT;
+        end else if (decide_edit) begin
+          state_next = S_BUILD;
+        end else begin
+          state_next = S_WRITE;
         end
       end
-      S_ADMIT:      if (adm_done_i) state_next = adm_rsp_i.ok ? S_POP : S_CPL;
-      S_POP:        if (pop_done_i) state_next = S_WRITE;
-      S_WRITE:      if (wave_ready_i) state_next = S_WRITE_WAIT;
-      S_WRITE_WAIT: if (wave_done_i) state_next = S_CPL;
+      S_ADMIT: begin
+        if (adm_done_i) begin
+          state_next = adm_rsp_i.ok ? S_POP : S_CPL;
+        end
+      end
+      S_POP: begin
+        if (!pop_busy_q && !pop_any) begin
+          state_next = edit_tree_q ? S_BUILD : S_WRITE;
+        end
+      end
+      S_BUILD:      if (build_done) state_next = S_WRITE;
+      S_WRITE: begin
+        if (!offer_q && !want_offer && !(edit_tree_q ? tree_pending : simple_pending_q)) begin
+          state_next = S_DRAIN;
+        end
+      end
+      S_DRAIN:      if (flight_q == '0) state_next = S_FREE;
+      S_FREE:       if (!free_valid_o) state_next = S_CPL;
       S_CPL:        if (cpl_ready_i) state_next = S_STEP;
       S_STEP:       state_next = S_IDLE;
       default:      state_next = S_IDLE;
@@ -577,11 +1121,16 @@ module hem_tree_engine
   always_comb begin
     adm_o = '0;
     adm_o.partition = part_q;
-    adm_o.count[alloc_class_q] = 3'd1;
+    if (edit_tree_q) begin
+      adm_o.count  = count_q;
+      adm_o.shadow = shadow_q;
+    end else begin
+      adm_o.count[alloc_class_q] = 3'd1;
+    end
   end
 
-  // Admission and pop requests are single-cycle pulses, sent on entering
-  // their state. The allocator starts a new request in every cycle it sees one.
+  // Admission requests are single-cycle pulses, sent on entering their
+  // state. The allocator starts a new request in every cycle it sees one.
   state_e state_last_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -592,47 +1141,11 @@ module hem_tree_engine
     end
   end
 
-  assign adm_valid_o   = state_q == S_ADMIT && state_last_q != S_ADMIT;
-  assign adm_release_o = release_q;
-  assign pop_valid_o   = state_q == S_POP && state_last_q != S_POP;
-  assign pop_class_o   = alloc_class_q;
-  assign free_valid_o  = state_q == S_WRITE_WAIT && wave_done_i && free_pending_q;
-  assign free_o        = free_q;
-
-  // WAVES
-  hem_wave_build #(
-      .CFG(CFG)
-  ) u_wave_build (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .probe_i        (state_q == S_PROBE),
-      .default_i      (default_q),
-      .overflow_i     (overflow_q),
-      .remove_i       (remove_q),
-      .vrf_i          (cmd_q.vrf),
-      .family_i       (cmd_q.family),
-      .len_i          (cmd_q.len),
-      .next_hop_i     (cmd_q.next_hop),
-      .start_i        (start_q),
-      .bound_i        (bound_q),
-      .bound_valid_i  (bound_valid_q),
-      .ovf_prefix_i   (ovf_prefix_q),
-      .write_node_i   (write_node_q),
-      .write_root_i   (write_root_q),
-      .root_valid_i   (root_valid_q),
-      .write_default_i(write_default_q),
-      .write_ovf_i    (write_ovf_q),
-      .node_ptr_i     (node_ptr_q),
-      .node_i         (node_q),
-      .ovf_index_i    (ovf_index_q),
-      .wave_o         (wave_o)
-  );
-
-  assign wave_valid_o = state_q == S_PROBE || state_q == S_WRITE;
+  assign adm_valid_o = state_q == S_ADMIT && state_last_q != S_ADMIT;
 
   // Kept for the assertions below only.
   logic unused_assertion_state;
-  assign unused_assertion_state = ^{wave_busy_q, cpl_taken_q};
+  assign unused_assertion_state = ^{plan_valid, cpl_taken_q};
 
   // ASSERTIONS
   // Lint reads the reset in disable iff as a synchronous use of rst_n.
@@ -692,6 +1205,31 @@ module hem_tree_engine
     end
     return 1'b1;
   endfunction
+
+  // A non-root node written by a tree wave holds at least the minimum fill.
+  function automatic bit fill_ok(hem_wave_t wave, logic [STAGE_W-1:0] root_stage,
+                                 logic new_root);
+    for (int unsigned a = 0; a < WAVE_WRITES; a++) begin
+      if (wave.ops[a].valid && wave.ops[a].target == TGT_NODE &&
+          wave.ops[a].stage != (new_root ? root_stage - 1'b1 : root_stage) &&
+          32'(wave.ops[a].node.count) < min_entries(CFG, wave.ops[a].family)) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  // Words the command hands to deferred free, written by one of its waves.
+  function automatic bit writes_freed(hem_wave_t wave, logic [MAX_STAGES-1:0] freed,
+                                      logic [MAX_STAGES-1:0][PTR_W-1:0] ptr);
+    for (int unsigned a = 0; a < WAVE_WRITES; a++) begin
+      if (wave.ops[a].valid && wave.ops[a].target == TGT_NODE &&
+          freed[wave.ops[a].stage] && wave.ops[a].addr == ptr[wave.ops[a].stage]) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -704,8 +1242,11 @@ module hem_tree_engine
   assert property (@(posedge clk) disable iff (!rst_n) step_valid_o |-> step_o.finished)
   else $error("hem_tree_engine: unfinished step");
 
-  assert property (@(posedge clk) disable iff (!rst_n) wave_valid_o |-> !wave_busy_q)
-  else $error("hem_tree_engine: wave offered before the previous one is done");
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(flight_q) <= MAX_WAVES)
+  else $error("hem_tree_engine: %0d waves in flight", flight_q);
+
+  assert property (@(posedge clk) disable iff (!rst_n) wave_valid_o |-> 32'(flight_q) < MAX_WAVES)
+  else $error("hem_tree_engine: wave offered with three in flight");
 
   assert property (@(posedge clk) disable iff (!rst_n)
       wave_valid_o && !wave_ready_i |=> wave_valid_o && $stable(
@@ -723,12 +1264,36 @@ module hem_tree_engine
   else $error("hem_tree_engine: root write outside the root stage's memory");
 
   assert property (@(posedge clk) disable iff (!rst_n)
+      wave_valid_o && state_q == S_WRITE && edit_tree_q |-> fill_ok(
+      wave_o, root[0].stage, root_split_q
+  ))
+  else $error("hem_tree_engine: non-root node written below the minimum fill");
+
+  // Split words are popped fresh, so no wave of the command writes a word it
+  // is about to free, and none is offered once frees are handed over.
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wave_valid_o && state_q == S_WRITE |-> !writes_freed(
+      wave_o, free_split_q, path_ptr[0]
+  ))
+  else $error("hem_tree_engine: wave writes a word that goes to deferred free");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      free_valid_o |-> flight_q == '0 && !offer_q)
+  else $error("hem_tree_engine: word freed while a wave of the command may still write");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      free_valid_o && !free_ready_i |=> free_valid_o && $stable(
+      free_o
+  ))
+  else $error("hem_tree_engine: free dropped or changed before it was taken");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
       cpl_valid_o && !cpl_ready_i |=> cpl_valid_o && $stable(
       cpl_o
   ))
   else $error("hem_tree_engine: completion changed before it was taken");
 
-  assert property (@(posedge clk) disable iff (!rst_n) cpl_valid_o |-> !wave_busy_q)
+  assert property (@(posedge clk) disable iff (!rst_n) cpl_valid_o |-> flight_q == '0)
   else $error("hem_tree_engine: completion before the last wave is done");
 
   assert property (@(posedge clk) disable iff (!rst_n) adm_valid_o |=> !adm_valid_o)
@@ -749,18 +1314,40 @@ module hem_tree_engine
   ))
   else $error("hem_tree_engine: partition query dropped");
 
-  assert property (@(posedge clk) disable iff (!rst_n) free_valid_o |-> wave_done_i)
-  else $error("hem_tree_engine: free outside the unlink wave's done");
+  // The cascade splits exactly the nodes that admission paid for.
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state_q == S_BUILD && split_done |-> split_fits == !split_q[build_stage_q])
+  else $error("hem_tree_engine: split at stage %0d not in the plan", build_stage_q);
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      state_q == S_DECIDE && decide_ready && kind == KIND_TREE && map_ok_q && root[0].valid
-      |-> leaf_seen[0] && leaf_seen[1])
+      build_done |-> (build_at_root && !split_fits) == root_split_q)
+  else $error("hem_tree_engine: root split not in the plan");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state_q == S_BUILD && build_start_q && build_insert_q |-> 32'(build_stage_q) < LEAF_STAGE
+      && path_seen[0][build_stage_q] && build_stage_q >= root[0].stage)
+  else $error("hem_tree_engine: cascade left the captured path");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state_q == S_DECIDE && decide_status == ST_SUCCESS && decide_edit && root_split_q == 1'b0
+      && plan_root_split |-> 32'(root[0].stage) > first_stage(
+      CFG, cmd_q.family
+  ))
+  else $error("hem_tree_engine: root split planned at the top level");
+
+  assert property (@(posedge clk) disable iff (!rst_n) state_q == S_DECIDE |-> plan_valid)
+  else $error("hem_tree_engine: decision without its plan");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state_q == S_DECIDE && kind == KIND_TREE && map_ok_q && root[0].valid
+      |-> path_seen[0][LEAF_STAGE] && path_seen[1][LEAF_STAGE])
   else $error("hem_tree_engine: probe of a valid root returned no leaf");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      state_q == S_DECIDE && decide_ready && map_ok_q |->
+      state_q == S_DECIDE && map_ok_q |->
       (kind != KIND_DEFAULT || default_seen[0]) && (kind != KIND_OVF || ovf_seen_q))
   else $error("hem_tree_engine: probe wave ended without its answer");
 `endif
+  // verilator lint_on SYNCASYNCNET
 
 endmodule

@@ -26,6 +26,25 @@ module hem_wave_build
     input  logic      [    PTR_W-1:0] node_ptr_i,
     input  hem_node_t                 node_i,
     input  logic      [OVF_IDX_W-1:0] ovf_index_i,
+    input  logic                                  tree_i,  // build a wave of the tree edit
+    input  logic      [MAX_STAGES-1:0]            left_pending_i,
+    input  logic      [MAX_STAGES-1:0]            right_pending_i,
+    input  logic                                  new_root_pending_i,
+    input  logic                                  link_pending_i,
+    input  logic                                  link_root_i,  // link through the root table
+    input  hem_node_t [MAX_STAGES-1:0]            left_node_i,
+    input  hem_node_t [MAX_STAGES-1:0]            right_node_i,
+    input  logic      [MAX_STAGES-1:0][PTR_W-1:0] left_ptr_i,
+    input  logic      [MAX_STAGES-1:0][PTR_W-1:0] right_ptr_i,
+    input  logic      [   STAGE_W-1:0]            top_stage_i,  // node rewritten in place
+    input  logic      [     PTR_W-1:0]            top_ptr_i,
+    input  hem_node_t                             new_root_i,
+    input  logic      [   STAGE_W-1:0]            new_root_stage_i,
+    input  logic      [     PTR_W-1:0]            new_root_ptr_i,
+    output logic      [MAX_STAGES-1:0]            left_pick_o,
+    output logic      [MAX_STAGES-1:0]            right_pick_o,
+    output logic                                  new_root_pick_o,
+    output logic                                  link_pick_o,
     output hem_wave_t                 wave_o
 );
 
@@ -50,9 +69,85 @@ module hem_wave_build
   assign bound_key = request_key(family_i, bound_valid_i ? bound_i : start_i);
   assign code      = len_i[CODE_W-1:0];
 
+  // TREE EDIT PICKS
+  // Shadow words go first, deepest stage first, at most one per memory and
+  // three per wave. The link write waits until it can go with the last of
+  // them or after them.
+  hem_wave_op_t [WAVE_WRITES-1:0] tree_ops;
+
+  function automatic hem_wave_op_t node_write(logic family, logic [STAGE_W-1:0] stage,
+                                              logic [PTR_W-1:0] ptr, hem_node_t node);
+    hem_wave_op_t op;
+    op        = '0;
+    op.valid  = 1'b1;
+    op.op     = MNT_WRITE;
+    op.target = TGT_NODE;
+    op.family = family;
+    op.stage  = stage;
+    op.addr   = ptr;
+    op.node   = node;
+    return op;
+  endfunction
+
+  always_comb begin
+    logic [MAX_STAGES-1:0] busy;
+    int unsigned           taken;
+    logic                  rest;
+
+    left_pick_o     = '0;
+    right_pick_o    = '0;
+    new_root_pick_o = 1'b0;
+    link_pick_o     = 1'b0;
+    tree_ops        = '0;
+    busy            = '0;
+    taken           = 0;
+
+    for (int stage = MAX_STAGES - 1; stage >= 0; stage--) begin
+      if (left_pending_i[stage] && taken < WAVE_WRITES) begin
+        left_pick_o[stage] = 1'b1;
+        busy[stage] = 1'b1;
+        tree_ops[taken] = node_write(family_i, STAGE_W'(stage), left_ptr_i[stage], left_node_i[stage]);
+        taken++;
+      end
+    end
+    for (int stage = MAX_STAGES - 1; stage >= 0; stage--) begin
+      if (right_pending_i[stage] && !busy[stage] && taken < WAVE_WRITES) begin
+        right_pick_o[stage] = 1'b1;
+        busy[stage] = 1'b1;
+        tree_ops[taken] = node_write(family_i, STAGE_W'(stage), right_ptr_i[stage], right_node_i[stage]);
+        taken++;
+      end
+    end
+    if (new_root_pending_i && taken < WAVE_WRITES) begin
+      new_root_pick_o = 1'b1;
+      tree_ops[taken] = node_write(family_i, new_root_stage_i, new_root_ptr_i, new_root_i);
+      taken++;
+    end
+
+    rest = left_pending_i != left_pick_o || right_pending_i != right_pick_o ||
+        new_root_pending_i != new_root_pick_o;
+    if (link_pending_i && !rest && taken < WAVE_WRITES) begin
+      link_pick_o = 1'b1;
+      if (link_root_i) begin
+        tree_ops[taken] = '0;
+        tree_ops[taken].valid = 1'b1;
+        tree_ops[taken].op = MNT_WRITE;
+        tree_ops[taken].target = TGT_ROOT;
+        tree_ops[taken].family = family_i;
+        tree_ops[taken].stage = new_root_stage_i;
+        tree_ops[taken].addr = PTR_W'(vrf_i);
+        tree_ops[taken].root = '{valid: 1'b1, stage: new_root_stage_i, ptr: new_root_ptr_i};
+      end else begin
+        tree_ops[taken] = node_write(family_i, top_stage_i, top_ptr_i, left_node_i[top_stage_i]);
+      end
+    end
+  end
+
   always_comb begin
     wave_o = '0;
-    if (probe_i) begin
+    if (tree_i) begin
+      wave_o.ops = tree_ops;
+    end else if (probe_i) begin
       // PROBES
       // Lane 1 repeats lane 0's probe when the route ends at the top of
       // the address space.
@@ -133,26 +228,40 @@ module hem_wave_build
 `ifndef SYNTHESIS
   // Op 0 takes one of the node, default and overflow writes, so a second one
   // would be dropped without a trace.
-  assert property (@(posedge clk) disable iff (!rst_n) !probe_i |-> $onehot0(
+  assert property (@(posedge clk) disable iff (!rst_n) !probe_i && !tree_i |-> $onehot0(
       {write_node_i, write_default_i, write_ovf_i}
   ))
   else $error("hem_wave_build: more than one write for operation 0");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      !(wave_o.ops[0].valid && wave_o.ops[1].valid && wave_o.ops[0].target == wave_o.ops[1].target)
-      && !wave_o.ops[WAVE_WRITES-1].valid)
+      !tree_i |-> !(wave_o.ops[0].valid && wave_o.ops[1].valid
+      && wave_o.ops[0].target == wave_o.ops[1].target) && !wave_o.ops[WAVE_WRITES-1].valid)
   else $error("hem_wave_build: two operations on one memory");
 
+  assert property (@(posedge clk) disable iff (!rst_n) (left_pick_o & right_pick_o) == '0)
+  else $error("hem_wave_build: both halves of one stage in a wave");
+
   assert property (@(posedge clk) disable iff (!rst_n)
-      !probe_i |-> !wave_o.probe[0].valid && !wave_o.probe[1].valid && !wave_o.ovf_probe.valid)
+      tree_i && (left_pending_i != '0 || right_pending_i != '0 || new_root_pending_i || link_pending_i)
+      |-> wave_o.ops[0].valid)
+  else $error("hem_wave_build: tree wave with nothing picked");
+
+  // Shadow words are written in the linking wave or an earlier one.
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tree_i && link_pick_o |-> left_pending_i == left_pick_o && right_pending_i == right_pick_o
+      && new_root_pending_i == new_root_pick_o)
+  else $error("hem_wave_build: link written before its shadow words");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !probe_i || tree_i |-> !wave_o.probe[0].valid && !wave_o.probe[1].valid && !wave_o.ovf_probe.valid)
   else $error("hem_wave_build: probe in a write wave");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      probe_i |-> !wave_o.ops[0].valid && !wave_o.ops[1].valid)
+      probe_i && !tree_i |-> !wave_o.ops[0].valid && !wave_o.ops[1].valid)
   else $error("hem_wave_build: write in a probe wave");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      !probe_i && write_root_i && root_valid_i |-> write_node_i)
+      !probe_i && !tree_i && write_root_i && root_valid_i |-> write_node_i)
   else $error("hem_wave_build: new root without its leaf in the same wave");
 `endif
   // verilator lint_on SYNCASYNCNET
