@@ -26,6 +26,9 @@ module tb;
   // Flags of a directed command
   localparam int unsigned FLAG_ONE_WAVE = 1;  // exactly one write wave, node and root
   localparam int unsigned FLAG_LATENCY = 2;  // completion within LATENCY_LIMIT of the grant
+  localparam int unsigned FLAG_SAME_WORDS = 4;  // as many words linked after as before
+  localparam int ROOT_ANY = -1;
+  localparam int ROOT_NONE = -2;  // root entry invalid after the command
 
   // DUT PORTS
   logic                                                  clk;
@@ -53,11 +56,14 @@ module tb;
   logic                                                  pop_done;
   logic               [  PTR_W-1:0]                      pop_ptr;
   logic                                                  free_valid;
+  logic                                                  free_ready;
   hem_free_t                                             free;
   logic                                                  wave_valid;
   logic                                                  wave_ready;
+  logic               [WAVE_ID_W-1:0]                    wave_id;
   hem_wave_t                                             wave;
   logic                                                  wave_done;
+  logic               [WAVE_ID_W-1:0]                    wave_done_id;
   hem_tap_root_t      [        1:0]                      tap_root;
   hem_tap_default_t   [        1:0]                      tap_default;
   hem_tap_node_t      [        1:0][1:0][MAX_STAGES-1:0] tap_node;
@@ -92,11 +98,14 @@ module tb;
       .pop_done_i     (pop_done),
       .pop_ptr_i      (pop_ptr),
       .free_valid_o   (free_valid),
+      .free_ready_i   (free_ready),
       .free_o         (free),
       .wave_valid_o   (wave_valid),
       .wave_ready_i   (wave_ready),
+      .wave_id_i      (wave_id),
       .wave_o         (wave),
       .wave_done_i    (wave_done),
+      .wave_done_id_i (wave_done_id),
       .tap_root_i     (tap_root),
       .tap_default_i  (tap_default),
       .tap_node_i     (tap_node),
@@ -114,7 +123,10 @@ module tb;
     ACT_IDLE,
     ACT_SETTINGS,
     ACT_PARK,
-    ACT_UNPARK
+    ACT_UNPARK,
+    ACT_CAP,
+    ACT_UNCAP,
+    ACT_UNLOAD
   } action_e;
 
   typedef struct {
@@ -124,6 +136,7 @@ module tb;
     int       wanted;     // -1 for the reference's answer
     int       flags;
     int       value;
+    int       root_after;  // stage of the root after the command, or ROOT_ANY, ROOT_NONE
     string    label;
   } action_t;
 
@@ -157,8 +170,10 @@ module tb;
 
   function automatic void add_cmd(string label, logic [3:0] opcode, logic family, int unsigned vrf,
                                   logic [KEY_W-1:0] prefix, int unsigned len, int unsigned next_hop,
-                                  int wanted = -1, int flags = 0, int partition = -1);
+                                  int wanted = -1, int flags = 0, int partition = -1,
+                                  int root_after = ROOT_ANY);
     action_t action;
+    action.root_after = root_after;
     action.kind = ACT_CMD;
     action.cmd = make_cmd(opcode, family, vrf, prefix, len, next_hop);
     action.partition = partition;
@@ -172,6 +187,7 @@ module tb;
   function automatic void add_action(action_e kind, int value, string label);
     action_t action;
     action.kind = kind;
+    action.root_after = ROOT_ANY;
     action.cmd = '0;
     action.partition = -1;
     action.wanted = -1;
@@ -325,27 +341,47 @@ module tb;
       add_cmd("fill a leaf", INS, FAM_V4, 10, v4(100, 0, 2 * i, 0), 24, 'ha00 + i, ST_SUCCESS);
     end
     add_cmd("fill a leaf", INS, FAM_V4, 10, v4(100, 0, 0, 128), 25, 'ha10, ST_SUCCESS);
-    add_cmd("split needed", INS, FAM_V4, 10, v4(100, 0, 1, 0), 24, 'ha11, ST_UNSUPPORTED);
-    add_cmd("split needed", INS, FAM_V4, 10, v4(100, 0, 0, 0), 16, 'ha12, ST_UNSUPPORTED);
-    add_cmd("split needed", INS, FAM_V4, 10, v4(100, 0, 0, 0), 24, 'ha13, ST_SUCCESS);
-    add_cmd("split needed", DEL, FAM_V4, 10, v4(100, 0, 0, 128), 25, 0, ST_SUCCESS);
-    add_cmd("split needed", INS, FAM_V4, 10, v4(100, 0, 0, 0), 16, 'ha14, ST_UNSUPPORTED);
-    add_cmd("split needed", INS, FAM_V4, 10, v4(100, 0, 12, 128), 25, 'ha15, ST_SUCCESS);
-    add_cmd("split needed", INS, FAM_V4, 10, v4(100, 0, 14, 0), 23, 'ha16, ST_UNSUPPORTED);
+    add_action(ACT_CAP, 10 % CFG.partitions, "cap in a split");
+    add_cmd("cap in a split", INS, FAM_V4, 10, v4(100, 0, 1, 0), 24, 'ha11, ST_CAP_EXCEEDED);
+    add_cmd("cap in a split", INS, FAM_V4, 10, v4(100, 0, 0, 0), 24, 'ha12, ST_SUCCESS);
+    add_action(ACT_UNCAP, 10 % CFG.partitions, "cap in a split");
+    add_cmd("leaf split", INS, FAM_V4, 10, v4(100, 0, 1, 0), 24, 'ha11, ST_SUCCESS, 0, -1,
+            LEAF_STAGE - 1);
+    add_cmd("leaf split", INS, FAM_V4, 10, v4(100, 0, 0, 0), 16, 'ha12);
+    add_cmd("leaf split", INS, FAM_V4, 10, v4(100, 0, 0, 0), 24, 'ha13, ST_SUCCESS);
+    add_cmd("leaf split", DEL, FAM_V4, 10, v4(100, 0, 0, 128), 25, 0, ST_SUCCESS);
+    add_cmd("leaf split", INS, FAM_V4, 10, v4(100, 0, 0, 0), 16, 'ha14);
+    add_cmd("leaf split", INS, FAM_V4, 10, v4(100, 0, 12, 128), 25, 'ha15, ST_SUCCESS);
+    add_cmd("leaf split", INS, FAM_V4, 10, v4(100, 0, 14, 0), 23, 'ha16);
+    for (int i = 0; i < 12; i++) begin
+      add_cmd("leaf splits", INS, FAM_V4, 10, v4(100, 1, i, 0), 24, 'ha30 + i, ST_SUCCESS);
+    end
+    for (int i = 0; i < 12; i++) begin
+      add_cmd("merges", DEL, FAM_V4, 10, v4(100, 1, i, 0), 24, 0, ST_SUCCESS);
+    end
     for (int i = 0; i < 3; i++) begin
       add_cmd("fill a leaf", INS, FAM_V6, 10, v6(64'h2001_0db8_0000_0000 + 2 * i, 0), 64, 'ha20 + i,
               ST_SUCCESS);
     end
     add_cmd("fill a leaf", INS, FAM_V6, 10, v6(64'hffff_0000_0000_0000, 0), 16, 'ha23, ST_SUCCESS);
-    add_cmd("split needed", INS, FAM_V6, 10, v6(64'h2001_0db8_0000_0010, 0), 64, 'ha24,
-            ST_UNSUPPORTED);
-    add_cmd("split needed", INS, FAM_V6, 10, v6(64'h2001_0db8_0000_0000, 0), 64, 'ha25, ST_SUCCESS);
+    add_cmd("leaf split", INS, FAM_V6, 10, v6(64'h2001_0db8_0000_0010, 0), 64, 'ha24, ST_SUCCESS,
+            0, -1, LEAF_STAGE - 1);
+    add_cmd("leaf split", INS, FAM_V6, 10, v6(64'h2001_0db8_0000_0000, 0), 64, 'ha25, ST_SUCCESS);
+    for (int i = 0; i < 40; i++) begin
+      add_cmd("parent split v6", INS, FAM_V6, 10, v6(64'h2001_0db8_0001_0000 + 2 * i, 0), 64,
+              'ha40 + i, ST_SUCCESS);
+    end
+    for (int i = 0; i < 40; i++) begin
+      add_cmd("merge cascade v6", DEL, FAM_V6, 10, v6(64'h2001_0db8_0001_0000 + 2 * i, 0), 64, 0,
+              ST_SUCCESS);
+    end
 
     // R6 at full fan-out: the start and end+1 land in two full leaves under a
     // nearly full root, with the separator between them inside the route
     add_action(ACT_PRELOAD, 1, "R6 analogue");
-    add_cmd("R6 analogue", INS, FAM_V4, 11, v4(60, 0, 38, 0), 23, 'hb01, ST_UNSUPPORTED);
-    add_cmd("R6 analogue", INS, FAM_V4, 11, v4(60, 0, 38, 0), 22, 'hb02, ST_UNSUPPORTED);
+    add_cmd("R6 analogue", INS, FAM_V4, 11, v4(60, 0, 38, 0), 23, 'hb01, ST_SUCCESS, 0, -1,
+            LEAF_STAGE - 2);
+    add_cmd("R6 analogue", INS, FAM_V4, 11, v4(60, 0, 38, 0), 22, 'hb02);
     add_cmd("two levels", INS, FAM_V4, 11, v4(60, 0, 58, 128), 25, 'hb03, ST_SUCCESS);
     add_cmd("two levels", INS, FAM_V4, 11, v4(60, 0, 60, 0), 22, 'hb04);
     add_cmd("two levels", DEL, FAM_V4, 11, v4(60, 0, 58, 128), 25, 0, ST_SUCCESS);
@@ -363,6 +399,8 @@ module tb;
     add_cmd("two levels v6", DEL, FAM_V6, 12, v6(64'h2001_0db8_0000_0006, 0), 64, 0);
     add_cmd("two levels v6", DEL, FAM_V6, 12, v6(64'h2001_0db8_0000_0000, 0), 64, 0);
     add_cmd("two levels v6", INS, FAM_V6, 12, v6(64'h2001_0db8_0000_0000, 0), 16, 'hc03);
+
+    structural_cases();
 
     // overflow table full
     add_action(ACT_OVF_FILL, 0, "overflow full");
@@ -382,6 +420,62 @@ module tb;
     add_action(ACT_OVF_DRAIN, 0, "overflow drain");
   endfunction
 
+  // Trees built straight into the memories: full paths that split up to the
+  // root, minimum trees whose merges reach the root, and siblings to borrow
+  // from. The large ones are taken out again before the random phase.
+  function automatic void structural_cases();
+    add_action(ACT_PRELOAD, 4, "split cascade v4");
+    add_cmd("split cascade v4", INS, FAM_V4, 40, v4(10, 200, 0, 0), 16, 'he01, ST_SUCCESS, 0, -1,
+            LEAF_STAGE - 4);
+    add_cmd("split cascade v4", INS, FAM_V4, 40, v4(10, 200, 1, 0), 24, 'he02, ST_SUCCESS);
+    add_cmd("split cascade v4", DEL, FAM_V4, 40, v4(10, 200, 0, 0), 16, 0, ST_SUCCESS);
+    add_cmd("split cascade v4", DEL, FAM_V4, 40, v4(10, 200, 1, 0), 24, 0, ST_SUCCESS);
+    add_action(ACT_UNLOAD, 40, "split cascade v4");
+
+    add_action(ACT_PRELOAD, 5, "split cascade v6");
+    add_cmd("split cascade v6", INS, FAM_V6, 41, v6(64'h2001_0db8_ffff_0000, 0), 48, 'he11,
+            ST_SUCCESS, 0, -1, LEAF_STAGE - 5);
+    add_cmd("split cascade v6", DEL, FAM_V6, 41, v6(64'h2001_0db8_ffff_0000, 0), 48, 0, ST_SUCCESS);
+    add_action(ACT_UNLOAD, 1000 + 41, "split cascade v6");
+
+    add_action(ACT_PRELOAD, 6, "merge cascade v4");
+    add_cmd("merge cascade v4", DEL, FAM_V4, 42, v4(10, 0, 0, 0), 32, 0, ST_SUCCESS, 0, -1,
+            LEAF_STAGE - 3);
+    add_cmd("merge cascade v4", INS, FAM_V4, 42, v4(10, 0, 0, 0), 32, 'he21, ST_SUCCESS);
+    add_action(ACT_UNLOAD, 42, "merge cascade v4");
+
+    add_action(ACT_PRELOAD, 7, "merge cascade v6");
+    add_cmd("merge cascade v6", DEL, FAM_V6, 43, v6(64'h2001_0db8_0000_0000, 0), 64, 0, ST_SUCCESS,
+            0, -1, LEAF_STAGE - 4);
+    add_action(ACT_UNLOAD, 1000 + 43, "merge cascade v6");
+
+    // borrows: the leaf at an edge loses two entries next to a full sibling
+    add_action(ACT_PRELOAD, 8, "borrow from the right");
+    add_cmd("borrow from the right", DEL, FAM_V6, 44, v6(64'h2001_0db8_0000_0000, 0), 64, 0,
+            ST_SUCCESS, FLAG_SAME_WORDS, -1, LEAF_STAGE - 1);
+    add_action(ACT_PRELOAD, 9, "borrow from the left");
+    add_cmd("borrow from the left", DEL, FAM_V6, 45, v6(64'h2001_0db8_0000_000c, 0), 64, 0,
+            ST_SUCCESS, FLAG_SAME_WORDS, -1, LEAF_STAGE - 1);
+    add_action(ACT_PRELOAD, 10, "borrow from the right");
+    add_cmd("borrow from the right", DEL, FAM_V4, 46, v4(10, 0, 0, 0), 32, 0, ST_SUCCESS,
+            FLAG_SAME_WORDS, -1, LEAF_STAGE - 1);
+    add_action(ACT_PRELOAD, 11, "borrow from the left");
+    add_cmd("borrow from the left", DEL, FAM_V4, 47, v4(10, 0, 0, 26), 32, 0, ST_SUCCESS,
+            FLAG_SAME_WORDS, -1, LEAF_STAGE - 1);
+
+    // entries held in the root: a start, then a boundary
+    add_action(ACT_PRELOAD, 12, "internal delete");
+    add_cmd("internal delete", DEL, FAM_V6, 48, v6(64'h2001_0db8_0000_0004, 0), 64, 0, ST_SUCCESS);
+    add_cmd("internal delete", DEL, FAM_V6, 48, v6(64'h2001_0db8_0000_000a, 0), 64, 0, ST_SUCCESS);
+    for (int i = 0; i < 7; i++) begin
+      if (i == 2 || i == 5) continue;
+      add_cmd("internal delete", DEL, FAM_V6, 48, v6(64'h2001_0db8_0000_0000 + 2 * i, 0), 64, 0,
+              ST_SUCCESS);
+    end
+    add_cmd("last entry", DEL, FAM_V6, 48, v6(64'hffff_ffff_ffff_ffff, 0), 64, 0, ST_SUCCESS, 0, -1,
+            ROOT_NONE);
+  endfunction
+
   // Design review case R6 exactly, at the proof size: root [{32,4}], leaves
   // [{0,4},{16,0}] and [{48,0},{240,4}]. Inserting 32/3 needs both leaves and
   // then the root split, so it must be refused whole with no boundary left.
@@ -392,16 +486,38 @@ module tb;
     add_cmd("R6", INS, FAM_V4, 1, 248, 5, 'h62, ST_SUCCESS);
     add_cmd("R6", DEL, FAM_V4, 1, 0, 4, 0);
     add_cmd("small tree", INS, FAM_V4, 2, 16, 4, 'h71, ST_SUCCESS, FLAG_ONE_WAVE);
-    add_cmd("small tree", INS, FAM_V4, 2, 16, 5, 'h72);
+    add_cmd("root split", INS, FAM_V4, 2, 16, 5, 'h72, ST_SUCCESS, 0, -1, LEAF_STAGE - 1);
     add_cmd("small tree", DEL, FAM_V4, 2, 16, 4, 0, ST_SUCCESS);
     add_cmd("small tree", INS, FAM_V4, 2, 255, 8, 'h73, ST_SUCCESS);
     add_cmd("small tree", DEL, FAM_V4, 2, 16, 5, 0);
     add_cmd("small tree", INS, FAM_V6, 3, {8'h80, 120'h0}, 1, 'h74, ST_SUCCESS, FLAG_ONE_WAVE);
     add_cmd("small tree", INS, FAM_V6, 3, {8'h80, 120'h1}, CFG.ovf_key_w, 'h75, ST_SUCCESS);
     add_cmd("small tree", DEL, FAM_V6, 3, {8'h80, 120'h0}, 1, 0, ST_SUCCESS);
+
+    // the rightmost path and the root full, at the top stage
+    add_action(ACT_PRELOAD, 13, "tree full");
+    add_cmd("tree full", INS, FAM_V4, 3, 200, 8, 'h81);
+    add_cmd("tree full", INS, FAM_V4, 3, 4, 7, 'h82);
+    add_cmd("tree full", DEL, FAM_V4, 3, 0, 8, 0, ST_SUCCESS);
+    add_cmd("tree full", INS, FAM_V4, 3, 200, 8, 'h83);
+
+    // merges up to the root, then the last entry
+    add_action(ACT_PRELOAD, 14, "root shrink");
+    add_cmd("root shrink", DEL, FAM_V6, 0, {8'h00, 120'h0}, 8, 0, ST_SUCCESS, 0, -1, LEAF_STAGE);
+    add_cmd("last entry", DEL, FAM_V6, 0, {8'hff, 120'h0}, 8, 0, ST_SUCCESS, 0, -1, ROOT_NONE);
+
+    // borrows from each side
+    add_action(ACT_PRELOAD, 15, "borrow from the right");
+    add_cmd("borrow from the right", DEL, FAM_V4, 0, 0, 8, 0, ST_SUCCESS, FLAG_SAME_WORDS, -1,
+            LEAF_STAGE - 1);
+    add_action(ACT_PRELOAD, 16, "borrow from the left");
+    add_cmd("borrow from the left", DEL, FAM_V6, 1, {8'h80, 120'h0}, 1, 0, ST_SUCCESS,
+            FLAG_SAME_WORDS, -1, LEAF_STAGE - 1);
   endfunction
 
   // PRELOADED TREES
+  localparam logic [63:0] V6_BASE = 64'h2001_0db8_0000_0000;
+
   function automatic void preload(int id);
     route_t added[$];
     int sizes[$];
@@ -446,6 +562,42 @@ module tb;
         added.push_back(route);
         sizes = '{2, 2};
         preload_table(FAM_V4, 1, added, sizes);
+      end
+      4: preload_shape(FAM_V4, 40, LEAF_STAGE - 3, max_entries(CFG, FAM_V4), 1'b1, 64'h0a00_0000);
+      5: preload_shape(FAM_V6, 41, LEAF_STAGE - 4, max_entries(CFG, FAM_V6), 1'b1, V6_BASE);
+      6: preload_shape(FAM_V4, 42, LEAF_STAGE - 4, 1, 1'b0, 64'h0a00_0000);
+      7: preload_shape(FAM_V6, 43, LEAF_STAGE - 5, 1, 1'b0, V6_BASE);
+      8, 9: begin
+        host_routes(FAM_V6, id + 36, V6_BASE, 15, added);
+        sizes = '{3, 7, 3};
+        preload_table(FAM_V6, id + 36, added, sizes);
+      end
+      10, 11: begin
+        host_routes(FAM_V4, id + 36, 64'h0a00_0000, 31, added);
+        sizes = '{7, 15, 7};
+        preload_table(FAM_V4, id + 36, added, sizes);
+      end
+      13: preload_shape(FAM_V4, 3, 0, max_entries(CFG, FAM_V4), 1'b1, '0);
+      14: preload_shape(FAM_V6, 0, 0, 1, 1'b0, '0);
+      15: begin
+        host_routes(FAM_V4, 0, '0, 5, added);
+        sizes = '{2, 2};
+        preload_table(FAM_V4, 0, added, sizes);
+      end
+      16: begin
+        route = '{family: FAM_V6, vrf: 1, prefix: {8'h00, 120'h0}, len: 7, next_hop: 'h91};
+        added.push_back(route);
+        route = '{family: FAM_V6, vrf: 1, prefix: {8'h01, 120'h0}, len: 8, next_hop: 'h92};
+        added.push_back(route);
+        route = '{family: FAM_V6, vrf: 1, prefix: {8'h80, 120'h0}, len: 1, next_hop: 'h93};
+        added.push_back(route);
+        sizes = '{2, 1};
+        preload_table(FAM_V6, 1, added, sizes);
+      end
+      12: begin
+        host_routes(FAM_V6, 48, V6_BASE, 15, added);
+        sizes = '{4, 6, 3};
+        preload_table(FAM_V6, 48, added, sizes);
       end
       default: fail($sformatf("no preload %0d", id));
     endcase
@@ -519,6 +671,7 @@ module tb;
     logic [KEY_W-1:0] prefix;
     logic [3:0] opcode;
     action.kind = ACT_CMD;
+    action.root_after = ROOT_ANY;
     action.partition = -1;
     action.wanted = -1;
     action.flags = 0;
@@ -589,6 +742,7 @@ module tb;
     if (used >= CFG.ovf_entries) return 1'b0;
     low = {used, 32'h0};
     action.kind = ACT_CMD;
+    action.root_after = ROOT_ANY;
     action.partition = -1;
     action.wanted = -1;
     action.flags = 0;
@@ -605,6 +759,7 @@ module tb;
               routes[i].family, routes[i].len
           ) == KIND_OVF && routes[i].vrf >= 30 && routes[i].vrf < 34) begin
         action.kind = ACT_CMD;
+        action.root_after = ROOT_ANY;
         action.partition = -1;
         action.wanted = ST_SUCCESS;
         action.flags = 0;
@@ -630,8 +785,9 @@ module tb;
   action_t current;
   hem_status_e ref_status;
   int ref_delta;
-  bit cmd_simple;
-  string cmd_why;
+  bit ref_full;
+  int ref_walk;
+  int words_before;
   int cpl_count;
   hem_cpl_req_t cpl_taken;
   longint cpl_taken_cycle;
@@ -651,8 +807,30 @@ module tb;
   hem_grant_t drv_grant;
   logic drv_cpl_ready;
 
+  // Keys at the entries next to the command's range in the tree order, where
+  // splits and merges move entries between nodes.
+  function automatic void add_neighbour_keys(ref hem_entry_t present[$], input route_t route);
+    int first;
+    int last;
+    logic [ADDR_W-1:0] high;
+    first = -1;
+    last = -1;
+    high = route_end(route) == addr_ones(route.family) ? route_end(route) : route_end(route) + 1'b1;
+    foreach (present[i]) begin
+      if (present[i].addr >= route_start(route) && first < 0) first = i;
+      if (present[i].addr <= high) last = i;
+    end
+    if (first < 0) first = present.size();
+    for (int i = first - 12; i <= last + 12; i++) begin
+      if (i < 0 || i >= present.size()) continue;
+      add_tree_keys(cmd.family, present[i].addr, present[i].addr, probe_keys);
+    end
+  endfunction
+
   function automatic void plan_command();
     route_t route;
+    hem_entry_t present[$];
+    int words[$];
     int index;
     routes_old = routes;
     routes_new = routes;
@@ -660,8 +838,9 @@ module tb;
     cmd_kind = KIND_BAD;
     ref_status = ST_BAD_CMD;
     ref_delta = 0;
-    cmd_simple = 1'b1;
-    cmd_why = "";
+    ref_full = 1'b0;
+    ref_walk = 0;
+    words_before = 0;
     if (!(cmd.opcode inside {OP_INSERT, OP_DELETE})) return;
     if (cmd.len > host_width(cmd.family)) return;
     if (cmd.vrf >= CFG.vrfs || cmd_part != partition_of(cmd.vrf)) return;
@@ -691,8 +870,14 @@ module tb;
         routes_new[index].next_hop = cmd.next_hop;
       end
     end
-    if (cmd_kind == KIND_TREE && ref_status == ST_SUCCESS) begin
-      cmd_simple = tree_simple(route, cmd.opcode == OP_DELETE, cmd_why);
+    if (cmd_kind == KIND_TREE) begin
+      void'(walk_tree(cmd.family, cmd.vrf, 1'b0, present, words));
+      words_before = words.size();
+      if (ref_status == ST_SUCCESS) begin
+        ref_walk = walk_nodes(route, cmd.opcode == OP_DELETE, words);
+        if (cmd.opcode == OP_INSERT) ref_full = ref_tree_full(route, present);
+      end
+      add_neighbour_keys(present, route);
     end
     case (cmd_kind)
       KIND_TREE: add_tree_keys(cmd.family, route_start(route), route_end(route), probe_keys);
@@ -733,11 +918,38 @@ module tb;
     );
   endfunction
 
+  // Shadow words replace words the command unlinked, and the growth of a
+  // class never exceeds the words charged to the partition.
+  function automatic void words_check();
+    int charged;
+    bit ok;
+    ok = 1'b1;
+    for (int unsigned class_id = 0; class_id < NUM_CLASSES; class_id++) begin
+      charged = int'(cmd_adm_req.count[class_id]) - int'(cmd_adm_req.shadow[class_id]);
+      if (cmd_adm_req.shadow[class_id] > cmd_class_frees[class_id]) begin
+        fail($sformatf("%s: class %0d asked %0d shadow words but unlinked %0d", cmd_text(),
+                       class_id, cmd_adm_req.shadow[class_id], cmd_class_frees[class_id]));
+        ok = 1'b0;
+      end
+      if (cmd_class_pops[class_id] - cmd_class_frees[class_id] > charged) begin
+        fail($sformatf("%s: class %0d grew by %0d words, %0d charged", cmd_text(), class_id,
+                       cmd_class_pops[class_id] - cmd_class_frees[class_id], charged));
+        ok = 1'b0;
+      end
+    end
+    if (ok) pass();
+  endfunction
+
   function automatic void finish_command(hem_step_t step_seen);
     hem_status_e status;
     hem_status_e required;
     bit status_ok;
     bit unsupported_ok;
+    bit full_ok;
+    bit directed;
+    hem_root_t root;
+    hem_entry_t entries[$];
+    int words[$];
     int unsigned frames_low;
     int unsigned latency;
     logic [KEY_W-1:0] keys[$];
@@ -772,31 +984,41 @@ module tb;
     end
 
     // status
-    unsupported_ok = cmd_kind == KIND_TREE && !cmd_simple;
+    // A range walk over nodes off the two search paths may still be refused
+    // as unsupported. Tree full may instead be completed whole, and the
+    // table checks then judge the result.
+    unsupported_ok = cmd_kind == KIND_TREE && ref_walk > 0 && !cmd_adm_refused;
+    full_ok = ref_full && !cmd_adm_refused;
     if (cmd_kind == KIND_BAD) required = ST_BAD_CMD;
     else if (cmd_adm_refused) required = cmd_kind == KIND_OVF ? ST_OVF_FULL : cmd_adm_status;
+    else if (ref_full) required = ST_TREE_FULL;
     else required = ref_status;
-    status_ok = status == required || (unsupported_ok && status == ST_UNSUPPORTED);
+    status_ok = status == required || (unsupported_ok && status == ST_UNSUPPORTED) ||
+        (full_ok && status == ST_SUCCESS);
     if (current.wanted >= 0 && status != hem_status_e'(current.wanted)) status_ok = 1'b0;
     wanted_status = hem_status_e'(current.wanted);
     if (!status_ok) begin
       fail($sformatf(
-           "%s: status %s, expected %s%s%s",
+           "%s: status %s, expected %s%s%s%s",
            cmd_text(),
            status.name(),
            required.name(),
            unsupported_ok ? " or ST_UNSUPPORTED" : "",
+           full_ok ? " or ST_SUCCESS" : "",
            current.wanted >= 0 ? {" (case expects ", wanted_status.name(), ")"} : ""
            ));
-      if (cmd_kind == KIND_TREE) $display("    reference: %s", cmd_why);
+      if (cmd_kind == KIND_TREE) begin
+        $display("    reference: tree full %0d, nodes off the paths to rewrite %0d", ref_full,
+                 ref_walk);
+      end
     end else begin
       pass();
     end
     status_count[status] = status_count.exists(status) ? status_count[status] + 1 : 1;
-    if (current.kind == ACT_CMD && current.label != "random" && current.label != "random refused" &&
-        current.label != "overflow fill" && current.label != "overflow drain") begin
-      $display("[%s] %s: %s", case_label, cmd_text(), status.name());
-    end
+    directed = current.kind == ACT_CMD && current.label != "random" &&
+        current.label != "random refused" && current.label != "overflow fill" &&
+        current.label != "overflow drain";
+    if (directed) $display("[%s] %s: %s", case_label, cmd_text(), status.name());
 
     // refused commands write nothing
     if (status != ST_SUCCESS) begin
@@ -823,6 +1045,7 @@ module tb;
              ));
       end
       routes = ref_status == ST_SUCCESS ? routes_new : routes_old;
+      words_check();
     end
 
     // directed flags
@@ -841,7 +1064,7 @@ module tb;
           "%s: completion %0d cycles after the grant, limit %0d", cmd_text(), latency, LATENCY_LIMIT
           ));
     end
-    if (status == ST_SUCCESS && cmd_kind == KIND_TREE && cmd_simple) begin
+    if (status == ST_SUCCESS && cmd_kind == KIND_TREE) begin
       latency_sum += latency;
       latency_count++;
       if (latency > latency_max) latency_max = latency;
@@ -850,6 +1073,28 @@ module tb;
     // tables against the reference
     cmd_active = 1'b0;
     check_all();
+    if (cmd_kind == KIND_TREE) begin
+      root = root_read(cmd.family, cmd.vrf);
+      void'(walk_tree(cmd.family, cmd.vrf, 1'b0, entries, words));
+      if ((current.flags & FLAG_SAME_WORDS) != 0 && words.size() != words_before) begin
+        fail($sformatf("%s: %0d words linked after the command, %0d before", cmd_text(),
+                       words.size(), words_before));
+      end
+      if (current.root_after == ROOT_NONE && root.valid) begin
+        fail($sformatf("%s: root entry still valid", cmd_text()));
+      end else if (current.root_after >= 0 &&
+                   (!root.valid || root.stage != STAGE_W'(current.root_after))) begin
+        fail($sformatf("%s: root valid %0d at stage %0d, expected stage %0d", cmd_text(),
+                       root.valid, root.stage, current.root_after));
+      end else if (current.root_after != ROOT_ANY) begin
+        pass();
+      end
+      if (directed && status == ST_SUCCESS) begin
+        $display("[%s]   %0d words, root %s stage %0d, %0d write waves, %0d pops, %0d frees",
+                 case_label, words.size(), root.valid ? "at" : "invalid, was", root.stage,
+                 cmd_write_waves, cmd_pops, cmd_frees);
+      end
+    end
     if (cmd_kind != KIND_BAD) begin
       table_keys(cmd.family, cmd.vrf, 24, keys);
       final_routes = routes;
@@ -904,6 +1149,12 @@ module tb;
         end
         ACT_PARK: park_words(action.value);
         ACT_UNPARK: unpark_words();
+        ACT_CAP: cap_partition(action.value, 1'b1);
+        ACT_UNCAP: cap_partition(action.value, 1'b0);
+        ACT_UNLOAD: begin
+          unload_table(action.value >= 1000, action.value % 1000);
+          check_all();
+        end
         ACT_SETTINGS: begin
           cpl_ready_pct  = action.value % 1000;
           adm_refuse_pct = action.value / 1000;
@@ -928,7 +1179,7 @@ module tb;
       end else if (!cmd_cpl_posted) begin
         cmd_cpl_posted  = 1'b1;
         cpl_first_cycle = cycle;
-        if (wave_busy && wave_writes) fail("completion posted before its write wave is done");
+        if (write_waves_in_flight()) fail("completion posted before its write wave is done");
       end
       if (cpl_waiting && cpl != cpl_held) fail("completion changed while waiting");
       if (cpl_ready) begin
@@ -995,7 +1246,13 @@ module tb;
     drv_grant_valid = 1'b0;
     drv_grant = '0;
     drv_cpl_ready = 1'b0;
-    wave_busy = 1'b0;
+    drv_wave_id = '0;
+    drv_wave_done_id = '0;
+    drv_free_ready = 1'b0;
+    flights.delete();
+    free_checks.delete();
+    bubble_id = '0;
+    free_waiting = 1'b0;
     offer_waiting = 1'b0;
     map_pending = 1'b0;
     adm_pending = 1'b0;
@@ -1025,7 +1282,10 @@ module tb;
       pop_done <= 1'b0;
       pop_ptr <= '0;
       wave_ready <= 1'b0;
+      wave_id <= '0;
       wave_done <= 1'b0;
+      wave_done_id <= '0;
+      free_ready <= 1'b0;
       tap_root <= '0;
       tap_default <= '0;
       tap_node <= drv_tap_node;
@@ -1034,9 +1294,9 @@ module tb;
     end else begin
       cycle++;
       map_step(part_query, route_delta);
-      alloc_step(adm_valid, adm, adm_release, pop_valid, pop_class, free_valid, free);
+      alloc_step(adm_valid, adm, adm_release, pop_valid, pop_class, free_valid, free_ready, free);
       sched_step();
-      lanes_step(slot, wave_valid, wave, engine_vrf);
+      lanes_step(slot, wave_ready, wave_id, wave_valid, wave, engine_vrf);
 
       slot <= slot == SLOT_W'(CFG.frame_len - 1) ? '0 : slot + 1'b1;
       grant_valid <= drv_grant_valid;
@@ -1048,7 +1308,10 @@ module tb;
       pop_done <= drv_pop_done;
       pop_ptr <= drv_pop_ptr;
       wave_ready <= drv_wave_ready;
+      wave_id <= drv_wave_id;
       wave_done <= drv_wave_done;
+      wave_done_id <= drv_wave_done_id;
+      free_ready <= drv_free_ready;
       tap_root <= drv_tap_root;
       tap_default <= drv_tap_default;
       tap_node <= drv_tap_node;
@@ -1067,7 +1330,14 @@ module tb;
     cpl_ready_pct = 70;
     adm_refuse_pct = 0;
     scrub_pct = 6;
+    scrub_idle_pct = 30;
+    free_ready_pct = 60;
     write_wave_count = 0;
+    wave_serial = 0;
+    waves_in_flight_max = 0;
+    scrub_waves = 0;
+    adm_wait_count = 0;
+    cmd_serial = 0;
     if (!$value$plusargs("tb_fault_wave=%d", fault_wave)) fault_wave = -1;
     latency_sum   = 0;
     latency_count = 0;
@@ -1088,8 +1358,10 @@ module tb;
       status_name = hem_status_e'(code);
       $display("  %s: %0d", status_name.name(), status_count[code]);
     end
+    $display("waves in flight at most %0d, scrubber waves %0d, admissions kept waiting %0d",
+             waves_in_flight_max, scrub_waves, adm_wait_count);
     if (latency_count > 0) begin
-      $display("simple tree commands: %0d, grant to completion mean %0d, max %0d cycles",
+      $display("tree commands: %0d, grant to completion mean %0d, max %0d cycles",
                latency_count, latency_sum / latency_count, latency_max);
     end
     $display("%0d passed, %0d failed", checks_passed, checks_failed);

@@ -49,11 +49,18 @@ package tb_tree_engine_env_pkg;
   endfunction
 
   // BEHAVIOURAL MEMORIES
-  // Words never written read as the empty node that init leaves behind.
+  // Words never written read as the empty node that init leaves behind. The
+  // lane copy takes each operation as its bubble passes the memory. The view
+  // takes every write of a wave at once when the wave is done, so it is the
+  // table that a lookup between two bubbles sees, and the checks read it.
   hem_node_t node_mem[int];
   hem_root_t root_mem[int];
   hem_default_t default_mem[int];
   hem_ovf_entry_t ovf_mem[int];
+  hem_node_t lane_node_mem[int];
+  hem_root_t lane_root_mem[int];
+  hem_default_t lane_default_mem[int];
+  hem_ovf_entry_t lane_ovf_mem[int];
 
   function automatic int node_index(logic family, int unsigned stage, int unsigned ptr);
     return int'((32'(family) * MAX_STAGES + stage) * NODE_SPACE + ptr);
@@ -72,6 +79,32 @@ package tb_tree_engine_env_pkg;
   function automatic void node_write(logic family, int unsigned stage, int unsigned ptr,
                                      hem_node_t node);
     node_mem[node_index(family, stage, ptr)] = node;
+    lane_node_mem[node_index(family, stage, ptr)] = node;
+  endfunction
+
+  function automatic void root_write(logic family, int unsigned vrf, hem_root_t root);
+    root_mem[table_index(family, vrf)] = root;
+    lane_root_mem[table_index(family, vrf)] = root;
+  endfunction
+
+  function automatic hem_node_t lane_node_read(logic family, int unsigned stage, int unsigned ptr);
+    int index;
+    index = node_index(family, stage, ptr);
+    return lane_node_mem.exists(index) ? lane_node_mem[index] : '0;
+  endfunction
+
+  function automatic hem_root_t lane_root_read(logic family, int unsigned vrf);
+    int index;
+    if (vrf >= CFG.vrfs) return '0;
+    index = table_index(family, vrf);
+    return lane_root_mem.exists(index) ? lane_root_mem[index] : '0;
+  endfunction
+
+  function automatic hem_default_t lane_default_read(logic family, int unsigned vrf);
+    int index;
+    if (vrf >= CFG.vrfs) return '0;
+    index = table_index(family, vrf);
+    return lane_default_mem.exists(index) ? lane_default_mem[index] : '0;
   endfunction
 
   function automatic hem_root_t root_read(logic family, int unsigned vrf);
@@ -134,8 +167,20 @@ package tb_tree_engine_env_pkg;
   int cmd_frees;
   int cmd_delta;
   int cmd_delta_count;
+  int cmd_class_pops[NUM_CLASSES];
+  int cmd_class_frees[NUM_CLASSES];
+  hem_adm_req_t cmd_adm_req;
+  int cmd_adm_waits;
+  int cmd_serial;  // numbers the commands, so a wave knows its own
 
   function automatic void cmd_clear();
+    cmd_serial++;
+    cmd_adm_req = '0;
+    cmd_adm_waits = 0;
+    for (int unsigned class_id = 0; class_id < NUM_CLASSES; class_id++) begin
+      cmd_class_pops[class_id]  = 0;
+      cmd_class_frees[class_id] = 0;
+    end
     cmd_waves = 0;
     cmd_write_waves = 0;
     cmd_write_ops = 0;
@@ -166,12 +211,22 @@ package tb_tree_engine_env_pkg;
   endfunction
 
   // ALLOCATOR MODEL STATE
+  localparam int NO_CAP = 1 << 30;
+
   int free_list[NUM_CLASSES][$];
   byte word_state[int];
   int word_vrf[int];
   int word_part[int];
   int deferred_word[$];
   longint deferred_release[$];
+  int deferred_count[NUM_CLASSES];
+  int part_used[MAX_PARTITIONS][NUM_CLASSES];
+  int part_cap[MAX_PARTITIONS][NUM_CLASSES];
+  int unsigned free_ready_pct;
+  logic drv_free_ready;
+  bit free_waiting;
+  hem_free_t free_held;
+  int adm_wait_count;  // admissions answered late for words in deferred free
   bit adm_active;
   int promised[NUM_CLASSES];
   bit adm_pending;
@@ -193,6 +248,18 @@ package tb_tree_engine_env_pkg;
         free_list[class_id].push_back(int'(ptr));
       end
       promised[class_id] = 0;
+      deferred_count[class_id] = 0;
+      for (int part = 0; part < MAX_PARTITIONS; part++) begin
+        part_used[part][class_id] = 0;
+        part_cap[part][class_id]  = NO_CAP;
+      end
+    end
+  endfunction
+
+  // A cap at the current use lets the partition grow by no word at all.
+  function automatic void cap_partition(int unsigned part, bit capped);
+    for (int unsigned class_id = 0; class_id < NUM_CLASSES; class_id++) begin
+      part_cap[part][class_id] = capped ? part_used[part][class_id] : NO_CAP;
     end
   endfunction
 
@@ -216,6 +283,7 @@ package tb_tree_engine_env_pkg;
     word_state[word] = WORD_TREE;
     word_vrf[word] = int'(vrf);
     word_part[word] = int'(part);
+    part_used[part][class_id]++;
     return ptr;
   endfunction
 
@@ -241,30 +309,87 @@ package tb_tree_engine_env_pkg;
 
   // SEQUENCER AND LANE MODEL STATE
   logic drv_wave_ready;
+  logic [WAVE_ID_W-1:0] drv_wave_id;
   logic drv_wave_done;
+  logic [WAVE_ID_W-1:0] drv_wave_done_id;
   hem_tap_root_t [1:0] drv_tap_root;
   hem_tap_default_t [1:0] drv_tap_default;
   hem_tap_node_t [1:0][1:0][MAX_STAGES-1:0] drv_tap_node;
   hem_probe_rsp_t [1:0] drv_probe_rsp;
   hem_ovf_probe_rsp_t drv_ovf_probe_rsp;
-  int unsigned scrub_pct;
+  int unsigned scrub_pct;  // frames kept by the scrubber
+  int unsigned scrub_idle_pct;  // slot-0 bubbles the engine leaves that the scrubber takes
 
-  bit wave_busy;
-  longint wave_start;
-  hem_wave_t wave_cur;
-  bit wave_writes;
+  // One bubble in the pipeline, with the wave it carries
+  typedef struct {
+    hem_wave_t wave;
+    longint start;
+    logic [WAVE_ID_W-1:0] id;
+    bit scrub;
+    bit writes;
+    bit dropped;
+    int serial;
+    int cmd_serial;
+    logic [1:0] live;
+    hem_root_t [1:0] root;
+    logic [1:0][PTR_W-1:0] ptr;
+    logic [1:0] cand_valid;
+    hem_value_t [1:0] cand;
+    hem_ovf_probe_rsp_t ovf_result;
+    logic scrub_family;
+    int scrub_stage;
+    int scrub_ptr;
+    int scrub_vrf;
+  } flight_t;
+
+  flight_t flights[$];
+
+  function automatic flight_t flight_new();
+    flight_t flight;
+    flight.wave = '0;
+    flight.start = cycle;
+    flight.id = '0;
+    flight.scrub = 1'b0;
+    flight.writes = 1'b0;
+    flight.dropped = 1'b0;
+    flight.serial = 0;
+    flight.cmd_serial = 0;
+    flight.live = '0;
+    flight.root = '0;
+    flight.ptr = '0;
+    flight.cand_valid = '0;
+    flight.cand = '0;
+    flight.ovf_result = '0;
+    flight.scrub_family = 1'b0;
+    flight.scrub_stage = 0;
+    flight.scrub_ptr = 0;
+    flight.scrub_vrf = 0;
+    return flight;
+  endfunction
+  logic [WAVE_ID_W-1:0] bubble_id;
+  int wave_serial;
+  int waves_in_flight_max;
+  int scrub_waves;
   bit offer_waiting;
   hem_wave_t offer_held;
 
   int fault_wave;  // write wave whose writes are dropped, to prove the checks see it
   int write_wave_count;
-  bit wave_dropped;
-  bit probe_live[2];
-  hem_root_t probe_root[2];
-  logic [PTR_W-1:0] probe_ptr[2];
-  bit probe_cand_valid[2];
-  hem_value_t probe_cand[2];
-  hem_ovf_probe_rsp_t ovf_result;
+
+  // Words handed to deferred free while the wave that unlinks them may still
+  // be in flight. Each is checked once that wave is done.
+  typedef struct {
+    int word;
+    int vrf;
+    int serial;
+  } free_check_t;
+
+  free_check_t free_checks[$];
+
+  function automatic bit write_waves_in_flight();
+    foreach (flights[i]) if (!flights[i].scrub && flights[i].writes) return 1'b1;
+    return 1'b0;
+  endfunction
 
   // TREE WALK AND STRUCTURE
   typedef struct packed {
@@ -734,97 +859,201 @@ package tb_tree_engine_env_pkg;
     add_random_keys(family, 6, keys);
   endfunction
 
-  // SIMPLE TREE COMMANDS
-  // Walks a probe path, noting internal entries whose address lies in [low, high].
-  function automatic void probe_path(
-      logic family, hem_root_t root, logic [ADDR_W-1:0] addr, logic [CODE_W-1:0] code,
-      logic [ADDR_W-1:0] low, logic [ADDR_W-1:0] high, output int leaf, output bit internal_hit);
+  // REFERENCE B-TREE INSERT
+  // The tree is copied with child fields holding indices into the copy. A
+  // node takes one entry more than it can hold while it splits.
+  hem_node_t copy_node[$];
+  int copy_stage[$];
+  int copy_root;
+
+  function automatic void copy_tree(logic family, int unsigned vrf);
+    hem_root_t root;
     hem_node_t node;
-    logic [COUNT_W:0] rank;
-    logic [PTR_W-1:0] ptr;
-    leaf = -1;
-    internal_hit = 1'b0;
-    ptr = root.ptr;
-    for (int unsigned stage = root.stage; stage < CFG.stages; stage++) begin
-      node = node_read(family, stage, ptr);
-      if (stage == LEAF_STAGE) begin
-        leaf = int'(ptr);
-        return;
+    int next;
+    copy_node.delete();
+    copy_stage.delete();
+    copy_root = -1;
+    root = root_read(family, vrf);
+    if (!root.valid) return;
+    copy_node.push_back(node_read(family, root.stage, root.ptr));
+    copy_stage.push_back(root.stage);
+    copy_root = 0;
+    next = 0;
+    while (next < copy_node.size()) begin
+      node = copy_node[next];
+      if (copy_stage[next] < LEAF_STAGE) begin
+        for (int i = 0; i <= node.count; i++) begin
+          copy_node.push_back(node_read(family, copy_stage[next] + 1, node.children[i]));
+          copy_stage.push_back(copy_stage[next] + 1);
+          node.children[i] = PTR_W'(copy_node.size() - 1);
+        end
+        copy_node[next] = node;
       end
-      for (int i = 0; i < node.count; i++) begin
-        if (node.entries[i].addr >= low && node.entries[i].addr <= high) internal_hit = 1'b1;
-      end
-      rank = node_rank(node, addr, code);
-      ptr  = node.children[rank];
+      next++;
     end
   endfunction
 
-  // A tree command that this release must carry out: one leaf, in place, with room.
-  function automatic bit tree_simple(route_t route, bit is_delete, output string why);
+  // Inserts one entry with plain splits. Returns 0 when the root would have
+  // to split at the top stage of the family.
+  function automatic bit copy_insert(logic family, hem_entry_t entry);
+    int path[$];
+    int index;
+    int right;
+    int middle;
+    int count;
+    logic [COUNT_W:0] rank;
+    hem_entry_t items[$];
+    int kids[$];
+    hem_node_t node;
+    hem_node_t half;
+    if (copy_root < 0) begin
+      node = '0;
+      node.count = 1;
+      node.entries[0] = entry;
+      copy_node.push_back(node);
+      copy_stage.push_back(LEAF_STAGE);
+      copy_root = copy_node.size() - 1;
+      return 1'b1;
+    end
+    index = copy_root;
+    forever begin
+      path.push_back(index);
+      if (copy_stage[index] == LEAF_STAGE) break;
+      rank  = node_rank(copy_node[index], entry.addr, entry.code);
+      index = copy_node[index].children[rank];
+    end
+    right = -1;
+    for (int level = path.size() - 1; level >= 0; level--) begin
+      index = path[level];
+      node = copy_node[index];
+      count = node.count;
+      rank = node_rank(node, entry.addr, entry.code);
+      items.delete();
+      kids.delete();
+      for (int i = 0; i < count; i++) items.push_back(node.entries[i]);
+      items.insert(rank, entry);
+      for (int i = 0; i <= count; i++) kids.push_back(node.children[i]);
+      if (right >= 0) kids.insert(rank + 1, right);
+      if (count + 1 <= max_entries(CFG, family)) begin
+        node.count = COUNT_W'(count + 1);
+        foreach (items[i]) node.entries[i] = items[i];
+        foreach (kids[i]) node.children[i] = PTR_W'(kids[i]);
+        copy_node[index] = node;
+        return 1'b1;
+      end
+
+      // split around the middle entry
+      middle = (count + 1) / 2;
+      node = '0;
+      half = '0;
+      node.count = COUNT_W'(middle);
+      half.count = COUNT_W'(count - middle);
+      for (int i = 0; i < middle; i++) node.entries[i] = items[i];
+      for (int i = middle + 1; i <= count; i++) half.entries[i-middle-1] = items[i];
+      if (right >= 0) begin
+        for (int i = 0; i <= middle; i++) node.children[i] = PTR_W'(kids[i]);
+        for (int i = middle + 1; i <= count + 1; i++) half.children[i-middle-1] = PTR_W'(kids[i]);
+      end
+      copy_node[index] = node;
+      copy_node.push_back(half);
+      copy_stage.push_back(copy_stage[index]);
+      right = copy_node.size() - 1;
+      entry = items[middle];
+      if (level == 0) begin
+        if (copy_stage[index] <= first_stage(CFG, family)) return 1'b0;
+        node = '0;
+        node.count = 1;
+        node.entries[0] = entry;
+        node.children[0] = PTR_W'(index);
+        node.children[1] = PTR_W'(right);
+        copy_node.push_back(node);
+        copy_stage.push_back(copy_stage[index] - 1);
+        copy_root = copy_node.size() - 1;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  // An insert of new entries whose splits reach past the top stage must be
+  // refused as tree full. The boundary goes in first, then the start entry.
+  function automatic bit ref_tree_full(route_t route, ref hem_entry_t present[$]);
+    hem_entry_t entry;
+    bit has_start;
+    bit has_boundary;
+    logic [ADDR_W-1:0] last;
+    last = route_end(route);
+    has_start = 1'b0;
+    has_boundary = last == addr_ones(route.family);
+    foreach (present[i]) begin
+      if (present[i].addr == route_start(route) && present[i].code == route.len) has_start = 1'b1;
+      if (!has_boundary && present[i].addr == last + 1'b1 && present[i].code == 0)
+        has_boundary = 1'b1;
+    end
+    if (has_start) return 1'b0;
+    copy_tree(route.family, route.vrf);
+    if (!has_boundary) begin
+      entry = '0;
+      entry.addr = last + 1'b1;
+      if (!copy_insert(route.family, entry)) return 1'b1;
+    end
+    entry = '0;
+    entry.addr = route_start(route);
+    entry.code = CODE_W'(route.len);
+    return !copy_insert(route.family, entry);
+  endfunction
+
+  // Words on the search path of {addr, code}.
+  function automatic void path_words(logic family, int unsigned vrf, logic [ADDR_W-1:0] addr,
+                                     logic [CODE_W-1:0] code, ref bit on_path[int]);
     hem_root_t root;
-    hem_node_t leaf;
+    hem_node_t node;
+    logic [PTR_W-1:0] ptr;
+    root = root_read(family, vrf);
+    if (!root.valid) return;
+    ptr = root.ptr;
+    for (int unsigned stage = root.stage; stage < CFG.stages; stage++) begin
+      on_path[word_id(class_of(family, stage), ptr)] = 1'b1;
+      node = node_read(family, stage, ptr);
+      ptr  = node.children[node_rank(node, addr, code)];
+    end
+  endfunction
+
+  // Nodes off the start and end+1 search paths holding entries of [s, e]
+  // whose value or covering route the command changes. Those need a range
+  // walk over further nodes.
+  function automatic int walk_nodes(route_t route, bit is_delete, ref int words[$]);
+    hem_node_t node;
+    hem_entry_t entry;
     logic [ADDR_W-1:0] start;
     logic [ADDR_W-1:0] last;
-    logic [ADDR_W-1:0] high;
-    int leaf_start;
-    int leaf_end;
-    bit hit_start;
-    bit hit_end;
-    bit has_start;
-    int boundary;
-    int unsigned added;
-    int unsigned removed;
-    root = root_read(route.family, route.vrf);
-    why  = "";
-    if (!root.valid) begin
-      why = "empty tree";
-      return 1'b1;
-    end
+    bit on_path[int];
+    int touched;
+    bit change;
     start = route_start(route);
-    last  = route_end(route);
-    high  = last == addr_ones(route.family) ? last : last + 1'b1;
-    probe_path(route.family, root, start, CODE_W'(route.len), start, high, leaf_start, hit_start);
-    if (last == addr_ones(route.family)) begin
-      leaf_end = leaf_start;
-      hit_end  = hit_start;
-    end else begin
-      probe_path(route.family, root, last + 1'b1, '0, start, high, leaf_end, hit_end);
-    end
-    if (leaf_start != leaf_end) begin
-      why = "the start and end+1 paths end in different leaves";
-      return 1'b0;
-    end
-    if (hit_start || hit_end) begin
-      why = "an internal node holds an entry in [s, e+1]";
-      return 1'b0;
-    end
-    leaf = node_read(route.family, LEAF_STAGE, leaf_start);
-    has_start = 1'b0;
-    boundary = -1;
-    for (int i = 0; i < leaf.count; i++) begin
-      if (leaf.entries[i].addr == start && leaf.entries[i].code == route.len) has_start = 1'b1;
-      if (last != addr_ones(
-              route.family
-          ) && leaf.entries[i].addr == last + 1'b1 && leaf.entries[i].code == 0) begin
-        boundary = i;
+    last = route_end(route);
+    path_words(route.family, route.vrf, start, CODE_W'(route.len), on_path);
+    if (last != addr_ones(route.family))
+      path_words(route.family, route.vrf, last + 1'b1, '0, on_path);
+    touched = 0;
+    foreach (words[w]) begin
+      if (on_path.exists(words[w])) continue;
+      node = node_read(route.family, class_stage(words[w] / NODE_SPACE), words[w] % NODE_SPACE);
+      change = 1'b0;
+      for (int i = 0; i < node.count; i++) begin
+        entry = node.entries[i];
+        if (entry.addr < start || entry.addr > last) continue;
+        if (entry.addr == start && entry.code == route.len) continue;
+        if (is_delete) begin
+          if (entry.value.len == route.len) change = 1'b1;
+          if (entry.code > route.len && entry.aux.len == route.len) change = 1'b1;
+        end else begin
+          if (entry.value.len < route.len) change = 1'b1;
+          if (entry.code > route.len && entry.aux.len < route.len) change = 1'b1;
+        end
       end
+      if (change) touched++;
     end
-    if (!is_delete) begin
-      added = has_start ? 0 : 1 + ((last != addr_ones(route.family) && boundary < 0) ? 1 : 0);
-      if (leaf.count + added > max_entries(CFG, route.family)) begin
-        why = "the leaf has no room";
-        return 1'b0;
-      end
-      why = has_start ? "replace in one leaf" : "insert into a leaf with room";
-      return 1'b1;
-    end
-    removed = 1 + ((boundary >= 0 && leaf.entries[boundary].aux == hem_value_t'(VALUE_W'(1))) ? 1 : 0);
-    if (root.stage != LEAF_STAGE && leaf.count < removed + min_entries(CFG, route.family)) begin
-      why = "the leaf would fall below its minimum";
-      return 1'b0;
-    end
-    why = "delete in one leaf";
-    return 1'b1;
+    return touched;
   endfunction
 
   // PRELOADED TREES
@@ -889,7 +1118,162 @@ package tb_tree_engine_env_pkg;
       end
     end
     if (parent_ptr >= 0) node_write(family, LEAF_STAGE - 1, parent_ptr, parent);
-    root_mem[table_index(family, vrf)] = root;
+    root_write(family, vrf, root);
+  endfunction
+
+  // Host routes two addresses apart from base, each a start and a boundary
+  // entry, plus one host route at the all-ones address when the count is odd.
+  function automatic void host_routes(logic family, int unsigned vrf, logic [ADDR_W-1:0] base,
+                                      int unsigned entries, ref route_t added[$]);
+    route_t route;
+    added.delete();
+    for (int unsigned i = 0; i < entries / 2; i++) begin
+      route = '0;
+      route.family = family;
+      route.vrf = VRF_W'(vrf);
+      route.prefix = addr_key(family, base + 2 * i);
+      route.len = LEN_W'(tree_width(family));
+      route.next_hop = NH_W'(i + 1);
+      added.push_back(route);
+    end
+    if (entries % 2 != 0) begin
+      route = '0;
+      route.family = family;
+      route.vrf = VRF_W'(vrf);
+      route.prefix = addr_key(family, addr_ones(family));
+      route.len = LEN_W'(tree_width(family));
+      route.next_hop = NH_W'(entries);
+      added.push_back(route);
+    end
+  endfunction
+
+  // Builds a tree whose root sits at root_stage with root_count entries. The
+  // nodes on the rightmost path are full when full_path is set, and every
+  // other node holds the minimum. Nodes are laid out breadth first, filled
+  // in order, then written.
+  function automatic void preload_shape(logic family, int unsigned vrf, int unsigned root_stage,
+                                        int unsigned root_count, bit full_path,
+                                        logic [ADDR_W-1:0] base);
+    int shape_count[$];
+    int shape_stage[$];
+    bit shape_path[$];
+    int shape_first[$];  // index of child 0
+    int shape_ptr[$];
+    hem_node_t shape_node[$];
+    hem_entry_t entries[$];
+    route_t added[$];
+    walk_frame_t stack[$];
+    walk_frame_t frame;
+    hem_root_t root;
+    int total;
+    int next;
+    int used;
+    int count;
+
+    // shape
+    shape_count.push_back(root_count);
+    shape_stage.push_back(root_stage);
+    shape_path.push_back(full_path);
+    next = 0;
+    total = 0;
+    while (next < shape_count.size()) begin
+      total += shape_count[next];
+      shape_first.push_back(-1);
+      if (shape_stage[next] < LEAF_STAGE) begin
+        shape_first[next] = shape_count.size();
+        for (int i = 0; i <= shape_count[next]; i++) begin
+          count = shape_path[next] && i == shape_count[next] ? max_entries(CFG, family) :
+              min_entries(CFG, family);
+          shape_count.push_back(count);
+          shape_stage.push_back(shape_stage[next] + 1);
+          shape_path.push_back(shape_path[next] && i == shape_count[next]);
+        end
+      end
+      next++;
+    end
+
+    // routes and their entries
+    host_routes(family, vrf, base, total, added);
+    foreach (added[i]) routes.push_back(added[i]);
+    route_count[vrf] = count_of(vrf) + added.size();
+    ref_entries(routes, family, vrf, entries);
+    if (entries.size() != total) begin
+      fail($sformatf("preload of %s: %0d entries for a shape of %0d", table_text(family, vrf),
+                     entries.size(), total));
+      return;
+    end
+
+    // words and in-order fill
+    foreach (shape_count[i]) begin
+      shape_ptr.push_back(take_word(class_of(family, shape_stage[i]), vrf, partition_of(vrf)));
+      shape_node.push_back('0);
+      shape_node[i].count = COUNT_W'(shape_count[i]);
+    end
+    foreach (shape_count[i]) begin
+      if (shape_first[i] < 0) continue;
+      for (int c = 0; c <= shape_count[i]; c++) begin
+        shape_node[i].children[c] = PTR_W'(shape_ptr[shape_first[i]+c]);
+      end
+    end
+    used = 0;
+    stack.push_back('{stage: '0, ptr: '0, next: '0, descended: 1'b0});
+    while (stack.size() > 0) begin
+      frame = stack[$];
+      if (shape_first[frame.ptr] < 0) begin
+        for (int i = 0; i < shape_count[frame.ptr]; i++) begin
+          shape_node[frame.ptr].entries[i] = entries[used];
+          used++;
+        end
+        void'(stack.pop_back());
+      end else if (!frame.descended) begin
+        frame.descended = 1'b1;
+        stack[stack.size()-1] = frame;
+        stack.push_back('{stage: '0, ptr: PTR_W'(shape_first[frame.ptr] + frame.next), next: '0,
+                          descended: 1'b0});
+      end else if (frame.next < shape_count[frame.ptr]) begin
+        shape_node[frame.ptr].entries[frame.next] = entries[used];
+        used++;
+        frame.next++;
+        frame.descended = 1'b0;
+        stack[stack.size()-1] = frame;
+      end else begin
+        void'(stack.pop_back());
+      end
+    end
+    foreach (shape_node[i]) node_write(family, shape_stage[i], shape_ptr[i], shape_node[i]);
+    root = '0;
+    root.valid = 1'b1;
+    root.stage = STAGE_W'(root_stage);
+    root.ptr = PTR_W'(shape_ptr[0]);
+    root_write(family, vrf, root);
+    $display("[preload] %s: %0d nodes, %0d entries, root at stage %0d", table_text(family, vrf),
+             shape_node.size(), total, root_stage);
+  endfunction
+
+  // Takes a table out of the memories and the reference behind the engine's
+  // back, returning its words, so that later checks stay short.
+  function automatic void unload_table(logic family, int unsigned vrf);
+    hem_entry_t entries[$];
+    int words[$];
+    int removed;
+    void'(walk_tree(family, vrf, 1'b0, entries, words));
+    foreach (words[i]) begin
+      part_used[word_part[words[i]]][words[i]/NODE_SPACE]--;
+      word_state.delete(words[i]);
+      word_vrf.delete(words[i]);
+      word_part.delete(words[i]);
+      free_list[words[i]/NODE_SPACE].push_back(words[i] % NODE_SPACE);
+    end
+    root_write(family, vrf, '0);
+    removed = 0;
+    for (int i = routes.size() - 1; i >= 0; i--) begin
+      if (routes[i].family == family && routes[i].vrf == vrf &&
+          route_kind(family, routes[i].len) == KIND_TREE) begin
+        routes.delete(i);
+        removed++;
+      end
+    end
+    route_count[vrf] = count_of(vrf) - removed;
   endfunction
 
   // VRF MAP MODEL
@@ -932,30 +1316,92 @@ package tb_tree_engine_env_pkg;
   endfunction
 
   // ALLOCATOR MODEL
-  function automatic void adm_answer();
-    bit room;
-    bit wanted;
-    room   = 1'b1;
-    wanted = 1'b0;
+  typedef enum int {
+    ADM_GRANT,
+    ADM_WAIT,
+    ADM_NO_SPACE,
+    ADM_CAP
+  } adm_verdict_e;
+
+  // Words not charged to the partition (count - shadow) must leave the
+  // reserve on the free list. Shadow words may use it. When the request fits
+  // only once deferred free has drained, the answer waits.
+  function automatic adm_verdict_e adm_decide();
+    int unsigned part;
+    int charged;
+    int count;
+    bit now_ok;
+    bit later_ok;
+    bit cap_ok;
+    part = adm_request.partition;
+    now_ok = 1'b1;
+    later_ok = 1'b1;
+    cap_ok = 1'b1;
     for (int unsigned class_id = 0; class_id < NUM_CLASSES; class_id++) begin
-      if (adm_request.count[class_id] != 0) begin
-        wanted = 1'b1;
-        if (class_depth(class_id) == 0) begin
-          fail($sformatf("admission asks for class %0d, which has no memory", class_id));
-        end
-        if (adm_request.count[class_id] + class_reserve(
-                class_id
-            ) > free_list[class_id].size()) begin
-          room = 1'b0;
+      count = adm_request.count[class_id];
+      charged = count - int'(adm_request.shadow[class_id]);
+      if (count == 0) continue;
+      if (charged < 0) charged = 0;
+      if (charged + class_reserve(class_id) > free_list[class_id].size() ||
+          count > free_list[class_id].size()) begin
+        now_ok = 1'b0;
+      end
+      if (charged + class_reserve(class_id) > free_list[class_id].size() + deferred_count[class_id] ||
+          count > free_list[class_id].size() + deferred_count[class_id]) begin
+        later_ok = 1'b0;
+      end
+      if (part < MAX_PARTITIONS && part_used[part][class_id] + charged > part_cap[part][class_id])
+        cap_ok = 1'b0;
+    end
+    if (!cap_ok) return ADM_CAP;
+    if (!later_ok) return ADM_NO_SPACE;
+    if (!now_ok) return ADM_WAIT;
+    return ADM_GRANT;
+  endfunction
+
+  function automatic void adm_check(hem_adm_req_t request);
+    bit charged;
+    charged = 1'b0;
+    for (int unsigned class_id = 0; class_id < NUM_CLASSES; class_id++) begin
+      if (request.count[class_id] == 0 && request.shadow[class_id] == 0) continue;
+      if (class_depth(class_id) == 0) begin
+        fail($sformatf("admission asks for class %0d, which has no memory", class_id));
+      end
+      if (request.shadow[class_id] > request.count[class_id]) begin
+        fail($sformatf("admission of class %0d: %0d shadow words of %0d", class_id,
+                       request.shadow[class_id], request.count[class_id]));
+      end
+      if (request.count[class_id] > request.shadow[class_id]) charged = 1'b1;
+    end
+    if (charged && cmd.opcode == OP_DELETE) begin
+      fail("a delete asks for words charged to the partition, so it could be refused for space");
+    end
+  endfunction
+
+  // Returns 1 once the answer is driven.
+  function automatic bit adm_answer();
+    adm_verdict_e verdict;
+    bit charged;
+    verdict = adm_decide();
+    if (verdict == ADM_WAIT) begin
+      if (cmd_adm_waits == 0) adm_wait_count++;
+      cmd_adm_waits++;
+      return 1'b0;
+    end
+    charged = 1'b0;
+    for (int unsigned class_id = 0; class_id < NUM_CLASSES; class_id++) begin
+      if (adm_request.count[class_id] > adm_request.shadow[class_id]) charged = 1'b1;
+    end
+    case (verdict)
+      ADM_CAP: drv_adm_rsp = '{ok: 1'b0, status: ST_CAP_EXCEEDED};
+      ADM_NO_SPACE: drv_adm_rsp = '{ok: 1'b0, status: ST_NO_SPACE};
+      default: begin
+        drv_adm_rsp = '{ok: 1'b1, status: ST_SUCCESS};
+        if (charged && random_below(100) < adm_refuse_pct) begin
+          drv_adm_rsp = '{ok: 1'b0, status: random_below(2) != 0 ? ST_NO_SPACE : ST_CAP_EXCEEDED};
         end
       end
-    end
-    drv_adm_rsp = '{ok: 1'b1, status: ST_SUCCESS};
-    if (!room) begin
-      drv_adm_rsp = '{ok: 1'b0, status: ST_NO_SPACE};
-    end else if (wanted && random_below(100) < adm_refuse_pct) begin
-      drv_adm_rsp = '{ok: 1'b0, status: random_below(2) != 0 ? ST_NO_SPACE : ST_CAP_EXCEEDED};
-    end
+    endcase
     if (drv_adm_rsp.ok) begin
       adm_active = 1'b1;
       for (int unsigned class_id = 0; class_id < NUM_CLASSES; class_id++) begin
@@ -965,13 +1411,27 @@ package tb_tree_engine_env_pkg;
       cmd_adm_refused = 1'b1;
       cmd_adm_status  = drv_adm_rsp.status;
     end
+    return 1'b1;
+  endfunction
+
+  // A freed word must be unlinked in the table after every wave taken so far.
+  function automatic void free_link_check(int word, int vrf);
+    hem_entry_t entries[$];
+    int words[$];
+    int class_id;
+    class_id = word / NODE_SPACE;
+    if (class_id == CLASS_OVF) return;
+    void'(walk_tree(class_family(class_id), vrf, 1'b0, entries, words));
+    foreach (words[i]) begin
+      if (words[i] == word) begin
+        fail($sformatf("word %0d of class %0d freed while still linked", word % NODE_SPACE,
+                       class_id));
+      end
+    end
   endfunction
 
   function automatic void free_word(hem_free_t free);
     int word;
-    logic family;
-    hem_entry_t entries[$];
-    int words[$];
     word = word_id(free.class_id, free.ptr);
     if (!cmd_active) fail("word freed outside a command");
     if (free.partition != cmd_part) begin
@@ -990,32 +1450,26 @@ package tb_tree_engine_env_pkg;
       fail($sformatf("word %0d of class %0d freed twice", free.ptr, free.class_id));
       return;
     end
-    if (wave_busy && wave_writes && cycle < wave_start + WAVE_END) begin
-      fail($sformatf("word %0d of class %0d freed before its wave is done", free.ptr, free.class_id
-           ));
-    end
     if (free.class_id == CLASS_OVF) begin
-      if (ovf_read(free.ptr).valid)
+      if (lane_ovf_mem.exists(free.ptr) && lane_ovf_mem[free.ptr].valid)
         fail($sformatf("overflow entry %0d freed while valid", free.ptr));
+    end else if (write_waves_in_flight()) begin
+      free_checks.push_back('{word: word, vrf: word_vrf[word], serial: wave_serial});
     end else begin
-      family = class_family(free.class_id);
-      void'(walk_tree(family, word_vrf[word], 1'b0, entries, words));
-      foreach (words[i]) begin
-        if (words[i] == word) begin
-          fail($sformatf("word %0d of class %0d freed while still linked", free.ptr, free.class_id
-               ));
-        end
-      end
+      free_link_check(word, word_vrf[word]);
     end
+    if (free.partition < MAX_PARTITIONS) part_used[free.partition][free.class_id]--;
     word_state[word] = WORD_DEFERRED;
     deferred_word.push_back(word);
     deferred_release.push_back(cycle + FREE_DELAY);
+    deferred_count[free.class_id]++;
     cmd_frees++;
+    cmd_class_frees[free.class_id]++;
   endfunction
 
   function automatic void alloc_step(logic adm_valid, hem_adm_req_t adm, logic adm_release,
                                      logic pop_valid, logic [CLASS_W-1:0] pop_class,
-                                     logic free_valid, hem_free_t free);
+                                     logic free_valid, logic free_ready, hem_free_t free);
     bit adm_taken;
     bit pop_taken;
     int ptr;
@@ -1040,15 +1494,16 @@ package tb_tree_engine_env_pkg;
         fail($sformatf(
              "admission for partition %0d, command of partition %0d", adm.partition, cmd_part));
       end
+      adm_check(adm);
       adm_request = adm;
+      cmd_adm_req = adm;
       adm_pending = 1'b1;
       adm_wait = random_below(4);
       cmd_adm_count++;
     end
     if (adm_pending && !adm_taken) begin
       if (adm_wait == 0) begin
-        adm_answer();
-        drv_adm_done = 1'b1;
+        drv_adm_done = adm_answer();
       end else begin
         adm_wait--;
       end
@@ -1067,6 +1522,8 @@ package tb_tree_engine_env_pkg;
       if (ptr < 0) begin
         fail($sformatf("pop of class %0d with an empty free list", pop_class));
         ptr = 0;
+      end else begin
+        cmd_class_pops[pop_class]++;
       end
       pop_word_ptr = ptr;
       pop_pending = 1'b1;
@@ -1082,14 +1539,20 @@ package tb_tree_engine_env_pkg;
       end
     end
 
-    // deferred free
-    if (free_valid) free_word(free);
+    // deferred free with backpressure
+    if (free_waiting && !free_valid) fail("free withdrawn before it was taken");
+    if (free_waiting && free_valid && free != free_held) fail("free changed while waiting");
+    if (free_valid && free_ready) free_word(free);
+    free_waiting = free_valid && !free_ready;
+    free_held = free;
+    drv_free_ready = random_below(100) < free_ready_pct;
     while (deferred_word.size() > 0 && deferred_release[0] <= cycle) begin
       word = deferred_word.pop_front();
       void'(deferred_release.pop_front());
       word_state.delete(word);
       word_vrf.delete(word);
       word_part.delete(word);
+      deferred_count[word/NODE_SPACE]--;
       free_list[word/NODE_SPACE].push_back(word % NODE_SPACE);
     end
   endfunction
@@ -1118,14 +1581,18 @@ package tb_tree_engine_env_pkg;
     end
   endfunction
 
-  function automatic void wave_accept(hem_wave_t wave, hem_vrf_use_t engine_vrf);
+  function automatic void wave_accept(hem_wave_t wave, logic [WAVE_ID_W-1:0] id,
+                                      hem_vrf_use_t engine_vrf);
     bit used[int];
     bit probing;
     hem_wave_op_t op;
-    wave_cur = wave;
-    wave_busy = 1'b1;
-    wave_start = cycle;
-    wave_writes = 1'b0;
+    flight_t flight;
+    flight = flight_new();
+    flight.wave = wave;
+    flight.start = cycle;
+    flight.id = id;
+    flight.serial = ++wave_serial;
+    flight.cmd_serial = cmd_serial;
     probing = wave.probe[0].valid || wave.probe[1].valid;
     if (!cmd_active) fail("wave offered with no command held");
     if (cmd_cpl_posted) fail("wave offered after the completion");
@@ -1134,8 +1601,8 @@ package tb_tree_engine_env_pkg;
       if (!op.valid) continue;
       if (used.exists(memory_id(op))) fail($sformatf("two operations on one memory (op %0d)", i));
       used[memory_id(op)] = 1'b1;
-      if (op.op == MNT_WRITE) wave_writes = 1'b1;
-      if (op.op == MNT_NONE || (op.op == MNT_READ && op.target != TGT_NODE)) begin
+      if (op.op == MNT_WRITE) flight.writes = 1'b1;
+      if (op.op == MNT_NONE || (op.op == MNT_READ && op.target == TGT_OVF)) begin
         fail($sformatf("op %0d: operation %s on target %s", i, op.op.name(), op.target.name()));
       end
       case (op.target)
@@ -1162,11 +1629,11 @@ package tb_tree_engine_env_pkg;
           end
         end
         TGT_ROOT: begin
-          if (probing) fail("a probe and a root write in one wave share the root table");
-          if (op.family != cmd.family || op.addr != cmd.vrf) begin
+          if (probing) fail("a probe and a root table operation in one wave");
+          if (op.op == MNT_WRITE && (op.family != cmd.family || op.addr != cmd.vrf)) begin
             fail($sformatf("op %0d: root write to %s", i, table_text(op.family, op.addr)));
           end
-          if (op.root.valid && (!has_memory(
+          if (op.op == MNT_WRITE && op.root.valid && (!has_memory(
                   CFG, op.family, op.root.stage
               ) || !word_owned(
                   class_of(op.family, op.root.stage), op.root.ptr, cmd.vrf
@@ -1181,8 +1648,8 @@ package tb_tree_engine_env_pkg;
           end
         end
         TGT_DEFAULT: begin
-          if (probing) fail("a probe and a default write in one wave share the default table");
-          if (op.family != cmd.family || op.addr != cmd.vrf) begin
+          if (probing) fail("a probe and a default table operation in one wave");
+          if (op.op == MNT_WRITE && (op.family != cmd.family || op.addr != cmd.vrf)) begin
             fail($sformatf("op %0d: default write to %s", i, table_text(op.family, op.addr)));
           end
         end
@@ -1202,54 +1669,99 @@ package tb_tree_engine_env_pkg;
         end
       endcase
     end
-    if (wave_writes && (!engine_vrf.valid || engine_vrf.vrf != cmd.vrf)) begin
+    if (flight.writes && (!engine_vrf.valid || engine_vrf.vrf != cmd.vrf)) begin
       fail("engine_vrf does not show the command's vrf during a write wave");
     end
     cmd_waves++;
-    if (wave_writes) begin
+    if (flight.writes) begin
       cmd_write_waves++;
       write_wave_count++;
     end
-    wave_dropped = wave_writes && write_wave_count == fault_wave;
+    flight.dropped = flight.writes && write_wave_count == fault_wave;
     foreach (wave.ops[i]) if (wave.ops[i].valid && wave.ops[i].op == MNT_WRITE) cmd_write_ops++;
-    for (int lane = 0; lane < 2; lane++) begin
-      probe_live[lane] = wave.probe[lane].valid;
-      probe_root[lane] = '0;
-      probe_cand_valid[lane] = 1'b0;
-      probe_cand[lane] = '0;
-    end
+    for (int lane = 0; lane < 2; lane++) flight.live[lane] = wave.probe[lane].valid;
+    flights.push_back(flight);
   endfunction
 
-  function automatic void apply_op(hem_wave_op_t op);
-    if (!op.valid || op.op != MNT_WRITE || wave_dropped) return;
+  // The scrubber reads one node word and one root entry in a bubble the
+  // engine did not take. Its taps carry its own wave id.
+  function automatic void scrub_accept(logic [WAVE_ID_W-1:0] id);
+    flight_t flight;
+    flight = flight_new();
+    flight.start = cycle;
+    flight.id = id;
+    flight.scrub = 1'b1;
+    flight.serial = ++wave_serial;
+    flight.scrub_family = random_below(2) != 0;
+    flight.scrub_stage = first_stage(CFG, flight.scrub_family) +
+        random_below(levels(CFG, flight.scrub_family));
+    flight.scrub_ptr = random_below(depth(CFG, flight.scrub_family, flight.scrub_stage));
+    flight.scrub_vrf = random_below(CFG.vrfs);
+    flights.push_back(flight);
+    scrub_waves++;
+  endfunction
+
+  function automatic void apply_op(hem_wave_op_t op, bit dropped);
+    if (!op.valid || op.op != MNT_WRITE || dropped) return;
     case (op.target)
-      TGT_NODE: node_write(op.family, op.stage, op.addr, op.node);
+      TGT_NODE: lane_node_mem[node_index(op.family, op.stage, op.addr)] = op.node;
+      TGT_ROOT: lane_root_mem[table_index(op.family, op.addr)] = op.root;
+      TGT_DEFAULT: lane_default_mem[table_index(op.family, op.addr)] = op.dflt;
+      default: lane_ovf_mem[op.addr] = op.ovf;
+    endcase
+  endfunction
+
+  function automatic void view_apply(hem_wave_op_t op, bit dropped);
+    if (!op.valid || op.op != MNT_WRITE || dropped) return;
+    case (op.target)
+      TGT_NODE: node_mem[node_index(op.family, op.stage, op.addr)] = op.node;
       TGT_ROOT: root_mem[table_index(op.family, op.addr)] = op.root;
       TGT_DEFAULT: default_mem[table_index(op.family, op.addr)] = op.dflt;
       default: ovf_mem[op.addr] = op.ovf;
     endcase
   endfunction
 
-  function automatic void ovf_probe_search(hem_ovf_probe_t probe);
+  function automatic hem_ovf_probe_rsp_t ovf_probe_search(hem_ovf_probe_t probe,
+                                                           logic [WAVE_ID_W-1:0] id);
+    hem_ovf_probe_rsp_t result;
     logic [KEY_W-1:0] mask;
-    ovf_result = '0;
-    ovf_result.valid = 1'b1;
+    result = '0;
+    result.valid = 1'b1;
+    result.wave = id;
     mask = prefix_mask(FAM_V6, probe.len);
     for (int unsigned i = 0; i < CFG.ovf_entries; i++) begin
-      if (!ovf_mem.exists(i) || ovf_result.hit) continue;
-      if (ovf_mem[i].valid && ovf_mem[i].vrf == probe.vrf && ovf_mem[i].len == probe.len &&
-          (ovf_mem[i].prefix & mask) == (probe.prefix & mask)) begin
-        ovf_result.hit   = 1'b1;
-        ovf_result.index = OVF_IDX_W'(i);
-        ovf_result.entry = ovf_mem[i];
+      if (!lane_ovf_mem.exists(i) || result.hit) continue;
+      if (lane_ovf_mem[i].valid && lane_ovf_mem[i].vrf == probe.vrf &&
+          lane_ovf_mem[i].len == probe.len &&
+          (lane_ovf_mem[i].prefix & mask) == (probe.prefix & mask)) begin
+        result.hit   = 1'b1;
+        result.index = OVF_IDX_W'(i);
+        result.entry = lane_ovf_mem[i];
       end
+    end
+    return result;
+  endfunction
+
+  function automatic void tap_node_both(logic family, int unsigned stage, int unsigned ptr,
+                                        logic [WAVE_ID_W-1:0] id);
+    hem_node_t node;
+    node = lane_node_read(family, stage, ptr);
+    for (int lane = 0; lane < 2; lane++) begin
+      drv_tap_node[lane][family][stage] = '{
+          valid: 1'b1,
+          wave: id,
+          ecc: ECC_CLEAN,
+          ptr: PTR_W'(ptr),
+          node: node
+      };
     end
   endfunction
 
-  // Memory accesses of wave cycle k; taps go out in the next cycle.
-  function automatic void wave_cycle(int unsigned k);
+  // Memory accesses of cycle k of one bubble; taps go out in the next cycle.
+  function automatic void wave_cycle(inout flight_t flight, input int unsigned k);
     hem_probe_t probe;
     hem_node_t node;
+    hem_wave_op_t op;
     logic [COUNT_W:0] rank;
     bit reads[2][2];
     for (int lane = 0; lane < 2; lane++) begin
@@ -1257,122 +1769,164 @@ package tb_tree_engine_env_pkg;
       reads[lane][1] = 1'b0;
     end
 
+    if (flight.scrub) begin
+      if (k == OFF_ROOT) begin
+        for (int lane = 0; lane < 2; lane++) begin
+          drv_tap_root[lane] = '{
+              valid: 1'b1,
+              wave: flight.id,
+              ecc: ECC_CLEAN,
+              root: lane_root_read(flight.scrub_family, flight.scrub_vrf)
+          };
+        end
+      end
+      if (k == off_stage(flight.scrub_stage))
+        tap_node_both(flight.scrub_family, flight.scrub_stage, flight.scrub_ptr, flight.id);
+      if (k == WAVE_END - 1) begin
+        drv_wave_done = 1'b1;
+        drv_wave_done_id = flight.id;
+      end
+      return;
+    end
+
+    // root table and overflow
     if (k == OFF_ROOT) begin
       for (int lane = 0; lane < 2; lane++) begin
-        probe = wave_cur.probe[lane];
-        if (!probe_live[lane]) continue;
-        probe_root[lane] = root_read(probe.family, probe.vrf);
-        probe_ptr[lane] = probe_root[lane].ptr;
-        drv_tap_root[lane] = '{valid: 1'b1, wave: '0, ecc: ECC_CLEAN, root: probe_root[lane]};
+        probe = flight.wave.probe[lane];
+        if (!flight.live[lane]) continue;
+        flight.root[lane] = lane_root_read(probe.family, probe.vrf);
+        flight.ptr[lane] = flight.root[lane].ptr;
+        drv_tap_root[lane] = '{valid: 1'b1, wave: flight.id, ecc: ECC_CLEAN,
+                               root: flight.root[lane]};
+      end
+      foreach (flight.wave.ops[i]) begin
+        op = flight.wave.ops[i];
+        if (op.valid && op.target == TGT_ROOT && op.op == MNT_READ) begin
+          for (int lane = 0; lane < 2; lane++) begin
+            drv_tap_root[lane] = '{valid: 1'b1, wave: flight.id, ecc: ECC_CLEAN,
+                                   root: lane_root_read(op.family, op.addr)};
+          end
+        end
       end
     end
-    if (k == OFF_OVF && wave_cur.ovf_probe.valid) ovf_probe_search(wave_cur.ovf_probe);
+    if (k == OFF_OVF && flight.wave.ovf_probe.valid)
+      flight.ovf_result = ovf_probe_search(flight.wave.ovf_probe, flight.id);
     if (k == OFF_ROOT || k == OFF_OVF) begin
-      foreach (wave_cur.ops[i]) begin
-        if (wave_cur.ops[i].target inside {TGT_ROOT, TGT_OVF}) apply_op(wave_cur.ops[i]);
+      foreach (flight.wave.ops[i]) begin
+        if (flight.wave.ops[i].target inside {TGT_ROOT, TGT_OVF})
+          apply_op(flight.wave.ops[i], flight.dropped);
       end
     end
 
+    // level memories
     for (int unsigned stage = 0; stage < CFG.stages; stage++) begin
       if (k != off_stage(stage)) continue;
       for (int lane = 0; lane < 2; lane++) begin
-        probe = wave_cur.probe[lane];
-        if (!probe_live[lane] || !probe_root[lane].valid || stage < probe_root[lane].stage ||
+        probe = flight.wave.probe[lane];
+        if (!flight.live[lane] || !flight.root[lane].valid || stage < flight.root[lane].stage ||
             !has_memory(
                 CFG, probe.family, stage
             )) begin
           continue;
         end
         reads[lane][probe.family] = 1'b1;
-        if (probe_ptr[lane] >= depth(CFG, probe.family, stage)) begin
+        if (flight.ptr[lane] >= depth(CFG, probe.family, stage)) begin
           fail($sformatf(
-               "lane %0d probe reads node %0d/%0d outside the memory", lane, stage, probe_ptr[lane]
+               "lane %0d probe reads node %0d/%0d outside the memory", lane, stage, flight.ptr[lane]
                ));
-          probe_root[lane].valid = 1'b0;
+          flight.root[lane].valid = 1'b0;
           continue;
         end
-        node = node_read(probe.family, stage, probe_ptr[lane]);
+        node = lane_node_read(probe.family, stage, flight.ptr[lane]);
         drv_tap_node[lane][probe.family][stage] = '{
             valid: 1'b1,
-            wave: '0,
+            wave: flight.id,
             ecc: ECC_CLEAN,
-            ptr: probe_ptr[lane],
+            ptr: flight.ptr[lane],
             node: node
         };
         rank = node_rank(node, tree_addr(probe.family, probe.key), probe.code);
         if (rank > 0) begin
-          probe_cand_valid[lane] = 1'b1;
-          probe_cand[lane] = node.entries[rank-1].value;
+          flight.cand_valid[lane] = 1'b1;
+          flight.cand[lane] = node.entries[rank-1].value;
         end
-        probe_ptr[lane] = node.children[rank];
+        flight.ptr[lane] = node.children[rank];
       end
-      foreach (wave_cur.ops[i]) begin
-        if (!wave_cur.ops[i].valid || wave_cur.ops[i].target != TGT_NODE ||
-            wave_cur.ops[i].stage != stage) begin
-          continue;
-        end
-        if (reads[0][wave_cur.ops[i].family] || reads[1][wave_cur.ops[i].family]) begin
+      foreach (flight.wave.ops[i]) begin
+        op = flight.wave.ops[i];
+        if (!op.valid || op.target != TGT_NODE || op.stage != stage) continue;
+        if (reads[0][op.family] || reads[1][op.family]) begin
           fail($sformatf(
                "op %0d on node memory %0d/%0d meets a probe read in the same slot",
                i,
-               wave_cur.ops[i].family,
+               op.family,
                stage
                ));
         end
-        if (wave_cur.ops[i].op == MNT_READ && has_memory(
-                CFG, wave_cur.ops[i].family, stage
-            ) && wave_cur.ops[i].addr < depth(
-                CFG, wave_cur.ops[i].family, stage
-            )) begin
-          node = node_read(wave_cur.ops[i].family, stage, wave_cur.ops[i].addr);
-          for (int lane = 0; lane < 2; lane++) begin
-            drv_tap_node[lane][wave_cur.ops[i].family][stage] = '{
-                valid: 1'b1,
-                wave: '0,
-                ecc: ECC_CLEAN,
-                ptr: wave_cur.ops[i].addr,
-                node: node
-            };
-          end
+        if (op.op == MNT_READ && has_memory(CFG, op.family, stage) &&
+            op.addr < depth(CFG, op.family, stage)) begin
+          tap_node_both(op.family, stage, op.addr, flight.id);
         end
-        apply_op(wave_cur.ops[i]);
+        apply_op(op, flight.dropped);
       end
     end
 
+    // default table
     if (k == off_default(CFG)) begin
       for (int lane = 0; lane < 2; lane++) begin
-        probe = wave_cur.probe[lane];
-        if (!probe_live[lane]) continue;
-        drv_tap_default[lane] = '{valid: 1'b1, wave: '0, ecc: ECC_CLEAN, dflt: default_read(probe.family, probe.vrf)};
+        probe = flight.wave.probe[lane];
+        if (!flight.live[lane]) continue;
+        drv_tap_default[lane] = '{valid: 1'b1, wave: flight.id, ecc: ECC_CLEAN,
+                                  dflt: lane_default_read(probe.family, probe.vrf)};
       end
-      foreach (wave_cur.ops[i])
-      if (wave_cur.ops[i].target == TGT_DEFAULT) apply_op(wave_cur.ops[i]);
+      foreach (flight.wave.ops[i]) begin
+        op = flight.wave.ops[i];
+        if (!op.valid || op.target != TGT_DEFAULT) continue;
+        if (op.op == MNT_READ) begin
+          for (int lane = 0; lane < 2; lane++) begin
+            drv_tap_default[lane] = '{valid: 1'b1, wave: flight.id, ecc: ECC_CLEAN,
+                                      dflt: lane_default_read(op.family, op.addr)};
+          end
+        end
+        apply_op(op, flight.dropped);
+      end
     end
 
-    if (k == OFF_OVF + OVF_CYCLES - 1 && wave_cur.ovf_probe.valid) drv_ovf_probe_rsp = ovf_result;
+    if (k == OFF_OVF + OVF_CYCLES - 1 && flight.wave.ovf_probe.valid)
+      drv_ovf_probe_rsp = flight.ovf_result;
 
     if (k == WAVE_END - 1) begin
       for (int lane = 0; lane < 2; lane++) begin
-        if (!probe_live[lane]) continue;
+        if (!flight.live[lane]) continue;
         drv_probe_rsp[lane] = '{
             valid: 1'b1,
-            wave: '0,
-            root_valid: probe_root[lane].valid,
-            cand_valid: probe_cand_valid[lane],
-            cand: probe_cand[lane],
+            wave: flight.id,
+            root_valid: flight.root[lane].valid,
+            cand_valid: flight.cand_valid[lane],
+            cand: flight.cand[lane],
             error: 1'b0
         };
       end
       drv_wave_done = 1'b1;
+      drv_wave_done_id = flight.id;
     end
   endfunction
 
-  // After a write wave every key of the command answers old or new.
-  function automatic void wave_finish();
+  // When a write wave is done its writes join the view, and every key of the
+  // command must answer as the table before the command or after it.
+  function automatic void wave_finish(flight_t flight);
     hem_entry_t entries[$];
     int words[$];
-    wave_busy = 1'b0;
-    if (!wave_writes) return;
+    if (flight.scrub || !flight.writes) return;
+    foreach (flight.wave.ops[i]) view_apply(flight.wave.ops[i], flight.dropped);
+    for (int i = 0; i < free_checks.size(); i++) begin
+      if (free_checks[i].serial <= flight.serial) begin
+        free_link_check(free_checks[i].word, free_checks[i].vrf);
+        free_checks.delete(i);
+        i--;
+      end
+    end
+    if (flight.cmd_serial != cmd_serial) return;
     if (cmd_kind == KIND_TREE) void'(walk_tree(cmd.family, cmd.vrf, 1'b0, entries, words));
     check_lookups(cmd.family, cmd.vrf, probe_keys, routes_old, routes_new, "after a write wave");
   endfunction
@@ -1386,12 +1940,17 @@ package tb_tree_engine_env_pkg;
     end
   endfunction
 
-  function automatic void lanes_step(logic [SLOT_W-1:0] slot, logic wave_valid, hem_wave_t wave,
-                                     hem_vrf_use_t engine_vrf);
+  // The sequencer numbers every slot-0 bubble. It takes the engine's wave in
+  // every slot 0 but the scrubber's frames, so up to three are in flight.
+  function automatic void lanes_step(logic [SLOT_W-1:0] slot, logic wave_ready,
+                                     logic [WAVE_ID_W-1:0] wave_id, logic wave_valid,
+                                     hem_wave_t wave, hem_vrf_use_t engine_vrf);
     bit accepted;
+    flight_t flight;
     logic [SLOT_W-1:0] next_slot;
-    accepted = drv_wave_ready && wave_valid;
+    accepted = wave_ready && wave_valid;
     drv_wave_done = 1'b0;
+    drv_wave_done_id = '0;
     drv_tap_root = '0;
     drv_tap_default = '0;
     drv_probe_rsp = '0;
@@ -1403,14 +1962,25 @@ package tb_tree_engine_env_pkg;
     offer_waiting = wave_valid && !accepted;
     offer_held = wave;
 
-    if (accepted) wave_accept(wave, engine_vrf);
-    if (wave_busy) begin
-      wave_cycle(int'(cycle - wave_start));
-      if (cycle - wave_start == longint'(WAVE_END)) wave_finish();
+    if (slot == 0) begin
+      if (accepted) wave_accept(wave, wave_id, engine_vrf);
+      else if (!wave_ready || random_below(100) < scrub_idle_pct) scrub_accept(wave_id);
+      bubble_id++;
+    end
+    if (flights.size() > waves_in_flight_max) waves_in_flight_max = flights.size();
+    for (int i = 0; i < flights.size(); i++) begin
+      flight = flights[i];
+      wave_cycle(flight, int'(cycle - flight.start));
+      flights[i] = flight;
+    end
+    while (flights.size() > 0 && cycle - flights[0].start >= longint'(WAVE_END)) begin
+      flight = flights.pop_front();
+      wave_finish(flight);
     end
 
     next_slot = slot == SLOT_W'(CFG.frame_len - 1) ? '0 : slot + 1'b1;
-    drv_wave_ready = next_slot == 0 && !wave_busy && random_below(100) >= scrub_pct;
+    drv_wave_ready = next_slot == 0 && random_below(100) >= scrub_pct;
+    drv_wave_id = bubble_id;
   endfunction
 
 endpackage

@@ -175,102 +175,78 @@ package tb_tree_engine_ref_pkg;
   endfunction
 
   // EXPECTED TREE ENTRIES
-  // Value in force at an address: the longest tree route that contains it.
-  function automatic hem_value_t tree_value(ref route_t tree[$], input logic [ADDR_W-1:0] addr);
-    hem_value_t value;
-    value = '0;
-    foreach (tree[i]) begin
-      if (addr >= route_start(
-              tree[i]
-          ) && addr <= route_end(
-              tree[i]
-          ) && tree[i].len > value.len) begin
-        value.len = CODE_W'(tree[i].len);
-        value.next_hop = tree[i].next_hop;
-      end
-    end
-    return value;
-  endfunction
-
-  // Covering route of s/len: the longest shorter route that contains s.
-  function automatic hem_value_t tree_under(ref route_t tree[$], input logic [ADDR_W-1:0] start,
-                                            input int unsigned len);
-    hem_value_t value;
-    value = '0;
-    foreach (tree[i]) begin
-      if (tree[i].len < len && start >= route_start(
-              tree[i]
-          ) && start <= route_end(
-              tree[i]
-          ) && tree[i].len > value.len) begin
-        value.len = CODE_W'(tree[i].len);
-        value.next_hop = tree[i].next_hop;
-      end
-    end
-    return value;
-  endfunction
-
   function automatic bit entry_before(hem_entry_t left, hem_entry_t right);
     return {left.addr, left.code} < {right.addr, right.code};
   endfunction
 
-  // Sorted entries that the tree of one table must hold, in order.
+  typedef logic [ADDR_W+CODE_W-1:0] entry_key_t;
+
+  // Sorted entries that the tree of one table must hold, in order. Routes are
+  // nested or disjoint, so one sweep with a stack of the routes containing the
+  // current address gives every value and covering route.
   function automatic void ref_entries(ref route_t routes[$], input logic family,
                                       input int unsigned vrf, ref hem_entry_t entries[$]);
-    route_t tree[$];
+    route_t by_start[entry_key_t];
+    route_t sorted[$];
+    route_t stack[$];
+    hem_entry_t by_key[entry_key_t];
     hem_entry_t entry;
     logic [ADDR_W-1:0] boundary;
-    bit found;
-    int slot;
+    entry_key_t key;
+    int next;
     entries.delete();
-    foreach (routes[i]) begin
-      if (routes[i].family == family && routes[i].vrf == vrf && route_kind(
-              family, routes[i].len
-          ) == KIND_TREE) begin
-        tree.push_back(routes[i]);
-      end
-    end
 
     // starts and shared boundaries
-    foreach (tree[i]) begin
+    foreach (routes[i]) begin
+      if (routes[i].family != family || routes[i].vrf != vrf ||
+          route_kind(family, routes[i].len) != KIND_TREE) begin
+        continue;
+      end
+      key = {route_start(routes[i]), CODE_W'(routes[i].len)};
+      by_start[key] = routes[i];
       entry = '0;
-      entry.addr = route_start(tree[i]);
-      entry.code = CODE_W'(tree[i].len);
-      entries.push_back(entry);
-      if (route_end(tree[i]) != addr_ones(family)) begin
-        boundary = route_end(tree[i]) + 1'b1;
-        found = 1'b0;
-        foreach (entries[j]) begin
-          if (entries[j].code == 0 && entries[j].addr == boundary) begin
-            entries[j].aux = hem_value_t'(entries[j].aux + 1'b1);
-            found = 1'b1;
-          end
-        end
-        if (!found) begin
+      entry.addr = route_start(routes[i]);
+      entry.code = CODE_W'(routes[i].len);
+      by_key[key] = entry;
+      if (route_end(routes[i]) != addr_ones(family)) begin
+        boundary = route_end(routes[i]) + 1'b1;
+        key = {boundary, CODE_W'(0)};
+        if (!by_key.exists(key)) begin
           entry = '0;
           entry.addr = boundary;
-          entry.aux = hem_value_t'(VALUE_W'(1));
-          entries.push_back(entry);
+          by_key[key] = entry;
+        end
+        by_key[key].aux = hem_value_t'(by_key[key].aux + 1'b1);
+      end
+    end
+    foreach (by_start[k]) sorted.push_back(by_start[k]);
+
+    // sweep in address order
+    next = 0;
+    foreach (by_key[k]) begin
+      entry = by_key[k];
+      while (next < sorted.size() && route_start(sorted[next]) <= entry.addr) begin
+        while (stack.size() > 0 && route_end(stack[$]) < route_start(sorted[next]))
+          void'(stack.pop_back());
+        stack.push_back(sorted[next]);
+        next++;
+      end
+      while (stack.size() > 0 && route_end(stack[$]) < entry.addr) void'(stack.pop_back());
+      if (stack.size() > 0) begin
+        entry.value.len = CODE_W'(stack[$].len);
+        entry.value.next_hop = stack[$].next_hop;
+      end
+      if (entry.code != 0) begin
+        entry.aux = '0;
+        for (int i = stack.size() - 1; i >= 0; i--) begin
+          if (stack[i].len < entry.code) begin
+            entry.aux.len = CODE_W'(stack[i].len);
+            entry.aux.next_hop = stack[i].next_hop;
+            break;
+          end
         end
       end
-    end
-
-    // insertion sort by {addr, code}
-    for (int i = 1; i < entries.size(); i++) begin
-      entry = entries[i];
-      slot  = i;
-      while (slot > 0 && entry_before(
-          entry, entries[slot-1]
-      )) begin
-        entries[slot] = entries[slot-1];
-        slot--;
-      end
-      entries[slot] = entry;
-    end
-
-    foreach (entries[i]) begin
-      entries[i].value = tree_value(tree, entries[i].addr);
-      if (entries[i].code != 0) entries[i].aux = tree_under(tree, entries[i].addr, entries[i].code);
+      entries.push_back(entry);
     end
   endfunction
 
