@@ -22,6 +22,11 @@ module tb;
   localparam int unsigned LATENCY_LIMIT = 100;
   localparam int unsigned RANDOM_COMMANDS = 500;
   localparam bit PROOF_SIZE = CFG.key_w4 < 32;  // the directed cases need 32-bit IPv4 keys
+`ifdef TB_DEEP
+  localparam bit DEEP = 1'b1;  // only the cascades through every level
+`else
+  localparam bit DEEP = 1'b0;
+`endif
 
   // Flags of a directed command
   localparam int unsigned FLAG_ONE_WAVE = 1;  // exactly one write wave, node and root
@@ -29,6 +34,7 @@ module tb;
   localparam int unsigned FLAG_SAME_WORDS = 4;  // as many words linked after as before
   localparam int ROOT_ANY = -1;
   localparam int ROOT_NONE = -2;  // root entry invalid after the command
+  localparam logic [63:0] V6_BASE = 64'h2001_0db8_0000_0000;
 
   // DUT PORTS
   logic                                                  clk;
@@ -476,6 +482,27 @@ module tb;
             ROOT_NONE);
   endfunction
 
+  // Cascades through every level below the top: the root moves to the top
+  // stage on a split and leaves it on a merge.
+  function automatic void deep_cases();
+    add_action(ACT_PRELOAD, 20, "deep split v4");
+    add_cmd("deep split v4", INS, FAM_V4, 50, v4(10, 200, 0, 0), 16, 'hf01, ST_SUCCESS, 0, -1,
+            first_stage(CFG, FAM_V4));
+    add_action(ACT_UNLOAD, 50, "deep split v4");
+    add_action(ACT_PRELOAD, 21, "deep split v6");
+    add_cmd("deep split v6", INS, FAM_V6, 51, v6(64'h2001_0db8_ffff_0000, 0), 48, 'hf11,
+            ST_SUCCESS, 0, -1, first_stage(CFG, FAM_V6));
+    add_action(ACT_UNLOAD, 1000 + 51, "deep split v6");
+    add_action(ACT_PRELOAD, 22, "deep merge v4");
+    add_cmd("deep merge v4", DEL, FAM_V4, 52, v4(10, 0, 0, 0), 32, 0, ST_SUCCESS, 0, -1,
+            first_stage(CFG, FAM_V4) + 1);
+    add_action(ACT_UNLOAD, 52, "deep merge v4");
+    add_action(ACT_PRELOAD, 23, "deep merge v6");
+    add_cmd("deep merge v6", DEL, FAM_V6, 53, v6(V6_BASE, 0), 64, 0, ST_SUCCESS, 0, -1,
+            first_stage(CFG, FAM_V6) + 1);
+    add_action(ACT_UNLOAD, 1000 + 53, "deep merge v6");
+  endfunction
+
   // Design review case R6 exactly, at the proof size: root [{32,4}], leaves
   // [{0,4},{16,0}] and [{48,0},{240,4}]. Inserting 32/3 needs both leaves and
   // then the root split, so it must be refused whole with no boundary left.
@@ -516,7 +543,6 @@ module tb;
   endfunction
 
   // PRELOADED TREES
-  localparam logic [63:0] V6_BASE = 64'h2001_0db8_0000_0000;
 
   function automatic void preload(int id);
     route_t added[$];
@@ -594,6 +620,14 @@ module tb;
         sizes = '{2, 1};
         preload_table(FAM_V6, 1, added, sizes);
       end
+      20:
+      preload_shape(FAM_V4, 50, first_stage(CFG, FAM_V4) + 1, max_entries(CFG, FAM_V4), 1'b1,
+                    64'h0a00_0000);
+      21:
+      preload_shape(FAM_V6, 51, first_stage(CFG, FAM_V6) + 1, max_entries(CFG, FAM_V6), 1'b1,
+                    V6_BASE);
+      22: preload_shape(FAM_V4, 52, first_stage(CFG, FAM_V4), 1, 1'b0, 64'h0a00_0000);
+      23: preload_shape(FAM_V6, 53, first_stage(CFG, FAM_V6), 1, 1'b0, V6_BASE);
       12: begin
         host_routes(FAM_V6, 48, V6_BASE, 15, added);
         sizes = '{4, 6, 3};
@@ -1343,10 +1377,14 @@ module tb;
     latency_count = 0;
     latency_max   = 0;
     alloc_init();
-    if (PROOF_SIZE) proof_cases();
-    else directed_cases();
-    add_action(ACT_SETTINGS, 12 * 1000 + 50, "random");
-    add_action(ACT_RANDOM, RANDOM_COMMANDS, "random");
+    if (DEEP) begin
+      deep_cases();
+    end else begin
+      if (PROOF_SIZE) proof_cases();
+      else directed_cases();
+      add_action(ACT_SETTINGS, 12 * 1000 + 50, "random");
+      add_action(ACT_RANDOM, RANDOM_COMMANDS, "random");
+    end
     repeat (5) @(posedge clk);
     rst_n = 1'b1;
     wait (all_done);
