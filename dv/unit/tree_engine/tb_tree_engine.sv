@@ -377,10 +377,12 @@ module tb;
       add_cmd("parent split v6", INS, FAM_V6, 10, v6(64'h2001_0db8_0001_0000 + 2 * i, 0), 64,
               'ha40 + i, ST_SUCCESS);
     end
+    add_action(ACT_PARK, class_of(FAM_V6, LEAF_STAGE), "merges on the reserve");
     for (int i = 0; i < 40; i++) begin
       add_cmd("merge cascade v6", DEL, FAM_V6, 10, v6(64'h2001_0db8_0001_0000 + 2 * i, 0), 64, 0,
               ST_SUCCESS);
     end
+    add_action(ACT_UNPARK, 0, "merges on the reserve");
 
     // R6 at full fan-out: the start and end+1 land in two full leaves under a
     // nearly full root, with the separator between them inside the route

@@ -1342,12 +1342,13 @@ package tb_tree_engine_env_pkg;
       charged = count - int'(adm_request.shadow[class_id]);
       if (count == 0) continue;
       if (charged < 0) charged = 0;
-      if (charged + class_reserve(class_id) > free_list[class_id].size() ||
+      if ((charged > 0 && charged + class_reserve(class_id) > free_list[class_id].size()) ||
           count > free_list[class_id].size()) begin
         now_ok = 1'b0;
       end
-      if (charged + class_reserve(class_id) > free_list[class_id].size() + deferred_count[class_id] ||
-          count > free_list[class_id].size() + deferred_count[class_id]) begin
+      if ((charged > 0 &&
+           charged + class_reserve(class_id) > free_list[class_id].size() + deferred_count[class_id]
+          ) || count > free_list[class_id].size() + deferred_count[class_id]) begin
         later_ok = 1'b0;
       end
       if (part < MAX_PARTITIONS && part_used[part][class_id] + charged > part_cap[part][class_id])
