@@ -1398,7 +1398,7 @@ module tb;
       status_name = hem_status_e'(code);
       $display("  %s: %0d", status_name.name(), status_count[code]);
     end
-    $display("waves in flight at most %0d, scrubber waves %0d, admissions kept waiting %0d",
+    $display("engine waves in flight at most %0d, scrubber waves %0d, admissions kept waiting %0d",
              waves_in_flight_max, scrub_waves, adm_wait_count);
     if (latency_count > 0) begin
       $display("tree commands: %0d, grant to completion mean %0d, max %0d cycles",

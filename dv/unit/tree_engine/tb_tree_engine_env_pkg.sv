@@ -1948,6 +1948,7 @@ package tb_tree_engine_env_pkg;
                                      hem_wave_t wave, hem_vrf_use_t engine_vrf);
     bit accepted;
     flight_t flight;
+    int engine_flights;
     logic [SLOT_W-1:0] next_slot;
     accepted = wave_ready && wave_valid;
     drv_wave_done = 1'b0;
@@ -1968,7 +1969,9 @@ package tb_tree_engine_env_pkg;
       else if (!wave_ready || random_below(100) < scrub_idle_pct) scrub_accept(wave_id);
       bubble_id++;
     end
-    if (flights.size() > waves_in_flight_max) waves_in_flight_max = flights.size();
+    engine_flights = 0;
+    foreach (flights[i]) if (!flights[i].scrub) engine_flights++;
+    if (engine_flights > waves_in_flight_max) waves_in_flight_max = engine_flights;
     for (int i = 0; i < flights.size(); i++) begin
       flight = flights[i];
       wave_cycle(flight, int'(cycle - flight.start));
