@@ -29,5 +29,7 @@ rtl/update/hem_wave_build.sv
 rtl/update/hem_cmd_outcome.sv
 rtl/update/hem_split_plan.sv
 rtl/update/hem_node_split.sv
+rtl/update/hem_merge_plan.sv
+rtl/update/hem_node_join.sv
 rtl/update/hem_tree_engine.sv
 rtl/top/hem_top.sv

@@ -23,8 +23,9 @@ module hem_cmd_outcome
     input logic default_present_i,  // default route already set
     input logic [1:0] leaf_seen_i,
     input logic [1:0][PTR_W-1:0] leaf_ptr_i,
-    input logic inner_touch_i,
+    input logic inner_touch_i,  // internal entry in [s, e+1] other than {s, L}
     input logic inner_match_i,
+    input logic inner_left_i,  // a shorter route's start may sit left of {s, L}, off the path
     input logic [1:0] rsp_seen_i,
     input hem_probe_rsp_t [1:0] rsp_i,
     input logic ovf_seen_i,
@@ -107,12 +108,10 @@ module hem_cmd_outcome
   logic [CLASS_W-1:0] leaf_class;
   logic               root_is_leaf;
   logic               leaf_shared;
-  logic               fill_ok;
 
   assign leaf_class = family_i ? V6_LEAF_CLASS : V4_LEAF_CLASS;
   assign root_is_leaf = 32'(tree_root_stage_i) == LEAF_STAGE;
   assign leaf_shared = leaf_seen_i[0] && leaf_seen_i[1] && leaf_ptr_i[0] == leaf_ptr_i[1];
-  assign fill_ok = root_is_leaf || 32'(edit_count_i) >= min_entries(CFG, family_i);
 
   always_comb begin
     status_o        = ST_SUCCESS;
@@ -175,9 +174,9 @@ module hem_cmd_outcome
           root_valid_o = 1'b1;
           delta_o      = 1'b1;
         end
-      end else if (!leaf_seen_i[0] || inner_match_i) begin
+      end else if (!leaf_seen_i[0] || (inner_match_i && !remove_i)) begin
         status_o = ST_UNSUPPORTED;
-      end else if (remove_i && !edit_found_i) begin
+      end else if (remove_i && !edit_found_i && !inner_match_i) begin
         status_o = ST_NOT_FOUND;
       end else if (!remove_i && !edit_found_i && tree_full_i) begin
         status_o = ST_TREE_FULL;
@@ -189,15 +188,16 @@ module hem_cmd_outcome
       end else if (bound_valid_i && !edit_bound_found_i) begin
         // A route without its boundary: leave the damaged leaf alone.
         status_o = ST_UNSUPPORTED;
+      end else if (inner_match_i && (edit_count_i == '0 || inner_left_i)) begin
+        // No successor left in the leaf to take the internal entry's place.
+        status_o = ST_UNSUPPORTED;
       end else if (root_is_leaf && edit_count_i == '0) begin
         write_root_o = 1'b1;
         free_o       = 1'b1;
         delta_o      = 1'b1;
-      end else if (fill_ok) begin
+      end else begin
         edit_tree_o = 1'b1;
         delta_o     = 1'b1;
-      end else begin
-        status_o = ST_UNSUPPORTED;
       end
     end
   end

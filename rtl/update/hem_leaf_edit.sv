@@ -9,6 +9,8 @@ module hem_leaf_edit
     input  hem_node_t                    node_i,              // read at start
     input  hem_node_t                    held_node_i,         // node_i, held from the next cycle
     input  logic                         remove_i,
+    input  logic                         inner_i,             // delete of an entry held above the leaf
+    input  hem_value_t                   inner_under_i,       // that entry's covering route
     input  logic       [     ADDR_W-1:0] start_addr_i,
     input  logic       [     ADDR_W-1:0] bound_addr_i,
     input  logic                         bound_valid_i,
@@ -155,7 +157,8 @@ module hem_leaf_edit
     end
   end
 
-  assign walk_value = remove_i ? own_under : hem_value_t'{len: len_i, next_hop: next_hop_i};
+  assign walk_value = remove_i ? (inner_i ? inner_under_i : own_under) :
+      hem_value_t'{len: len_i, next_hop: next_hop_i};
   assign bound_count_next = remove_i ? bound_count - 1'b1 : bound_count + 1'b1;
 
   hem_entry_t [N-1:0] walked_q;
@@ -185,7 +188,8 @@ module hem_leaf_edit
       found_q            <= found;
       bound_found_q      <= bound_found;
       bound_add_q        <= !remove_i && !found && bound_valid_i && !bound_found;
-      bound_remove_q     <= remove_i && found && bound_found && bound_count == VALUE_W'(1);
+      bound_remove_q     <= remove_i && (found || inner_i) && bound_found &&
+          bound_count == VALUE_W'(1);
       start_pos_q        <= ones(before_start_q);
       bound_pos_q        <= ones(before_bound_q);
       count_q            <= pos_t'(held_node_i.count);
@@ -203,10 +207,12 @@ module hem_leaf_edit
 
   logic insert_mode;
   logic remove_mode;
+  logic trim_mode;  // only the boundary can leave this leaf
   pos_t count_next;
 
   assign insert_mode = !remove_i && !found_q;
   assign remove_mode = remove_i && found_q;
+  assign trim_mode   = remove_i && !found_q && inner_i;
 
   always_comb begin
     count_next = count_q;
@@ -214,6 +220,8 @@ module hem_leaf_edit
       count_next = count_q + 1'b1 + pos_t'(bound_add_q);
     end else if (remove_mode) begin
       count_next = count_q - 1'b1 - pos_t'(bound_remove_q);
+    end else if (trim_mode) begin
+      count_next = count_q - pos_t'(bound_remove_q);
     end
   end
 
@@ -252,6 +260,8 @@ module hem_leaf_edit
           end else begin
             offset_pick[4] = 1'b1;
           end
+        end else if (trim_mode && bound_remove_q && slot >= bound_pos_q) begin
+          offset_pick[3] = 1'b1;
         end else begin
           offset_pick[2] = 1'b1;
         end

@@ -38,6 +38,7 @@ module hem_path_capture
     output logic busy_o,  // last index still being computed
     output logic inner_touch_o,  // internal entry address in [s, e+1]
     output logic inner_match_o,  // internal entry {s, L}
+    output logic inner_other_o,  // inner_touch_o by an entry other than {s, L}
     output logic rsp_seen_o,
     output hem_probe_rsp_t rsp_o
 );
@@ -209,12 +210,15 @@ module hem_path_capture
       if (!rst_n) begin
         inner_touch_o <= 1'b0;
         inner_match_o <= 1'b0;
+        inner_other_o <= 1'b0;
       end else if (clear_i) begin
         inner_touch_o <= 1'b0;
         inner_match_o <= 1'b0;
+        inner_other_o <= 1'b0;
       end else if (rank_valid_q && inner) begin
         inner_touch_o <= inner_touch_o || |touch;
         inner_match_o <= inner_match_o || |match;
+        inner_other_o <= inner_other_o || |(touch & ~match);
       end
     end
   end else begin : g_no_checks
@@ -222,6 +226,7 @@ module hem_path_capture
 
     assign inner_touch_o = 1'b0;
     assign inner_match_o = 1'b0;
+    assign inner_other_o = 1'b0;
     assign unused_checks = ^{start_addr_i, bound_addr_i, bound_valid_i, len_i};
   end
 

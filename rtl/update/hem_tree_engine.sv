@@ -49,22 +49,25 @@ module hem_tree_engine
   localparam int unsigned MAX_WAVES = 3;  // waves of the engine in flight
   localparam int unsigned FLIGHT_W = 2;
 
-  typedef enum logic [3:0] {
-    S_IDLE       = 4'd0,
-    S_SETUP      = 4'd1,
-    S_PREP       = 4'd2,
-    S_PROBE      = 4'd3,
-    S_PROBE_WAIT = 4'd4,
-    S_PLAN       = 4'd5,
-    S_DECIDE     = 4'd6,
-    S_ADMIT      = 4'd7,
-    S_POP        = 4'd8,
-    S_BUILD      = 4'd9,
-    S_WRITE      = 4'd10,
-    S_DRAIN      = 4'd11,
-    S_FREE       = 4'd12,
-    S_CPL        = 4'd13,
-    S_STEP       = 4'd14
+  typedef enum logic [4:0] {
+    S_IDLE       = 5'd0,
+    S_SETUP      = 5'd1,
+    S_PREP       = 5'd2,
+    S_PROBE      = 5'd3,
+    S_PROBE_WAIT = 5'd4,
+    S_PLAN       = 5'd5,
+    S_DECIDE     = 5'd6,
+    S_READ       = 5'd7,
+    S_READ_WAIT  = 5'd8,
+    S_JUDGE      = 5'd9,
+    S_ADMIT      = 5'd10,
+    S_POP        = 5'd11,
+    S_BUILD      = 5'd12,
+    S_WRITE      = 5'd13,
+    S_DRAIN      = 5'd14,
+    S_FREE       = 5'd15,
+    S_CPL        = 5'd16,
+    S_STEP       = 5'd17
   } state_e;
 
   typedef enum logic [1:0] {
@@ -229,6 +232,7 @@ module hem_tree_engine
   logic           [1:0]                                path_busy;
   logic           [1:0]                                inner_touch;
   logic           [1:0]                                inner_match;
+  logic           [1:0]                                inner_other;
   logic           [1:0]                                rsp_seen;
   hem_probe_rsp_t [1:0]                                rsp;
   logic           [1:0][ ADDR_W-1:0]                   probe_key;
@@ -245,8 +249,8 @@ module hem_tree_engine
   // Lane 1 serves the plan and the boundary value only.
   logic unused_lane1;
   assign unused_lane1 = ^{root_seen[1], root[1], default_seen[1], dflt[1], leaf_tap[1],
-                          leaf_tap_node[1], inner_touch[1], inner_match[1], path_index[1],
-                          path_match[0]};
+                          leaf_tap_node[1], inner_touch, inner_match[1], inner_other[1],
+                          path_index[1]};
 
   for (genvar lane = 0; lane < 2; lane++) begin : g_capture
     hem_path_capture #(
@@ -286,6 +290,7 @@ module hem_tree_engine
         .busy_o         (path_busy[lane]),
         .inner_touch_o  (inner_touch[lane]),
         .inner_match_o  (inner_match[lane]),
+        .inner_other_o  (inner_other[lane]),
         .rsp_seen_o     (rsp_seen[lane]),
         .rsp_o          (rsp[lane])
     );
@@ -316,6 +321,43 @@ module hem_tree_engine
   // The entry is rewritten from the command, so only hit and index are kept.
   logic unused_ovf;
   assign unused_ovf = ^{ovf_rsp_q.valid, ovf_rsp_q.wave, ovf_rsp_q.entry};
+
+  // INTERNAL ENTRY OF A DELETE
+  // A deleted start entry held above the leaf is replaced by its successor,
+  // the first entry of the leaf that lane 0 reaches, since the probe passes
+  // to the right of it and then down the leftmost children.
+  logic                      inner_delete;
+  logic [     STAGE_W-1:0]   inner_stage;
+  logic [     COUNT_W:0]     inner_slot;
+  hem_value_t                inner_under;  // covering route of the deleted entry
+  logic [     CODE_W-1:0]    inner_len;  // value length of the deleted entry
+  logic                      inner_left;
+
+  assign inner_delete = remove_q && inner_match[0];
+
+  always_comb begin
+    inner_stage = '0;
+    inner_slot  = '0;
+    inner_under = '0;
+    inner_len   = '0;
+    for (int unsigned stage = 0; stage < LEAF_STAGE; stage++) begin
+      if (path_seen[0][stage] && path_match[0][stage]) begin
+        inner_stage = STAGE_W'(stage);
+        inner_slot  = path_index[0][stage] - 1'b1;
+      end
+    end
+    for (int unsigned j = 0; j < MAX_ENTRIES; j++) begin
+      if ((COUNT_W + 1)'(j) == inner_slot) begin
+        inner_under = path_node[0][inner_stage].entries[j].aux;
+        inner_len   = path_node[0][inner_stage].entries[j].value.len;
+      end
+    end
+  end
+
+  // Start entries of covering routes at s come before {s, L}, so they sit in
+  // its left subtree, which no probe reads. They need a rewrite only when the
+  // route holds the value at s and a covering route exists.
+  assign inner_left = inner_len == len_q && inner_under.len != '0;
 
   // LEAF EDIT
   // The edit starts in the cycle of lane 0's leaf tap, so that it is done
@@ -361,6 +403,8 @@ module hem_tree_engine
       .node_i            (edit_node),
       .held_node_i       (edit_held),
       .remove_i          (remove_q),
+      .inner_i           (inner_delete),
+      .inner_under_i     (inner_under),
       .start_addr_i      (start_q),
       .bound_addr_i      (bound_q),
       .bound_valid_i     (bound_valid_q),
@@ -424,6 +468,52 @@ module hem_tree_engine
       .shadow_o     (plan_shadow)
   );
 
+  // MERGE PLAN
+  logic       [    COUNT_W:0]   new_count;  // leaf after the edit, successor taken out
+  hem_entry_t [MAX_ENTRIES+1:0] new_entries;
+  hem_node_t                    inner_node;
+  logic [MAX_STAGES-1:0]             merge_read;
+  logic [MAX_STAGES-1:0]             merge_borrow;
+  logic [MAX_STAGES-1:0]             merge_merge;
+  logic                              merge_shrink;
+  logic [NUM_CLASSES-1:0][2:0]       merge_count;
+
+  hem_merge_plan #(
+      .CFG(CFG)
+  ) u_merge_plan (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .tree_i      (kind == KIND_TREE && remove_q && root_seen[0] && root[0].valid),
+      .family_i    (cmd_q.family),
+      .root_stage_i(root[0].stage),
+      .leaf_count_i(new_count),
+      .node_i      (path_node[0]),
+      .sibling_i   (path_node[1]),
+      .read_o      (merge_read),
+      .borrow_o    (merge_borrow),
+      .merge_o     (merge_merge),
+      .shrink_o    (merge_shrink),
+      .count_o     (merge_count)
+  );
+
+  // Sibling of each path node, left of it unless it is its parent's first
+  // child. A level without a parent gives an unused pointer.
+  logic [MAX_STAGES-1:0][PTR_W-1:0] sibling_ptr;
+
+  always_comb begin
+    sibling_ptr = '0;
+    for (int unsigned stage = 1; stage < MAX_STAGES; stage++) begin
+      for (int unsigned j = 0; j < MAX_CHILDREN; j++) begin
+        if (path_index[0][stage-1] != '0 && (COUNT_W + 1)'(j) + 1'b1 == path_index[0][stage-1]) begin
+          sibling_ptr[stage] = path_node[0][stage-1].children[j];
+        end
+        if (path_index[0][stage-1] == '0 && j == 1) begin
+          sibling_ptr[stage] = path_node[0][stage-1].children[j];
+        end
+      end
+    end
+  end
+
   // OUTCOME
   hem_status_e                              decide_status;
   logic                                     decide_alloc;
@@ -438,8 +528,8 @@ module hem_tree_engine
   logic        [      CLASS_W-1:0]          decide_free_class;
   logic        [        PTR_W-1:0]          decide_free_ptr;
   logic                                     decide_delta;
-  logic        [        COUNT_W:0]          new_count;
-  hem_entry_t  [    MAX_ENTRIES+1:0]        new_entries;
+  logic        [        COUNT_W:0]          edited_count;
+  hem_entry_t  [    MAX_ENTRIES+1:0]        edited_entries;
 
   hem_cmd_outcome #(
       .CFG(CFG)
@@ -463,8 +553,9 @@ module hem_tree_engine
       .default_present_i      (dflt[0].valid),
       .leaf_seen_i            ({path_seen[1][LEAF_STAGE], path_seen[0][LEAF_STAGE]}),
       .leaf_ptr_i             ({path_ptr[1][LEAF_STAGE], path_ptr[0][LEAF_STAGE]}),
-      .inner_touch_i          (inner_touch[0]),
+      .inner_touch_i          (inner_other[0]),
       .inner_match_i          (inner_match[0]),
+      .inner_left_i           (inner_left),
       .rsp_seen_i             (rsp_seen),
       .rsp_i                  (rsp),
       .ovf_seen_i             (ovf_seen_q),
@@ -495,9 +586,29 @@ module hem_tree_engine
       .free_class_o           (decide_free_class),
       .free_ptr_o             (decide_free_ptr),
       .delta_o                (decide_delta),
-      .new_count_o            (new_count),
-      .new_entries_o          (new_entries)
+      .new_count_o            (edited_count),
+      .new_entries_o          (edited_entries)
   );
+
+  // The successor of a deleted internal entry leaves the leaf and takes
+  // the entry's slot in its node.
+  always_comb begin
+    new_count   = edited_count;
+    new_entries = edited_entries;
+    if (inner_delete) begin
+      new_count = edited_count - 1'b1;
+      for (int unsigned j = 0; j < MAX_ENTRIES + 2; j++) begin
+        new_entries[j] = j + 1 < MAX_ENTRIES + 2 ? edited_entries[j+1 < MAX_ENTRIES + 2 ? j + 1 : 0] :
+            '0;
+      end
+    end
+    inner_node = path_node[0][inner_stage];
+    for (int unsigned j = 0; j < MAX_ENTRIES; j++) begin
+      if ((COUNT_W + 1)'(j) == inner_slot) begin
+        inner_node.entries[j] = edited_entries[0];
+      end
+    end
+  end
 
   hem_node_t new_leaf;
 
@@ -511,7 +622,43 @@ module hem_tree_engine
 
   logic needs_words;
 
-  assign needs_words = decide_alloc || (decide_edit && plan_alloc);
+  assign needs_words = decide_alloc || (decide_edit && !remove_q && plan_alloc);
+
+  // SIBLING READS
+  // Siblings land in lane 1's path buffer, which a delete no longer needs
+  // once its leaf is known to be shared.
+  logic [MAX_STAGES-1:0]            read_pending_q;
+  logic [MAX_STAGES-1:0]            read_pick_q;
+  logic [MAX_STAGES-1:0][PTR_W-1:0] read_ptr_q;
+  logic [MAX_STAGES-1:0]            read_pick;
+  logic [MAX_STAGES-1:0]            sibling_tap;
+  logic                             sibling_wave;
+
+  always_comb begin
+    sibling_wave = 1'b0;
+    for (int unsigned i = 0; i < MAX_WAVES; i++) begin
+      for (int unsigned stage = 0; stage < MAX_STAGES; stage++) begin
+        if (FLIGHT_W'(i) < flight_q && tap_node_i[0][cmd_q.family][stage].wave == flight_id_q[i]) begin
+          sibling_wave = 1'b1;
+        end
+      end
+    end
+    for (int unsigned stage = 0; stage < MAX_STAGES; stage++) begin
+      sibling_tap[stage] = (state_q == S_READ || state_q == S_READ_WAIT) && sibling_wave &&
+          tap_node_i[0][cmd_q.family][stage].valid && read_ptr_q[stage] ==
+          tap_node_i[0][cmd_q.family][stage].ptr;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_pending_q <= '0;
+    end else if (state_q == S_DECIDE) begin
+      read_pending_q <= decide_edit && remove_q && decide_status == ST_SUCCESS ? merge_read : '0;
+    end else if (wave_accept && state_q == S_READ) begin
+      read_pending_q <= read_pending_q & ~read_pick_q;
+    end
+  end
 
   // DECISION
   hem_status_e                 status_q;
@@ -530,8 +677,12 @@ module hem_tree_engine
   logic                        delta_q;
   logic                        cpl_taken_q;
   logic        [ FRAMES_W-1:0] frames_q;
-  logic        [MAX_STAGES-1:0] split_q;
+  logic        [MAX_STAGES-1:0] split_q;  // insert: nodes that split
   logic                        root_split_q;
+  logic        [MAX_STAGES-1:0] borrow_q;  // delete: levels that borrow
+  logic        [MAX_STAGES-1:0] merge_q;  // delete: levels that merge
+  logic                        shrink_q;
+  logic                        joining_q;  // delete that leaves its leaf underfull
   logic        [NUM_CLASSES-1:0][2:0] count_q;
   logic        [NUM_CLASSES-1:0][2:0] shadow_q;
 
@@ -552,6 +703,10 @@ module hem_tree_engine
       alloc_class_q   <= '0;
       split_q         <= '0;
       root_split_q    <= 1'b0;
+      borrow_q        <= '0;
+      merge_q         <= '0;
+      shrink_q        <= 1'b0;
+      joining_q       <= 1'b0;
     end else begin
       state_q <= state_next;
 
@@ -573,6 +728,10 @@ module hem_tree_engine
           cpl_taken_q     <= 1'b0;
           split_q         <= '0;
           root_split_q    <= 1'b0;
+          borrow_q        <= '0;
+          merge_q         <= '0;
+          shrink_q        <= 1'b0;
+          joining_q       <= 1'b0;
         end
 
         S_PREP: begin
@@ -592,8 +751,15 @@ module hem_tree_engine
           write_default_q <= decide_default;
           write_ovf_q     <= decide_ovf;
           delta_q         <= decide_delta;
-          split_q         <= decide_edit ? plan_split : '0;
-          root_split_q    <= decide_edit && plan_root_split;
+          split_q         <= decide_edit && !remove_q ? plan_split : '0;
+          root_split_q    <= decide_edit && !remove_q && plan_root_split;
+          joining_q       <= decide_edit && remove_q && merge_read != '0;
+        end
+
+        S_JUDGE: begin
+          borrow_q <= merge_borrow;
+          merge_q  <= merge_merge;
+          shrink_q <= merge_shrink;
         end
 
         S_ADMIT: begin
@@ -625,6 +791,11 @@ module hem_tree_engine
       free_one_q  <= '{partition: part_q, class_id: decide_free_class, ptr: decide_free_ptr};
       count_q     <= plan_count;
       shadow_q    <= plan_shadow;
+      read_ptr_q  <= sibling_ptr;
+    end
+    if (state_q == S_JUDGE) begin
+      count_q  <= merge_count;
+      shadow_q <= merge_count;
     end
   end
 
@@ -703,8 +874,8 @@ module hem_tree_engine
       pop_busy_q  <= 1'b0;
     end else if (state_q == S_ADMIT && adm_done_i) begin
       pop_one_q   <= adm_rsp_i.ok && alloc_one_q;
-      pop_left_q  <= adm_rsp_i.ok ? split_q : '0;
-      pop_right_q <= adm_rsp_i.ok ? split_q : '0;
+      pop_left_q  <= adm_rsp_i.ok ? split_q | borrow_q | merge_q : '0;
+      pop_right_q <= adm_rsp_i.ok ? split_q | borrow_q : '0;
       pop_root_q  <= adm_rsp_i.ok && root_split_q;
       pop_busy_q  <= 1'b0;
     end else if (pop_valid_o) begin
@@ -769,16 +940,18 @@ module hem_tree_engine
   hem_entry_t              split_median;
   logic                    build_enter;
   logic                    build_at_root;
+  logic                    build_split;
 
   assign build_enter   = state_q != S_BUILD && state_next == S_BUILD;
   assign build_at_root = build_stage_q == root[0].stage;
+  assign build_split   = state_q == S_BUILD && !joining_q;
 
   hem_node_split #(
       .CFG(CFG)
   ) u_node_split (
       .clk           (clk),
       .rst_n         (rst_n),
-      .start_i       (build_start_q),
+      .start_i       (build_start_q && !joining_q),
       .family_i      (cmd_q.family),
       .insert_i      (build_insert_q),
       .wide_count_i  (new_count),
@@ -796,9 +969,72 @@ module hem_tree_engine
       .median_o      (split_median)
   );
 
-  logic build_done;
+  always_ff @(posedge clk) begin
+    if (build_split && split_done && !split_fits) begin
+      carry_q       <= split_median;
+      carry_left_q  <= left_ptr_q[build_stage_q];
+      carry_right_q <= right_ptr_q[build_stage_q];
+    end
+  end
 
-  assign build_done = state_q == S_BUILD && split_done && (split_fits || build_at_root);
+  // MERGE CASCADE
+  // The underfull node is rebuilt with its sibling, the merged node or the
+  // left half in lane 0's buffer and the right half in lane 1's. The parent
+  // is rewritten in place, or carried up when it underflows in turn.
+  logic                    build_join;
+  logic                    join_nodes_done;
+  logic                    join_parent_done;
+  hem_node_t               join_node;
+  hem_node_t               join_first;
+  hem_node_t               join_second;
+  hem_node_t               join_parent;
+  hem_node_t               carry_node_q;
+  logic [   STAGE_W-1:0]   parent_stage;
+  logic                    parent_is_root;
+  logic                    join_carry;
+
+  assign build_join     = state_q == S_BUILD && joining_q;
+  assign parent_stage   = build_stage_q - 1'b1;
+  assign parent_is_root = parent_stage == root[0].stage;
+  assign join_node      = 32'(build_stage_q) == LEAF_STAGE ? new_leaf : carry_node_q;
+  assign join_carry     = merge_q[build_stage_q] && !parent_is_root &&
+      32'(join_parent.count) < min_entries(CFG, cmd_q.family);
+
+  hem_node_join #(
+      .CFG(CFG)
+  ) u_node_join (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .start_i      (build_start_q && joining_q),
+      .family_i     (cmd_q.family),
+      .borrow_i     (borrow_q[build_stage_q]),
+      .node_i       (join_node),
+      .sibling_i    (path_node[1][build_stage_q]),
+      .parent_i     (path_node[0][parent_stage]),
+      .index_i      (path_index[0][parent_stage]),
+      .first_ptr_i  (left_ptr_q[build_stage_q]),
+      .second_ptr_i (right_ptr_q[build_stage_q]),
+      .nodes_done_o (join_nodes_done),
+      .first_o      (join_first),
+      .second_o     (join_second),
+      .parent_done_o(join_parent_done),
+      .parent_o     (join_parent)
+  );
+
+  always_ff @(posedge clk) begin
+    if (build_join && join_parent_done && join_carry) begin
+      carry_node_q <= join_parent;
+    end
+  end
+
+  // BUILD CONTROL
+  logic build_done;
+  logic build_next;
+
+  assign build_done = (build_split && split_done && (split_fits || build_at_root)) ||
+      (build_join && join_parent_done && !join_carry);
+  assign build_next = (build_split && split_done && !split_fits && !build_at_root) ||
+      (build_join && join_parent_done && join_carry);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -809,7 +1045,7 @@ module hem_tree_engine
       build_start_q  <= 1'b1;
       build_insert_q <= 1'b0;
       build_stage_q  <= STAGE_W'(LEAF_STAGE);
-    end else if (state_q == S_BUILD && split_done && !build_done) begin
+    end else if (build_next) begin
       build_start_q  <= 1'b1;
       build_insert_q <= 1'b1;
       build_stage_q  <= build_stage_q - 1'b1;
@@ -818,27 +1054,49 @@ module hem_tree_engine
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (state_q == S_BUILD && split_done && !split_fits) begin
-      carry_q       <= split_median;
-      carry_left_q  <= left_ptr_q[build_stage_q];
-      carry_right_q <= right_ptr_q[build_stage_q];
+  // Lane 0's buffer takes the node kept at this level, or the rewritten
+  // parent one level up. Lane 1's takes right halves and sibling reads.
+  always_comb begin
+    store[0]       = state_q == S_DECIDE && decide_edit && inner_delete &&
+        decide_status == ST_SUCCESS;
+    store_stage[0] = state_q == S_DECIDE ? inner_stage : build_stage_q;
+    store_node[0]  = state_q == S_DECIDE ? inner_node : split_fits ? split_whole : split_left;
+    store[1]       = 1'b0;
+    store_stage[1] = build_stage_q;
+    store_node[1]  = split_right;
+    if (build_split && split_done) begin
+      store[0] = 1'b1;
+      store[1] = !split_fits;
+    end
+    if (build_join && join_nodes_done) begin
+      store[0]      = 1'b1;
+      store_node[0] = join_first;
+      store[1]      = borrow_q[build_stage_q];
+      store_node[1] = join_second;
+    end
+    if (build_join && join_parent_done && !join_carry && !(merge_q[build_stage_q] && shrink_q &&
+                                                           parent_is_root)) begin
+      store[0]       = 1'b1;
+      store_stage[0] = parent_stage;
+      store_node[0]  = join_parent;
+    end
+    for (int unsigned stage = 0; stage < MAX_STAGES; stage++) begin
+      if (sibling_tap[stage]) begin
+        store[1]       = 1'b1;
+        store_stage[1] = STAGE_W'(stage);
+        store_node[1]  = tap_node_i[0][cmd_q.family][stage].node;
+      end
     end
   end
-
-  assign store[0]       = state_q == S_BUILD && split_done;
-  assign store_stage[0] = build_stage_q;
-  assign store_node[0]  = split_fits ? split_whole : split_left;
-  assign store[1]       = state_q == S_BUILD && split_done && !split_fits;
-  assign store_stage[1] = build_stage_q;
-  assign store_node[1]  = split_right;
 
   // DEFERRED FREE
   // Replaced words are handed over one per cycle once every wave of the
   // command is done. The engine holds a word until the allocator takes it.
-  logic [MAX_STAGES-1:0] free_split_q;  // old words of the split nodes
+  logic [MAX_STAGES-1:0] free_split_q;  // old words of the rebuilt path nodes
+  logic [MAX_STAGES-1:0] free_sibling_q;  // old words of the rebuilt siblings
   logic                  free_one_pending_q;
   logic [MAX_STAGES-1:0] free_pick;
+  logic [MAX_STAGES-1:0] free_sibling_pick;
   hem_free_t             free_split;
 
   always_comb begin
@@ -846,6 +1104,7 @@ module hem_tree_engine
     free_pick  = '0;
     free_split = '{partition: part_q, class_id: '0, ptr: '0};
     found      = 1'b0;
+    free_sibling_pick = '0;
     for (int stage = MAX_STAGES - 1; stage >= 0; stage--) begin
       if (!found && free_split_q[stage]) begin
         free_pick[stage]    = 1'b1;
@@ -854,9 +1113,18 @@ module hem_tree_engine
         found               = 1'b1;
       end
     end
+    for (int stage = MAX_STAGES - 1; stage >= 0; stage--) begin
+      if (!found && free_sibling_q[stage]) begin
+        free_sibling_pick[stage] = 1'b1;
+        free_split.class_id      = CLASS_W'(class_of(cmd_q.family, unsigned'(stage)));
+        free_split.ptr           = read_ptr_q[stage];
+        found                    = 1'b1;
+      end
+    end
   end
 
-  assign free_valid_o = state_q == S_FREE && (free_one_pending_q || free_split_q != '0);
+  assign free_valid_o = state_q == S_FREE &&
+      (free_one_pending_q || free_split_q != '0 || free_sibling_q != '0);
   assign free_o       = free_one_pending_q ? free_one_q : free_split;
 
   // WRITE SET
@@ -867,12 +1135,43 @@ module hem_tree_engine
   logic                  link_pending_q;
   logic                  link_root_q;
   logic [   STAGE_W-1:0] top_stage_q;
+  logic [   STAGE_W-1:0] root_link_stage_q;  // root table entry of the link
+  logic [     PTR_W-1:0] root_link_ptr_q;
   hem_node_t             new_root_q;
   logic [MAX_STAGES-1:0] left_pick_q;
   logic [MAX_STAGES-1:0] right_pick_q;
   logic                  new_root_pick_q;
   logic                  link_pick_q;
   logic                  tree_accept;
+  logic                  inner_q;  // internal entry rewritten with the link
+  logic [   STAGE_W-1:0] inner_stage_q;
+  logic                  inner_done_q;
+  logic                  inner_pending;
+  logic                  inner_pick;
+  logic                  inner_pick_q;
+
+  // The rewritten node goes in the linking wave unless the cascade rebuilt
+  // it, or rewrote it as the link itself.
+  assign inner_pending = inner_q && !inner_done_q && link_pending_q && !link_root_q &&
+      top_stage_q > inner_stage_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      inner_q      <= 1'b0;
+      inner_done_q <= 1'b0;
+    end else if (state_q == S_DECIDE) begin
+      inner_q      <= decide_edit && inner_delete && decide_status == ST_SUCCESS;
+      inner_done_q <= 1'b0;
+    end else if (tree_accept && inner_pick_q) begin
+      inner_done_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (state_q == S_DECIDE) begin
+      inner_stage_q <= inner_stage;
+    end
+  end
 
   assign tree_accept = wave_accept && state_q == S_WRITE && edit_tree_q;
 
@@ -885,7 +1184,9 @@ module hem_tree_engine
       link_pending_q     <= 1'b0;
       link_root_q        <= 1'b0;
       top_stage_q        <= '0;
+      root_link_stage_q  <= '0;
       free_split_q       <= '0;
+      free_sibling_q     <= '0;
       free_one_pending_q <= 1'b0;
     end else if (state_q == S_IDLE) begin
       simple_pending_q   <= 1'b0;
@@ -895,6 +1196,7 @@ module hem_tree_engine
       link_pending_q     <= 1'b0;
       link_root_q        <= 1'b0;
       free_split_q       <= '0;
+      free_sibling_q     <= '0;
       free_one_pending_q <= 1'b0;
     end else begin
       if (state_next == S_WRITE && state_q != S_WRITE && state_q != S_BUILD) begin
@@ -909,7 +1211,22 @@ module hem_tree_engine
         free_one_pending_q <= 1'b0;
       end
 
-      if (state_q == S_BUILD && split_done) begin
+      if (build_join && join_nodes_done) begin
+        left_pending_q[build_stage_q]  <= 1'b1;
+        right_pending_q[build_stage_q] <= borrow_q[build_stage_q];
+        free_split_q[build_stage_q]    <= 1'b1;
+        free_sibling_q[build_stage_q]  <= 1'b1;
+      end else if (build_join && join_parent_done && !join_carry) begin
+        link_pending_q <= 1'b1;
+        if (merge_q[build_stage_q] && parent_is_root && shrink_q) begin
+          link_root_q                 <= 1'b1;
+          root_link_stage_q           <= build_stage_q;
+          free_split_q[parent_stage]  <= 1'b1;
+        end else begin
+          link_root_q <= 1'b0;
+          top_stage_q <= parent_stage;
+        end
+      end else if (build_split && split_done) begin
         if (split_fits) begin
           link_pending_q <= 1'b1;
           link_root_q    <= 1'b0;
@@ -922,6 +1239,7 @@ module hem_tree_engine
             new_root_pending_q <= 1'b1;
             link_pending_q     <= 1'b1;
             link_root_q        <= 1'b1;
+            root_link_stage_q  <= new_root_stage;
           end
         end
       end else if (tree_accept) begin
@@ -930,13 +1248,22 @@ module hem_tree_engine
         new_root_pending_q <= new_root_pending_q && !new_root_pick_q;
         link_pending_q     <= link_pending_q && !link_pick_q;
       end else if (state_q == S_FREE && free_ready_i && free_valid_o && !free_one_pending_q) begin
-        free_split_q <= free_split_q & ~free_pick;
+        free_split_q   <= free_split_q & ~free_pick;
+        free_sibling_q <= free_sibling_q & ~free_sibling_pick;
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (state_q == S_BUILD && split_done && !split_fits && build_at_root) begin
+    if (build_join && join_parent_done && !join_carry) begin
+      root_link_ptr_q <= left_ptr_q[build_stage_q];
+    end else if (build_split && split_done && !split_fits && build_at_root) begin
+      root_link_ptr_q <= new_root_ptr_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (build_split && split_done && !split_fits && build_at_root) begin
       new_root_q             <= '0;
       new_root_q.count       <= COUNT_W'(1);
       new_root_q.entries[0]  <= split_median;
@@ -959,6 +1286,7 @@ module hem_tree_engine
   assign tree_pending = left_pending_q != '0 || right_pending_q != '0 || new_root_pending_q ||
       link_pending_q;
   assign want_offer = 32'(flight_q) < MAX_WAVES && (state_q == S_PROBE ||
+      (state_q == S_READ && read_pending_q != '0) ||
       (state_q == S_WRITE && (edit_tree_q ? tree_pending : simple_pending_q)));
 
   hem_wave_build #(
@@ -986,12 +1314,20 @@ module hem_tree_engine
       .node_ptr_i        (node_ptr_q),
       .node_i            (node_q),
       .ovf_index_i       (ovf_index_q),
+      .read_i            (state_q == S_READ),
+      .read_pending_i    (read_pending_q),
+      .read_ptr_i        (read_ptr_q),
+      .read_pick_o       (read_pick),
       .tree_i            (state_q == S_WRITE && edit_tree_q),
       .left_pending_i    (left_pending_q),
       .right_pending_i   (right_pending_q),
       .new_root_pending_i(new_root_pending_q),
       .link_pending_i    (link_pending_q),
       .link_root_i       (link_root_q),
+      .inner_pending_i   (inner_pending),
+      .inner_stage_i     (inner_stage_q),
+      .inner_ptr_i       (path_ptr[0][inner_stage_q]),
+      .inner_pick_o      (inner_pick),
       .left_node_i       (path_node[0]),
       .right_node_i      (path_node[1]),
       .left_ptr_i        (left_ptr_q),
@@ -1001,6 +1337,8 @@ module hem_tree_engine
       .new_root_i        (new_root_q),
       .new_root_stage_i  (new_root_stage),
       .new_root_ptr_i    (new_root_ptr_q),
+      .root_link_stage_i (root_link_stage_q),
+      .root_link_ptr_i   (root_link_ptr_q),
       .left_pick_o       (left_pick),
       .right_pick_o      (right_pick),
       .new_root_pick_o   (new_root_pick),
@@ -1020,10 +1358,12 @@ module hem_tree_engine
 
   always_ff @(posedge clk) begin
     wave_q          <= wave_build;
+    read_pick_q     <= read_pick;
     left_pick_q     <= left_pick;
     right_pick_q    <= right_pick;
     new_root_pick_q <= new_root_pick;
     link_pick_q     <= link_pick;
+    inner_pick_q    <= inner_pick;
   end
 
   assign wave_valid_o = offer_q;
@@ -1044,12 +1384,17 @@ module hem_tree_engine
           state_next = S_CPL;
         end else if (needs_words) begin
           state_next = S_ADMIT;
+        end else if (decide_edit && remove_q && merge_read != '0) begin
+          state_next = S_READ;
         end else if (decide_edit) begin
           state_next = S_BUILD;
         end else begin
           state_next = S_WRITE;
         end
       end
+      S_READ:       if (read_pending_q == '0 && !offer_q) state_next = S_READ_WAIT;
+      S_READ_WAIT:  if (flight_q == '0) state_next = S_JUDGE;
+      S_JUDGE:      state_next = S_ADMIT;
       S_ADMIT: begin
         if (adm_done_i) begin
           state_next = adm_rsp_i.ok ? S_POP : S_CPL;
@@ -1316,11 +1661,11 @@ module hem_tree_engine
 
   // The cascade splits exactly the nodes that admission paid for.
   assert property (@(posedge clk) disable iff (!rst_n)
-      state_q == S_BUILD && split_done |-> split_fits == !split_q[build_stage_q])
+      build_split && split_done |-> split_fits == !split_q[build_stage_q])
   else $error("hem_tree_engine: split at stage %0d not in the plan", build_stage_q);
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      build_done |-> (build_at_root && !split_fits) == root_split_q)
+      build_done && build_split |-> (build_at_root && !split_fits) == root_split_q)
   else $error("hem_tree_engine: root split not in the plan");
 
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -1334,6 +1679,18 @@ module hem_tree_engine
       CFG, cmd_q.family
   ))
   else $error("hem_tree_engine: root split planned at the top level");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      build_join && build_start_q |-> (borrow_q[build_stage_q] || merge_q[build_stage_q])
+      && build_stage_q > root[0].stage)
+  else $error("hem_tree_engine: merge cascade at stage %0d not in the plan", build_stage_q);
+
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(sibling_tap))
+  else $error("hem_tree_engine: two sibling taps in a cycle");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state_q == S_JUDGE |-> read_pending_q == '0 && flight_q == '0)
+  else $error("hem_tree_engine: merge judged before its siblings were read");
 
   assert property (@(posedge clk) disable iff (!rst_n) state_q == S_DECIDE |-> plan_valid)
   else $error("hem_tree_engine: decision without its plan");

@@ -26,12 +26,20 @@ module hem_wave_build
     input  logic      [    PTR_W-1:0] node_ptr_i,
     input  hem_node_t                 node_i,
     input  logic      [OVF_IDX_W-1:0] ovf_index_i,
+    input  logic                                  read_i,  // build a wave of sibling reads
+    input  logic      [MAX_STAGES-1:0]            read_pending_i,
+    input  logic      [MAX_STAGES-1:0][PTR_W-1:0] read_ptr_i,
+    output logic      [MAX_STAGES-1:0]            read_pick_o,
     input  logic                                  tree_i,  // build a wave of the tree edit
     input  logic      [MAX_STAGES-1:0]            left_pending_i,
     input  logic      [MAX_STAGES-1:0]            right_pending_i,
     input  logic                                  new_root_pending_i,
     input  logic                                  link_pending_i,
     input  logic                                  link_root_i,  // link through the root table
+    input  logic                                  inner_pending_i,  // goes with the link
+    input  logic      [   STAGE_W-1:0]            inner_stage_i,
+    input  logic      [     PTR_W-1:0]            inner_ptr_i,
+    output logic                                  inner_pick_o,
     input  hem_node_t [MAX_STAGES-1:0]            left_node_i,
     input  hem_node_t [MAX_STAGES-1:0]            right_node_i,
     input  logic      [MAX_STAGES-1:0][PTR_W-1:0] left_ptr_i,
@@ -41,6 +49,8 @@ module hem_wave_build
     input  hem_node_t                             new_root_i,
     input  logic      [   STAGE_W-1:0]            new_root_stage_i,
     input  logic      [     PTR_W-1:0]            new_root_ptr_i,
+    input  logic      [   STAGE_W-1:0]            root_link_stage_i,
+    input  logic      [     PTR_W-1:0]            root_link_ptr_i,
     output logic      [MAX_STAGES-1:0]            left_pick_o,
     output logic      [MAX_STAGES-1:0]            right_pick_o,
     output logic                                  new_root_pick_o,
@@ -94,14 +104,24 @@ module hem_wave_build
     int unsigned           taken;
     logic                  rest;
 
+    read_pick_o     = '0;
     left_pick_o     = '0;
     right_pick_o    = '0;
     new_root_pick_o = 1'b0;
     link_pick_o     = 1'b0;
+    inner_pick_o    = 1'b0;
     tree_ops        = '0;
     busy            = '0;
     taken           = 0;
 
+    for (int stage = MAX_STAGES - 1; stage >= 0; stage--) begin
+      if (read_i && read_pending_i[stage] && taken < WAVE_WRITES) begin
+        read_pick_o[stage] = 1'b1;
+        tree_ops[taken] = node_write(family_i, STAGE_W'(stage), read_ptr_i[stage], '0);
+        tree_ops[taken].op = MNT_READ;
+        taken++;
+      end
+    end
     for (int stage = MAX_STAGES - 1; stage >= 0; stage--) begin
       if (left_pending_i[stage] && taken < WAVE_WRITES) begin
         left_pick_o[stage] = 1'b1;
@@ -126,17 +146,23 @@ module hem_wave_build
 
     rest = left_pending_i != left_pick_o || right_pending_i != right_pick_o ||
         new_root_pending_i != new_root_pick_o;
-    if (link_pending_i && !rest && taken < WAVE_WRITES) begin
+    if (link_pending_i && !rest && taken + 32'(inner_pending_i) < WAVE_WRITES) begin
       link_pick_o = 1'b1;
+      if (inner_pending_i) begin
+        inner_pick_o = 1'b1;
+        tree_ops[taken] = node_write(family_i, inner_stage_i, inner_ptr_i,
+                                     left_node_i[inner_stage_i]);
+        taken++;
+      end
       if (link_root_i) begin
         tree_ops[taken] = '0;
         tree_ops[taken].valid = 1'b1;
         tree_ops[taken].op = MNT_WRITE;
         tree_ops[taken].target = TGT_ROOT;
         tree_ops[taken].family = family_i;
-        tree_ops[taken].stage = new_root_stage_i;
+        tree_ops[taken].stage = root_link_stage_i;
         tree_ops[taken].addr = PTR_W'(vrf_i);
-        tree_ops[taken].root = '{valid: 1'b1, stage: new_root_stage_i, ptr: new_root_ptr_i};
+        tree_ops[taken].root = '{valid: 1'b1, stage: root_link_stage_i, ptr: root_link_ptr_i};
       end else begin
         tree_ops[taken] = node_write(family_i, top_stage_i, top_ptr_i, left_node_i[top_stage_i]);
       end
@@ -145,7 +171,7 @@ module hem_wave_build
 
   always_comb begin
     wave_o = '0;
-    if (tree_i) begin
+    if (tree_i || read_i) begin
       wave_o.ops = tree_ops;
     end else if (probe_i) begin
       // PROBES
@@ -228,13 +254,13 @@ module hem_wave_build
 `ifndef SYNTHESIS
   // Op 0 takes one of the node, default and overflow writes, so a second one
   // would be dropped without a trace.
-  assert property (@(posedge clk) disable iff (!rst_n) !probe_i && !tree_i |-> $onehot0(
+  assert property (@(posedge clk) disable iff (!rst_n) !probe_i && !tree_i && !read_i |-> $onehot0(
       {write_node_i, write_default_i, write_ovf_i}
   ))
   else $error("hem_wave_build: more than one write for operation 0");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      !tree_i |-> !(wave_o.ops[0].valid && wave_o.ops[1].valid
+      !tree_i && !read_i |-> !(wave_o.ops[0].valid && wave_o.ops[1].valid
       && wave_o.ops[0].target == wave_o.ops[1].target) && !wave_o.ops[WAVE_WRITES-1].valid)
   else $error("hem_wave_build: two operations on one memory");
 
@@ -253,15 +279,15 @@ module hem_wave_build
   else $error("hem_wave_build: link written before its shadow words");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      !probe_i || tree_i |-> !wave_o.probe[0].valid && !wave_o.probe[1].valid && !wave_o.ovf_probe.valid)
+      !probe_i || tree_i || read_i |-> !wave_o.probe[0].valid && !wave_o.probe[1].valid && !wave_o.ovf_probe.valid)
   else $error("hem_wave_build: probe in a write wave");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      probe_i && !tree_i |-> !wave_o.ops[0].valid && !wave_o.ops[1].valid)
+      probe_i && !tree_i && !read_i |-> !wave_o.ops[0].valid && !wave_o.ops[1].valid)
   else $error("hem_wave_build: write in a probe wave");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      !probe_i && !tree_i && write_root_i && root_valid_i |-> write_node_i)
+      !probe_i && !tree_i && !read_i && write_root_i && root_valid_i |-> write_node_i)
   else $error("hem_wave_build: new root without its leaf in the same wave");
 `endif
   // verilator lint_on SYNCASYNCNET
