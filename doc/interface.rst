@@ -236,11 +236,54 @@ A completion is 16 bytes, written in one 128-bit beat.
        The VRF is marked faulted and the interrupt is raised
    * - 9
      - unsupported
-     - the command needs a node split, merge or borrow, or a range rewrite
-       over more than one node, which this release does not perform. Nothing
-       was written
+     - the command would have to rewrite or remove an entry held in a node
+       that it does not otherwise rewrite (see Tree commands). Nothing was
+       written
 
 A refused command changes no table, no node usage and no route count.
+
+Tree commands
+~~~~~~~~~~~~~
+
+A tree command searches its VRF's tree for the start entry ``{s, L}`` and
+for the boundary ``{e+1, 0}`` and works on the nodes of those two search
+paths. Each non-root node keeps at least ``ceil(F/2) - 1`` entries and at
+most ``F - 1``, where ``F`` is the fan-out of the family.
+
+- An insert that overfills its leaf splits it. The node of ``n`` entries
+  (one or two over full) keeps ``floor((n - 1) / 2)`` entries on the left,
+  moves the next entry to the parent and keeps the rest on the right. A
+  full parent splits the same way, up to the root. A root split places a
+  new root of one entry in the stage above.
+- An insert that would split a root already in the top stage of its
+  family (stage 2 for IPv4, stage 0 for IPv6) completes as tree full. The
+  boundary entry counts before the start entry, so a node that takes both
+  counts both.
+- A delete that leaves a non-root node under its minimum takes its left
+  sibling, or its right sibling when it is the parent's first child. When
+  the node and the sibling together hold at least ``2 * (ceil(F/2) - 1)``
+  entries they share them evenly, the left one keeping ``floor((n - 1) /
+  2)`` of the ``n`` entries that include the separator from the parent.
+  Otherwise the two and the separator merge into one node, and the parent
+  loses an entry. A parent that falls under its minimum is repaired the same
+  way, up to the root. A root left with no entry is replaced by its only
+  child, and a delete of the last entry of a tree leaves the root invalid.
+- A deleted start entry held in an internal node is replaced by its
+  successor, the first entry of the leaf that its search reaches.
+
+A tree command completes as unsupported, and writes nothing, in each of
+these cases:
+
+- the start entry and the boundary are searched into different leaves;
+- an internal node on the path holds an entry with an address in
+  ``[s, e+1]``, other than the start entry of a delete;
+- an insert finds its start entry in an internal node (a replace);
+- a delete finds its start entry in an internal node, the entry holds the
+  value at ``s`` and the route has a covering route, or the leaf has no
+  entry left to take its place.
+
+A command is judged in this order: a bad command, the ECC error, not found,
+tree full, unsupported, then the partition's cap and the node memory.
 
 Rings
 ~~~~~

@@ -75,7 +75,7 @@ Units
      - partition and route count per VRF
    * - Tree update engine
      - ``hem_tree_engine``
-     - probes, node edits, completions
+     - probes, node edits, splits, merges, completions
 
 Lane timing
 -----------
@@ -150,11 +150,85 @@ Update path
 6. Words that a command unlinks go to deferred free and return to their
    free list after the pipeline has drained.
 
-This release edits one leaf word per tree command. An insert into a leaf
-with room, a replace, a delete that leaves the leaf at least half full, the
-first insert into an empty tree and the delete that empties a root leaf are
-all single-wave edits. A command that needs a split, merge, borrow or a
-rewrite over several nodes completes as unsupported and writes nothing.
+Tree update engine
+------------------
+
+The engine holds one command at a time. It offers a wave in every slot 0
+it can use, with up to three of its own in flight, and tells its waves
+apart by the id the sequencer gives each bubble. Taps and probe answers
+that carry another id (a scrubber read, an older wave) are ignored.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Work
+   * - ``hem_cmd_range``
+     - checks, start ``s`` and boundary ``e+1`` of the route
+   * - ``hem_path_capture``
+     - one per lane: root, default, probe answer, and the node word, pointer
+       and child index of every level of the search path
+   * - ``hem_leaf_edit``
+     - the leaf after the insert or delete and the walk over its entries in
+       ``[s, e]``, three cycles from the leaf tap
+   * - ``hem_split_plan``
+     - nodes an insert splits, tree full, and words per class
+   * - ``hem_merge_plan``
+     - siblings a delete must read, then borrows, merges and root shrink
+   * - ``hem_cmd_outcome``
+     - status and the kind of write
+   * - ``hem_node_split``
+     - insert of a separator into a node, split of an overfull node
+   * - ``hem_node_join``
+     - merge with a sibling or borrow from it, and the parent rewrite
+   * - ``hem_wave_build``
+     - probe, read and write waves, packed three operations to a wave
+
+A tree command runs through these steps:
+
+1. The probe wave carries ``{s, L}`` on lane 0 and ``{e+1, 0}`` on lane 1
+   (both ``{s, L}`` when the route ends at the all-ones address). Each
+   lane's path is kept whole, so two path buffers of eight node words are
+   held.
+2. The leaf edit starts on the leaf tap. When the probe wave is done the
+   plans are taken from the node counts of both paths, with the boundary
+   applied before the start entry, so a node on both paths that gains two
+   entries is counted once with both.
+3. A delete that leaves its leaf under the minimum reads the siblings in
+   read waves, one per level that can underflow (a level can only if its
+   parent holds exactly the minimum), up to three reads to a wave. The
+   siblings land in lane 1's buffer, which a delete does not need once its
+   two probes share a leaf.
+4. Admission asks for every word of the command at once. A split pops two
+   words per node, one of which is shadow. A borrow pops two shadow words,
+   a merge one, and a new root one that is not shadow.
+5. The cascade runs from the leaf up, one level at a time: two cycles per
+   split and three per merge or borrow. Left halves and merged nodes go to
+   lane 0's buffer, right halves to lane 1's.
+6. The write waves carry the new words, deepest stage first, at most one
+   per memory and three per wave. The link (the rewritten parent or the
+   root table entry) goes in the wave of the last new word. A leaf split
+   takes two write waves, because its two halves share a memory.
+7. After every wave of the command is done, the replaced words are handed
+   to deferred free one at a time, each held until the allocator takes it,
+   and then the completion is offered.
+
+An insert whose leaf has room and a delete that keeps its leaf at least at
+the minimum rewrite the leaf in place in one wave. The first insert into an
+empty tree writes the leaf and the root table entry in one wave, and the
+delete of the last entry writes the root table entry alone.
+
+A deleted start entry held in an internal node is replaced by its
+successor. Lane 0's search passes to the right of the entry and then down
+the leftmost children, so the successor is the first entry of lane 0's
+leaf once the edit has removed the boundary. The internal node is rewritten
+in the linking wave unless the merge cascade rebuilds it.
+
+We refuse, as unsupported, every command whose entries in ``[s, e]`` lie in
+nodes the plan does not rewrite: two probes in different leaves, an
+internal entry in ``[s, e+1]`` on the path, and an internal delete whose
+route may have a covering route's start entry in the left subtree, which
+no probe reads. These are left to the range rewriter.
 
 Memories
 --------
