@@ -62,9 +62,11 @@ missing.
      - serious
      - Admission applies both insertions in order to the captured paths and
        decides tree full before any write.
-     - Not yet covered. Splits are not built. An insert that needs a split
-       completes unsupported with nothing written, checked by the engine
-       unit test.
+     - Update-engine unit test. At the top level ``tree_random`` and
+       ``tree_grow_shrink`` compare every completion with the model and
+       check the tree's structure and entry count after commands, so a
+       stale boundary or a refusal after a write fails them. No top-level
+       test builds the exact tree of the case.
    * - R7
      - A quantum of one frame per weight unit gives a flooding partition
        four steps per turn, so a victim waits more than twice its unloaded
@@ -89,8 +91,10 @@ missing.
        address order.
      - serious
      - Eight IPv6 levels. IPv4 memories sit on stages 2 to 7.
-     - Lane unit test and top-level tests use eight IPv6 stages. The
-       tree-full load test needs splits and is not yet covered.
+     - Lane unit test and top-level tests use eight IPv6 stages.
+       ``tree_capacity`` fills one VRF per family in ascending and in
+       descending order at the reduced size and prints the entries at the
+       first refusal against the specification's per-VRF figure.
    * - R10
      - A shadow word between allocation and link, and the maintenance
        reserve, belong to none of tree, free list and deferred free.
@@ -99,7 +103,9 @@ missing.
        allocation to unlink.
      - Allocator unit test checks free plus deferred plus allocated equals
        the class depth. A bounded proof at depth 30 (``make formal``) covers
-       admission and pops but not a return from deferred free.
+       admission and pops but not a return from deferred free. Every
+       top-level tree test checks that the words of all trees plus
+       ``CLASS_FREE`` plus ``CLASS_DEFERRED`` equal each class depth.
    * - R11
      - A walk costs about three frames per leaf, not two.
      - minor

@@ -94,15 +94,19 @@ length, VRF range, foreign VRF), not found, overflow full at 512 overflow
 entries, or success. Success changes the table; every other status leaves
 it as it was.
 
-The design has a documented temporary limit: a command that needs a node
-split, merge or borrow, or a range rewrite over more than one node,
+A lookup probes the table once per route length in use, and the model
+counts the tree entries of each table as routes come and go (one start
+entry per tree route, one boundary per distinct end plus one), so a table
+of 32K routes costs no scan per lookup or per command.
+
+The range rewrite over more than one node is not built yet. Such a command
 completes with status 9 (unsupported) and writes nothing. The model accepts
-status 9 in place of success only for a tree insert or delete whose table
-could need more than its root node, that is when the entries after the
-command (one start entry per tree route, one boundary per distinct end plus
-one) exceed 15 for IPv4 or 7 for IPv6, or the table already had more. A
-table kept within one node never needs a split, so status 9 there is a
-failure. Every test prints how many status 9 completions it saw.
+status 9 in place of success only for a tree insert or delete whose range
+``[start, end]`` holds a tree entry of another route, because only then can
+the rewrite reach past one node. Any other status 9 is a failure. Every
+test prints how many status 9 completions it saw. ``+NO_SPLITS`` restores
+the older rule for a design without splits, where status 9 was also allowed
+once a table could need more than its root node.
 
 Lookup checks
 ~~~~~~~~~~~~~
@@ -156,6 +160,35 @@ A test fails when no lookup response and no completion has been seen for
 40,000 cycles (waits for init and for a stalled ring restart the count), or
 when it runs past 3,000,000 cycles (``+MAX_CYCLES``). Every wait for
 commands or lookups has its own limit.
+
+Tree checks
+~~~~~~~~~~~
+
+Every level memory and the root table keep a testbench copy of each word
+written to them. After a command completes, and while no other command of
+its VRF runs, the checker walks that VRF's tree through these copies. It
+checks invariants only. Answers still come from the model.
+
+- Both lanes' replicas of the root entry and of every node are equal and
+  known.
+- The root sits in a stage of its family, leaves only in stage 7, and every
+  child pointer is below the depth of the next stage's class.
+- Entries of a node ascend by ``{addr, code}`` and lie between the parent's
+  entries on either side of the child pointer. A node holds at most 15
+  (IPv4) or 7 (IPv6) entries, and every non-root node at least 7 or 3.
+- The tree holds exactly as many entries as the model's routes make, and
+  no word is reached twice or belongs to two trees.
+- For every tree class, the words of all trees plus ``CLASS_FREE`` plus
+  ``CLASS_DEFERRED`` equal the class depth. Deferred free is read before and
+  after the free list, and the pair is taken once both reads agree.
+
+The checker also classifies each command by the change of the tree's shape:
+a stage that gains a node saw a split, one that loses a node below the old
+root saw a merge, a root that moves up or down is a root split or a root
+shrink, and two neighbours whose boundary entries both move down (or up)
+across a delete saw a borrow from the left (or the right). A delete whose
+start entry sits above stage 7 is a delete of an internal entry. These are
+the tree tests' cover points.
 
 Tests
 -----
@@ -293,6 +326,53 @@ node, so none of these commands may complete with status 9.
        again
      - overflow full exactly at the 513th route, a replace still succeeds
 
+.. list-table:: Tree growth and shrinkage
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Checks and cover points
+   * - ``tree_grow_shrink``
+     - per family, ascending inserts of spaced routes (IPv6 /56 to four
+       levels, IPv4 /24 to three levels) with both lanes at full rate on the
+       VRF, fillers in random order, then every route deleted in random
+       order, then 40 routes again
+     - tree checked after every command; free lists at their init counts
+       after init and once both trees are empty; root split, root shrink,
+       and a split, a merge and a borrow from each side in every stage below
+       the highest root, and an internal delete in every stage above the
+       leaves
+   * - ``tree_random``
+     - random table of ``+PREFIXES`` (32,768 by default) per family in one
+       VRF, lengths from the benchmark histogram, one delete for every ten
+       inserts, doorbells in batches of eight, both lanes at full rate; then
+       ``+MEASURED`` inserts and deletes one at a time on the loaded table;
+       then the table deleted in random order
+     - old-or-new acceptance of every lookup, tree and word accounts every
+       ``+CHECK_EVERY`` commands (4,096) and at the end, accept rate at least
+       900 per mille, latency printed as ``TARGET`` lines with the status 9
+       commands left out and listed
+   * - ``tree_many_vrfs``
+     - 40 spaced routes per family in each of the 256 VRFs, in address
+       order, over all four partitions
+     - every insert succeeds, every tree checked, word accounts, class use
+       printed (design review S2)
+   * - ``tree_capacity``
+     - one VRF per family filled with spaced routes in ascending order
+       (``+ORDER=descending`` for the other direction) until an insert is
+       refused, then emptied, then 200 routes again
+     - the first refusal is no space with a class of the family at four
+       free words or fewer, or tree full at no fewer entries than the
+       specification's per-VRF figure; the count is printed against that
+       figure; free lists at their init counts once emptied (design review
+       R9)
+
+The tree tests need splits, merges and borrows, and the registers
+``CLASS_FREE`` and ``CLASS_DEFERRED``. The full-size analogue of the
+design review case R6 is not built as a directed tree. Two insertions on
+one path are met in ``tree_random``, where the model and the tree checks
+find a stale boundary or a refusal after a write.
+
 The latency and isolation figures are measurements. They are printed with
 "met" or "MISSED" against the targets and do not fail a test, except the
 grant bound and the idle weight check, which are rules of the specification
@@ -324,17 +404,18 @@ Design review cases
      - Planned. No port can inject a memory error. The test needs an
        error-injection hook on the RAM wrapper, bound from the testbench.
    * - R6 two insertions on one path
-     - Planned. The case needs splits, which complete with status 9 in this
-       release. The full-size analogue will be built from ordered inserts.
+     - ``tree_random`` and ``tree_grow_shrink`` (tree checks after each
+       command). No directed tree builds the exact case.
    * - R7 isolation
      - ``isolation`` (measurement)
    * - R8 grant bound at extreme weights
      - ``isolation`` (check against the bound, with the longest unloaded
        command as the step cost)
    * - R9 tree full at the stated entry count
-     - Planned. Filling one VRF needs splits.
+     - ``tree_capacity``, ascending and descending
    * - R10 word ownership
-     - Formal proof, not a top-level test.
+     - Formal proof, and the word accounts of the tree checks in every tree
+       test
    * - R11 walk cost
      - ``cmd_latency`` measures the single-node case; multi-node walks are
        planned with R2.

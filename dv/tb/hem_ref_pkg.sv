@@ -138,10 +138,19 @@ package hem_ref_pkg;
   endfunction
 
   // ROUTE TABLE OF ONE VRF AND FAMILY
+  // Routes are found by one probe per length in use, and the tree entries
+  // they make are counted as they change, so a table of 32K routes costs no
+  // scan per lookup or per command.
   class hem_ref_table;
     logic family;
     logic [NH_W-1:0] routes[route_key_t];
-    bit multi_node;  // may hold more than one node, so status 9 is possible
+    int unsigned len_count[129];  // routes per length
+    route_key_t route_list[$];  // for a random pick
+    int unsigned route_pos[route_key_t];
+    int unsigned tree_routes;
+    int unsigned boundary_refs[addr_t];  // tree routes ending just below the address
+    int unsigned entry_refs[addr_t];  // tree entries at the address
+    bit multi_node;  // may hold more than one node
 
     function new(logic table_family);
       family = table_family;
@@ -152,8 +161,83 @@ package hem_ref_pkg;
     endfunction
 
     function automatic void matching(addr_t address, ref logic [NH_W-1:0] found[route_key_t]);
-      foreach (routes[key]) begin
-        if (contains(key[127:0], int'(key[LEN_W+127:128]), address)) found[key] = routes[key];
+      for (int unsigned len = 0; len <= V6_BITS; len++) begin
+        route_key_t key;
+        if (len_count[len] == 0) continue;
+        key = key_of(address, len);
+        if (routes.exists(key)) found[key] = routes[key];
+      end
+    endfunction
+
+    function automatic int unsigned size();
+      return route_list.size();
+    endfunction
+
+    function automatic route_key_t pick();
+      return route_list[$urandom_range(route_list.size()-1)];
+    endfunction
+
+    // Address of the boundary entry of a tree route, or all ones for none.
+    function automatic bit boundary_of(route_key_t key, output addr_t boundary);
+      int unsigned len = int'(key[LEN_W+127:128]);
+      addr_t last = route_end(family, key[127:0], len);
+      boundary = last + family_step(family);
+      return last != len_mask(family_bits(family));
+    endfunction
+
+    function automatic void add_entry(addr_t address);
+      if (entry_refs.exists(address)) entry_refs[address]++;
+      else entry_refs[address] = 1;
+    endfunction
+
+    function automatic void drop_entry(addr_t address);
+      if (--entry_refs[address] == 0) entry_refs.delete(address);
+    endfunction
+
+    function automatic void put(route_key_t key, logic [NH_W-1:0] next_hop);
+      int unsigned len = int'(key[LEN_W+127:128]);
+      addr_t boundary;
+      if (routes.exists(key)) begin
+        routes[key] = next_hop;
+        return;
+      end
+      routes[key] = next_hop;
+      len_count[len]++;
+      route_pos[key] = route_list.size();
+      route_list.push_back(key);
+      if (!is_tree_route(family, len)) return;
+      tree_routes++;
+      add_entry(key[127:0]);
+      if (boundary_of(key, boundary)) begin
+        if (boundary_refs.exists(boundary)) begin
+          boundary_refs[boundary]++;
+        end else begin
+          boundary_refs[boundary] = 1;
+          add_entry(boundary);
+        end
+      end
+    endfunction
+
+    function automatic void remove(route_key_t key);
+      int unsigned len = int'(key[LEN_W+127:128]);
+      int unsigned pos;
+      addr_t boundary;
+      if (!routes.exists(key)) return;
+      routes.delete(key);
+      len_count[len]--;
+      pos = route_pos[key];
+      route_list[pos] = route_list[$];
+      route_pos[route_list[pos]] = pos;
+      void'(route_list.pop_back());
+      route_pos.delete(key);
+      if (!is_tree_route(family, len)) return;
+      tree_routes--;
+      drop_entry(key[127:0]);
+      if (boundary_of(key, boundary)) begin
+        if (--boundary_refs[boundary] == 0) begin
+          boundary_refs.delete(boundary);
+          drop_entry(boundary);
+        end
       end
     endfunction
 
@@ -161,20 +245,27 @@ package hem_ref_pkg;
     // entry per distinct end plus one, none for a route ending at all ones.
     // An extra route may be counted as if it were inserted.
     function automatic int unsigned tree_entries(bit with_extra = 1'b0, route_key_t extra = '0);
-      bit boundaries[addr_t];
-      bit starts[route_key_t];
-      route_key_t keys[$];
-      foreach (routes[key]) keys.push_back(key);
-      if (with_extra) keys.push_back(extra);
-      foreach (keys[i]) begin
-        int unsigned len = int'(keys[i][LEN_W+127:128]);
-        addr_t last;
-        if (!is_tree_route(family, len)) continue;
-        starts[keys[i]] = 1'b1;
-        last = route_end(family, keys[i][127:0], len);
-        if (last != len_mask(family_bits(family))) boundaries[last+family_step(family)] = 1'b1;
-      end
-      return starts.num() + boundaries.num();
+      int unsigned count = tree_routes + boundary_refs.num();
+      int unsigned len = int'(extra[LEN_W+127:128]);
+      addr_t boundary;
+      if (!with_extra || routes.exists(extra) || !is_tree_route(family, len)) return count;
+      count++;
+      if (boundary_of(extra, boundary) && !boundary_refs.exists(boundary)) count++;
+      return count;
+    endfunction
+
+    // True when a tree entry other than the route's own start entry lies in
+    // [start, end] of the route, so that its range rewrite may reach past
+    // one node.
+    function automatic bit range_shared(route_key_t key);
+      int unsigned len = int'(key[LEN_W+127:128]);
+      addr_t first = key[127:0];
+      addr_t last = route_end(family, first, len);
+      addr_t next = first;
+      int unsigned own = routes.exists(key) ? 1 : 0;
+      if (entry_refs.exists(first) && entry_refs[first] > own) return 1'b1;
+      if (entry_refs.next(next) == 0) return 1'b0;
+      return next <= last;
     endfunction
   endclass
 
@@ -247,6 +338,11 @@ package hem_ref_pkg;
     int unsigned ovf_used;
     int unsigned route_count[int];
     int unsigned unsupported_count;
+    hem_cmd_t unsupported_cmds[$];
+    bit splits_built = 1'b1;
+    bit refusal_allowed = 1'b0;  // tree full or no space taken for a new tree route
+    hem_cmd_t refused_cmds[$];
+    int refused_status[$];
 
     function new(hem_cfg_t cfg);
       num_vrfs = cfg.vrfs;
@@ -371,20 +467,22 @@ package hem_ref_pkg;
       return ST_SUCCESS;
     endfunction
 
-    // Status 9 is possible only for a tree insert or delete on a table that
-    // may hold several nodes or would need a split to take the insert. A
-    // table kept within one root node never needs a split, merge or borrow.
+    // Status 9 is left for a range rewrite that may reach past one node,
+    // which needs a tree entry of another route inside the command's range.
+    // With +NO_SPLITS the release without splits is taken instead, where a
+    // table kept within one root node is the only one that never gets it.
     function automatic bit may_be_unsupported(hem_cmd_t cmd);
       hem_ref_table t;
+      route_key_t   key;
       int unsigned  after;
       if (!is_tree_route(cmd.family, int'(cmd.len))) return 1'b0;
-      t = get_table(int'(cmd.vrf), cmd.family);
+      t   = get_table(int'(cmd.vrf), cmd.family);
+      key = t.key_of(to_addr(cmd.family, cmd.prefix), int'(cmd.len));
+      if (t.range_shared(key)) return 1'b1;
+      if (splits_built) return 1'b0;
       if (t.multi_node) return 1'b1;
-      if (cmd.opcode == OP_INSERT) begin
-        after = t.tree_entries(1'b1, t.key_of(to_addr(cmd.family, cmd.prefix), int'(cmd.len)));
-      end else begin
-        after = t.tree_entries();
-      end
+      if (cmd.opcode == OP_INSERT) after = t.tree_entries(1'b1, key);
+      else after = t.tree_entries();
       return after > tree_node_entries[cmd.family];
     endfunction
 
@@ -394,8 +492,21 @@ package hem_ref_pkg;
       int expected = predict(partition, cmd);
       hem_ref_table t;
       route_key_t key;
+      bit fresh;
+      t = get_table(int'(cmd.vrf), cmd.family);
+      key = t.key_of(to_addr(cmd.family, cmd.prefix), int'(cmd.len));
+      fresh = cmd.opcode == OP_INSERT && !t.routes.exists(key);
       if (status == ST_UNSUPPORTED && expected == ST_SUCCESS && may_be_unsupported(cmd)) begin
         unsupported_count++;
+        unsupported_cmds.push_back(cmd);
+        return "";
+      end
+      if ((status == ST_NO_SPACE || status == ST_TREE_FULL) && expected == ST_SUCCESS && fresh &&
+          is_tree_route(
+              cmd.family, int'(cmd.len)
+          ) && refusal_allowed) begin
+        refused_cmds.push_back(cmd);
+        refused_status.push_back(status);
         return "";
       end
       if (status != expected) begin
@@ -413,18 +524,16 @@ package hem_ref_pkg;
       end
       if (status != ST_SUCCESS) return "";
 
-      t   = get_table(int'(cmd.vrf), cmd.family);
-      key = t.key_of(to_addr(cmd.family, cmd.prefix), int'(cmd.len));
       if (cmd.opcode == OP_INSERT) begin
-        if (!t.routes.exists(key)) begin
+        if (fresh) begin
           route_count[int'(cmd.vrf)] = vrf_empty(int'(cmd.vrf)) ? 1 :
               route_count[int'(cmd.vrf)] + 1;
           if (is_ovf_route(cmd.family, int'(cmd.len))) ovf_used++;
         end
-        t.routes[key] = cmd.next_hop;
+        t.put(key, cmd.next_hop);
         if (t.tree_entries() > tree_node_entries[cmd.family]) t.multi_node = 1'b1;
       end else begin
-        t.routes.delete(key);
+        t.remove(key);
         route_count[int'(cmd.vrf)]--;
         if (is_ovf_route(cmd.family, int'(cmd.len))) ovf_used--;
       end

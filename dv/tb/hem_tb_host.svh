@@ -40,6 +40,8 @@
   int delete_latency[$];
   int delete_engine[$];
   int unsigned status_count[16];
+  int last_status[PARTS];  // of the latest completion stored
+  hem_cmd_t left_out[$];  // status 9, not in the latency figures
   int unsigned stored_count[PARTS];  // completions stored since the ring was set up
   longint unsigned completions_seen = 0;
   logic [63:0] last_read_error_addr;
@@ -511,6 +513,8 @@
     void'(submitted[p].pop_front());
     record.status = int'(cpl.status);
     record.done_cycle = ev.cycle;
+    last_status[p] = record.status;
+    if (record.status == ST_UNSUPPORTED && record.read_ok) left_out.push_back(record.cmd);
     problem = model.complete(p, record.cmd, record.status);
     if (problem != "") fail($sformatf("partition %0d: %s: %s", p, cmd_str(record.cmd), problem));
     else pass();

@@ -84,13 +84,9 @@ package hem_tb_pkg;
       vrf = traffic_vrfs[$urandom_range(traffic_vrfs.size()-1)];
       if ($urandom_range(3) != 0 && model.tables.exists(model.table_id(vrf, family))) begin
         hem_ref_table t = model.tables[model.table_id(vrf, family)];
-        int unsigned  pick = (t.routes.num() == 0) ? 0 : $urandom_range(t.routes.num() - 1);
-        foreach (t.routes[key]) begin
-          if (pick == 0) begin
-            route_keys(family, key[127:0], int'(key[LEN_W+127:128]), keys);
-            break;
-          end
-          pick--;
+        if (t.size() != 0) begin
+          route_key_t key = t.pick();
+          route_keys(family, key[127:0], int'(key[LEN_W+127:128]), keys);
         end
       end
       if (keys.size() == 0) return make_req(lane, vrf, family, random_address(family));
@@ -151,19 +147,15 @@ package hem_tb_pkg;
       else if (family == FAM_V6 && $urandom_range(19) == 0) len = $urandom_range(128, 65);
       base = random_address(family);
       t = model.get_table(vrf, family);
-      if (t.routes.num() != 0 && $urandom_range(1) == 1) begin
-        int unsigned pick = $urandom_range(t.routes.num() - 1);
-        foreach (t.routes[key]) begin
-          if (pick-- != 0) continue;
-          case ($urandom_range(
-              2
-          ))
-            0: base = key[127:0];
-            1: base = route_end(family, key[127:0], int'(key[LEN_W+127:128])) + family_step(family);
-            default: base = key[127:0] | (base & ~len_mask(int'(key[LEN_W+127:128])));
-          endcase
-          break;
-        end
+      if (t.size() != 0 && $urandom_range(1) == 1) begin
+        route_key_t key = t.pick();
+        case ($urandom_range(
+            2
+        ))
+          0: base = key[127:0];
+          1: base = route_end(family, key[127:0], int'(key[LEN_W+127:128])) + family_step(family);
+          default: base = key[127:0] | (base & ~len_mask(int'(key[LEN_W+127:128])));
+        endcase
       end
       prefix = to_key(family, base & len_mask(len), '0);
     endfunction
@@ -177,14 +169,10 @@ package hem_tb_pkg;
       hem_ref_table t;
       random_route(vrf, family, prefix, len);
       t = model.get_table(vrf, family);
-      if (t.routes.num() != 0 && ($urandom_range(99) < 30 || t.routes.num() > 5)) begin
-        int unsigned pick = $urandom_range(t.routes.num() - 1);
-        foreach (t.routes[key]) begin
-          if (pick-- != 0) continue;
-          len = int'(key[LEN_W+127:128]);
-          prefix = to_key(family, key[127:0], '0);
-          break;
-        end
+      if (t.size() != 0 && ($urandom_range(99) < 30 || t.size() > 5)) begin
+        route_key_t key = t.pick();
+        len = int'(key[LEN_W+127:128]);
+        prefix = to_key(family, key[127:0], '0);
         return make_cmd(OP_DELETE, family, vrf, prefix, len, 20'h0);
       end
       return make_cmd(OP_INSERT, family, vrf, prefix, len, 20'($urandom));

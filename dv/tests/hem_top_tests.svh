@@ -1043,6 +1043,8 @@
 
   int unsigned test_go = 0;
 
+  `include "hem_top_tree_tests.svh"
+
   initial
     forever begin
       wait (test_go == 1);
@@ -1226,6 +1228,8 @@
     read_errors_seen = 0;
     write_errors_seen = 0;
     model.unsupported_count = 0;
+    model.unsupported_cmds.delete();
+    tree_test_defaults();
   endfunction
 
   task automatic run_one(string name);
@@ -1235,6 +1239,7 @@
     test_defaults();
     test_go = 0;
     foreach (all_tests[i]) if (all_tests[i] == name) test_go = i + 1;
+    foreach (tree_tests[i]) if (tree_tests[i] == name) test_go = TREE_TEST_BASE + i + 1;
     if (test_go == 0) finish_fail({"unknown test ", name});
     wait (test_go == 0);
     final_checks();

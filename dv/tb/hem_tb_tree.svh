@@ -1,0 +1,347 @@
+  // TREE VIEW
+  // The level memories and the root table keep a testbench copy of every
+  // word written, indexed by pointer. The checker walks one VRF's tree in
+  // both replicas and checks the B-tree invariants. It predicts nothing:
+  // answers still come from the model.
+  localparam int unsigned LAST_STAGE = CFG.stages - 1;
+  localparam int unsigned REG_ACCT_SELECT = 'h040;
+  localparam int unsigned REG_CLASS_FREE = 'h050;
+  localparam int unsigned REG_CLASS_DEFERRED = 'h054;
+
+  typedef logic [ADDR_W+CODE_W-1:0] order_key_t;  // {addr, code}
+
+  typedef struct {
+    int unsigned count;
+    order_key_t  first;
+    order_key_t  last;
+  } shape_node_t;
+
+  typedef struct {
+    bit          valid;
+    int          root_stage;
+    int unsigned entries;
+    shape_node_t nodes[MAX_STAGES][$];  // in key order, per stage
+    int unsigned ptrs[MAX_STAGES][$];
+  } tree_shape_t;
+
+  `define HEM_TB_MIRROR(l, s, f) \
+      dut.g_lane[l].u_lane.g_stage[s].g_used.u_stage.g_family[f].g_mem.u_mem.mirror[ptr]
+
+  function automatic hem_node_t mirror_node(int unsigned lane, logic family, int unsigned stage,
+                                            int unsigned ptr);
+    case ({
+      lane[0], family, stage[2:0]
+    })
+      {1'b0, FAM_V6, 3'd0} : return `HEM_TB_MIRROR(0, 0, 1);
+      {1'b0, FAM_V6, 3'd1} : return `HEM_TB_MIRROR(0, 1, 1);
+      {1'b0, FAM_V6, 3'd2} : return `HEM_TB_MIRROR(0, 2, 1);
+      {1'b0, FAM_V6, 3'd3} : return `HEM_TB_MIRROR(0, 3, 1);
+      {1'b0, FAM_V6, 3'd4} : return `HEM_TB_MIRROR(0, 4, 1);
+      {1'b0, FAM_V6, 3'd5} : return `HEM_TB_MIRROR(0, 5, 1);
+      {1'b0, FAM_V6, 3'd6} : return `HEM_TB_MIRROR(0, 6, 1);
+      {1'b0, FAM_V6, 3'd7} : return `HEM_TB_MIRROR(0, 7, 1);
+      {1'b1, FAM_V6, 3'd0} : return `HEM_TB_MIRROR(1, 0, 1);
+      {1'b1, FAM_V6, 3'd1} : return `HEM_TB_MIRROR(1, 1, 1);
+      {1'b1, FAM_V6, 3'd2} : return `HEM_TB_MIRROR(1, 2, 1);
+      {1'b1, FAM_V6, 3'd3} : return `HEM_TB_MIRROR(1, 3, 1);
+      {1'b1, FAM_V6, 3'd4} : return `HEM_TB_MIRROR(1, 4, 1);
+      {1'b1, FAM_V6, 3'd5} : return `HEM_TB_MIRROR(1, 5, 1);
+      {1'b1, FAM_V6, 3'd6} : return `HEM_TB_MIRROR(1, 6, 1);
+      {1'b1, FAM_V6, 3'd7} : return `HEM_TB_MIRROR(1, 7, 1);
+      {1'b0, FAM_V4, 3'd2} : return `HEM_TB_MIRROR(0, 2, 0);
+      {1'b0, FAM_V4, 3'd3} : return `HEM_TB_MIRROR(0, 3, 0);
+      {1'b0, FAM_V4, 3'd4} : return `HEM_TB_MIRROR(0, 4, 0);
+      {1'b0, FAM_V4, 3'd5} : return `HEM_TB_MIRROR(0, 5, 0);
+      {1'b0, FAM_V4, 3'd6} : return `HEM_TB_MIRROR(0, 6, 0);
+      {1'b0, FAM_V4, 3'd7} : return `HEM_TB_MIRROR(0, 7, 0);
+      {1'b1, FAM_V4, 3'd2} : return `HEM_TB_MIRROR(1, 2, 0);
+      {1'b1, FAM_V4, 3'd3} : return `HEM_TB_MIRROR(1, 3, 0);
+      {1'b1, FAM_V4, 3'd4} : return `HEM_TB_MIRROR(1, 4, 0);
+      {1'b1, FAM_V4, 3'd5} : return `HEM_TB_MIRROR(1, 5, 0);
+      {1'b1, FAM_V4, 3'd6} : return `HEM_TB_MIRROR(1, 6, 0);
+      {1'b1, FAM_V4, 3'd7} : return `HEM_TB_MIRROR(1, 7, 0);
+      default: return 'x;
+    endcase
+  endfunction
+
+  `undef HEM_TB_MIRROR
+
+  // The root table copy is indexed by {family, vrf}, at the width of the
+  // configured VRFs or of the full VRF field.
+  function automatic hem_root_t mirror_root(int unsigned lane, int unsigned vrf, logic family);
+    int unsigned size = $size(dut.g_lane[0].u_lane.u_ingress.root_mirror);
+    int unsigned span = size / 2;
+    int unsigned index = int'(family) * span + vrf;
+    if (lane == 0) return dut.g_lane[0].u_lane.u_ingress.root_mirror[index];
+    return dut.g_lane[1].u_lane.u_ingress.root_mirror[index];
+  endfunction
+
+  // WORD OWNERSHIP
+  // Words of every tree last checked, per table, and the table owning each
+  // word of each class.
+  int unsigned tree_words      [int]        [NUM_CLASSES][$];
+  int          word_owner      [NUM_CLASSES][int];
+  int unsigned tree_checks = 0;
+
+  function automatic int unsigned class_depth(int unsigned class_id);
+    if (class_id < MAX_STAGES) return depth(CFG, FAM_V6, class_id);
+    if (class_id < 2 * MAX_STAGES) return depth(CFG, FAM_V4, class_id - MAX_STAGES);
+    return 0;
+  endfunction
+
+  function automatic void own_words(int tree_id, int unsigned words[NUM_CLASSES][$]);
+    if (tree_words.exists(tree_id)) begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        int unsigned held[$] = tree_words[tree_id][c];
+        foreach (held[i]) word_owner[c].delete(int'(held[i]));
+      end
+    end
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      int unsigned taken[$] = words[c];
+      foreach (taken[i]) begin
+        int ptr = int'(taken[i]);
+        if (word_owner[c].exists(ptr) && word_owner[c][ptr] != tree_id) begin
+          fail($sformatf(
+               "tree: class %0d word %0d is in the trees of tables %0d and %0d",
+               c,
+               ptr,
+               word_owner[c][ptr],
+               tree_id
+               ));
+        end
+        word_owner[c][ptr] = tree_id;
+      end
+    end
+    for (int c = 0; c < NUM_CLASSES; c++) tree_words[tree_id][c] = words[c];
+  endfunction
+
+  function automatic void tree_view_clear();
+    tree_words.delete();
+    for (int c = 0; c < NUM_CLASSES; c++) word_owner[c].delete();
+  endfunction
+
+  // TREE WALK
+  function automatic string node_text(logic family, int unsigned stage, int unsigned ptr);
+    return $sformatf("%s stage %0d word %0d", family ? "IPv6" : "IPv4", stage, ptr);
+  endfunction
+
+  function automatic bit walk_node(logic family, int unsigned stage, int unsigned ptr, bit is_root,
+                                   bit has_low, order_key_t low, bit has_high, order_key_t high,
+                                   ref tree_shape_t shape, ref int unsigned words[NUM_CLASSES][$],
+                                   ref bit seen[int]);
+    hem_node_t   node;
+    hem_node_t   other;
+    order_key_t  previous;
+    shape_node_t summary;
+    int unsigned count;
+    int unsigned class_id = class_of(family, stage);
+    string       where = node_text(family, stage, ptr);
+
+    if (ptr >= depth(CFG, family, stage)) begin
+      fail($sformatf("tree: %s is beyond the class depth %0d", where, depth(CFG, family, stage)));
+      return 1'b0;
+    end
+    if (seen.exists(int'(class_id * 65536 + ptr))) begin
+      fail($sformatf("tree: %s is reached twice", where));
+      return 1'b0;
+    end
+    seen[int'(class_id*65536+ptr)] = 1'b1;
+    words[class_id].push_back(ptr);
+
+    node  = mirror_node(0, family, stage, ptr);
+    other = mirror_node(1, family, stage, ptr);
+    if ($isunknown(node) || node !== other) begin
+      fail($sformatf("tree: %s differs between replicas or was never written", where));
+      return 1'b0;
+    end
+
+    count = int'(node.count);
+    if (count > max_entries(CFG, family)) begin
+      fail($sformatf("tree: %s holds %0d entries", where, count));
+      return 1'b0;
+    end
+    if (!is_root && count < min_entries(CFG, family)) begin
+      fail($sformatf(
+           "tree: %s holds %0d entries, below the minimum of %0d",
+           where,
+           count,
+           min_entries(
+               CFG, family
+           )
+           ));
+    end
+    if (is_root && count == 0 && stage != LAST_STAGE) begin
+      fail($sformatf("tree: root %s is empty and not a leaf", where));
+    end
+
+    for (int unsigned i = 0; i < count; i++) begin
+      order_key_t key = {node.entries[i].addr, node.entries[i].code};
+      if (i != 0 && key <= previous) begin
+        fail($sformatf("tree: %s entry %0d is not above entry %0d", where, i, i - 1));
+        return 1'b0;
+      end
+      if ((has_low && key <= low) || (has_high && key >= high)) begin
+        fail($sformatf("tree: %s entry %0d lies outside its parent's bounds", where, i));
+        return 1'b0;
+      end
+      previous = key;
+    end
+
+    summary.count = count;
+    summary.first = {node.entries[0].addr, node.entries[0].code};
+    summary.last  = previous;
+    shape.nodes[stage].push_back(summary);
+    shape.ptrs[stage].push_back(ptr);
+    shape.entries += count;
+
+    if (stage == LAST_STAGE) return 1'b1;
+    if (count == 0) return 1'b1;
+    for (int unsigned i = 0; i <= count; i++) begin
+      bit child_low = (i == 0) ? has_low : 1'b1;
+      bit child_high = (i == count) ? has_high : 1'b1;
+      order_key_t lower = (i == 0) ? low : {node.entries[i-1].addr, node.entries[i-1].code};
+      order_key_t upper = (i == count) ? high : {node.entries[i].addr, node.entries[i].code};
+      if (!walk_node(
+              family,
+              stage + 1,
+              int'(node.children[i]),
+              1'b0,
+              child_low,
+              lower,
+              child_high,
+              upper,
+              shape,
+              words,
+              seen
+          )) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  // Checks the tree of one VRF and family and returns its shape. Run only
+  // while no command of that VRF is in progress.
+  function automatic void check_tree(int unsigned vrf, logic family, output tree_shape_t shape);
+    hem_root_t    root = mirror_root(0, vrf, family);
+    hem_root_t    other = mirror_root(1, vrf, family);
+    hem_ref_table t = model.get_table(vrf, family);
+    int unsigned  words                                                         [NUM_CLASSES][$];
+    bit           seen                                                          [int];
+    string        name = $sformatf("vrf %0d %s", vrf, family ? "IPv6" : "IPv4");
+
+    shape.valid = 1'b0;
+    shape.root_stage = -1;
+    shape.entries = 0;
+    for (int s = 0; s < MAX_STAGES; s++) begin
+      shape.nodes[s].delete();
+      shape.ptrs[s].delete();
+    end
+    tree_checks++;
+
+    if ($isunknown(root.valid) || root !== other) begin
+      fail($sformatf("tree: %s root entries differ between replicas or are unknown", name));
+      return;
+    end
+    if (root.valid) begin
+      if (root.stage < first_stage(CFG, family)) begin
+        fail($sformatf("tree: %s root in stage %0d", name, root.stage));
+        return;
+      end
+      shape.root_stage = int'(root.stage);
+      shape.valid = walk_node(family, int'(root.stage), int'(root.ptr), 1'b1, 1'b0, '0, 1'b0, '0,
+                              shape, words, seen);
+    end else begin
+      shape.valid = 1'b1;
+    end
+    if (!shape.valid) return;
+
+    if (shape.entries != t.tree_entries()) begin
+      fail($sformatf(
+           "tree: %s holds %0d entries, the model's routes make %0d",
+           name,
+           shape.entries,
+           t.tree_entries()
+           ));
+    end else begin
+      pass();
+    end
+    own_words(model.table_id(vrf, family), words);
+  endfunction
+
+  // CLASS ACCOUNTS
+  // Deferred free is read before and after the free list, and the pair is
+  // taken once both reads agree, so that a word leaving deferred free in
+  // between is not lost.
+  task automatic read_class(int unsigned class_id, output int unsigned free_words,
+                            output int unsigned deferred_words);
+    logic [31:0] first_read;
+    logic [31:0] free_count;
+    logic [31:0] second_read;
+    reg_write(REG_ACCT_SELECT, class_id << 8);
+    for (int attempt = 0; attempt < 20; attempt++) begin
+      reg_read(REG_CLASS_DEFERRED, first_read);
+      reg_read(REG_CLASS_FREE, free_count);
+      reg_read(REG_CLASS_DEFERRED, second_read);
+      if (first_read == second_read) break;
+    end
+    free_words = free_count;
+    deferred_words = second_read;
+  endtask
+
+  // Every word of every tree class is in exactly one of a tree, its free
+  // list and deferred free. Trees are counted from their last check, so
+  // every table that has changed must have been checked since.
+  task automatic check_words(string when);
+    for (int c = 0; c < 2 * MAX_STAGES; c++) begin
+      int unsigned free_words;
+      int unsigned deferred_words;
+      int unsigned in_trees = 0;
+      if (class_depth(c) == 0) continue;
+      read_class(c, free_words, deferred_words);
+      foreach (tree_words[t]) in_trees += tree_words[t][c].size();
+      if (in_trees + free_words + deferred_words != class_depth(c)) begin
+        fail($sformatf(
+             "words %s: class %0d has %0d in trees, %0d free and %0d in deferred free, depth %0d",
+             when,
+             c,
+             in_trees,
+             free_words,
+             deferred_words,
+             class_depth(
+                 c
+             )
+             ));
+      end else begin
+        pass();
+      end
+    end
+  endtask
+
+  // Every word of every tree class is back on its free list.
+  task automatic check_free_lists_full(string when, int unsigned timeout = 2000);
+    longint unsigned start = cyc;
+    for (int c = 0; c < 2 * MAX_STAGES; c++) begin
+      int unsigned free_words;
+      int unsigned deferred_words;
+      if (class_depth(c) == 0) continue;
+      forever begin
+        read_class(c, free_words, deferred_words);
+        if (deferred_words == 0 || cyc - start > timeout) break;
+      end
+      if (free_words != class_depth(c) || deferred_words != 0) begin
+        fail($sformatf(
+             "free lists %s: class %0d has %0d free and %0d in deferred free, init count %0d",
+             when,
+             c,
+             free_words,
+             deferred_words,
+             class_depth(
+                 c
+             )
+             ));
+      end else begin
+        pass();
+      end
+    end
+  endtask
