@@ -335,13 +335,13 @@ node, so none of these commands may complete with status 9.
    * - ``tree_grow_shrink``
      - per family, ascending inserts of spaced routes (IPv6 /56 to four
        levels, IPv4 /24 to three levels) with both lanes at full rate on the
-       VRF, fillers in random order, then every route deleted in random
-       order, then 40 routes again
+       VRF, fillers in random order, a new next hop for every route, then
+       every route deleted in random order, then 40 routes again
      - tree checked after every command; free lists at their init counts
-       after init and once both trees are empty; root split, root shrink,
-       and a split, a merge and a borrow from each side in every stage below
-       the highest root, and an internal delete in every stage above the
-       leaves
+       after init and once both trees are empty; root split, root shrink, a
+       split, a merge and a borrow from each side in every stage below the
+       highest root, and an internal delete in every stage from the highest
+       root down to the stage above the leaves
    * - ``tree_random``
      - random table of ``+PREFIXES`` (32,768 by default) per family in one
        VRF, lengths from the benchmark histogram, one delete for every ten

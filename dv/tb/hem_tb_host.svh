@@ -516,8 +516,12 @@
     last_status[p] = record.status;
     if (record.status == ST_UNSUPPORTED && record.read_ok) left_out.push_back(record.cmd);
     problem = model.complete(p, record.cmd, record.status);
-    if (problem != "") fail($sformatf("partition %0d: %s: %s", p, cmd_str(record.cmd), problem));
-    else pass();
+    if (problem != "") begin
+      table_dump(int'(record.cmd.vrf), record.cmd.family);
+      fail($sformatf("partition %0d: %s: %s", p, cmd_str(record.cmd), problem));
+    end else begin
+      pass();
+    end
     status_count[record.status&15]++;
     cpl_latency[p].push_back(int'(record.done_cycle - record.doorbell_cycle));
     if (record.read_ok) engine_latency[p].push_back(int'(record.done_cycle - record.data_cycle));
@@ -535,6 +539,18 @@
     completions_seen++;
     hw_cpl_index[p] = (hw_cpl_index[p] + 1) % cpl_size[p];
     if (hw_cpl_index[p] == 0) hw_phase[p] = !hw_phase[p];
+  endfunction
+
+  // Routes of a small table, printed with a failed completion.
+  function automatic void table_dump(int unsigned vrf, logic family);
+    hem_ref_table t;
+    if (!model.tables.exists(model.table_id(vrf, family))) return;
+    t = model.tables[model.table_id(vrf, family)];
+    if (t.size() > 24) return;
+    foreach (t.routes[key]) begin
+      note($sformatf("  table vrf %0d family %0d: %032h/%0d nh 0x%05h", vrf, family, key[127:0],
+                     key[LEN_W+127:128], t.routes[key]));
+    end
   endfunction
 
   // FALLING EDGE CHECKS
