@@ -26,6 +26,8 @@ module hem_cmd_outcome
     input logic inner_touch_i,  // internal entry in [s, e+1] other than {s, L}
     input logic inner_match_i,
     input logic inner_left_i,  // a shorter route's start may sit left of {s, L}, off the path
+    input logic bound_inner_i,  // delete whose boundary sits in an internal node on both paths
+    input logic bound_last_i,  // that boundary ends no other route
     input logic [1:0] rsp_seen_i,
     input hem_probe_rsp_t [1:0] rsp_i,
     input logic ovf_seen_i,
@@ -180,15 +182,17 @@ module hem_cmd_outcome
         status_o = ST_NOT_FOUND;
       end else if (!remove_i && !edit_found_i && tree_full_i) begin
         status_o = ST_TREE_FULL;
-      end else if (!leaf_shared || inner_touch_i) begin
+      end else if ((!leaf_shared && !(remove_i && bound_inner_i && !inner_match_i)) ||
+                   inner_touch_i) begin
         status_o = ST_UNSUPPORTED;
       end else if (!remove_i) begin
         edit_tree_o = 1'b1;
         delta_o     = !edit_found_i;
-      end else if (bound_valid_i && !edit_bound_found_i) begin
+      end else if (bound_valid_i && !edit_bound_found_i && !bound_inner_i) begin
         // A route without its boundary: leave the damaged leaf alone.
         status_o = ST_UNSUPPORTED;
-      end else if (inner_match_i && (edit_count_i == '0 || inner_left_i)) begin
+      end else if ((inner_match_i && (edit_count_i == '0 || inner_left_i)) ||
+                   (bound_inner_i && bound_last_i && edit_count_i == '0)) begin
         // No successor left in the leaf to take the internal entry's place.
         status_o = ST_UNSUPPORTED;
       end else if (root_is_leaf && edit_count_i == '0) begin

@@ -38,7 +38,7 @@ module hem_path_capture
     output logic busy_o,  // last index still being computed
     output logic inner_touch_o,  // internal entry address in [s, e+1]
     output logic inner_match_o,  // internal entry {s, L}
-    output logic inner_other_o,  // inner_touch_o by an entry other than {s, L}
+    output logic inner_other_o,  // inner_touch_o by an entry other than {s, L} and {e+1, 0}
     output logic rsp_seen_o,
     output hem_probe_rsp_t rsp_o
 );
@@ -193,6 +193,7 @@ module hem_path_capture
   if (RANGE_CHECKS) begin : g_checks
     logic [MAX_ENTRIES-1:0] touch;
     logic [MAX_ENTRIES-1:0] match;
+    logic [MAX_ENTRIES-1:0] bound_match;
     logic                   inner;
 
     assign inner = 32'(rank_stage_q) != LEAF_STAGE;
@@ -203,6 +204,8 @@ module hem_path_capture
         addr     = rank_entries_q[i].addr;
         touch[i] = used[i] && addr >= start_addr_i && (!bound_valid_i || addr <= bound_addr_i);
         match[i] = used[i] && addr == start_addr_i && rank_entries_q[i].code == len_i;
+        bound_match[i] = used[i] && bound_valid_i && addr == bound_addr_i &&
+            rank_entries_q[i].code == '0;
       end
     end
 
@@ -218,7 +221,7 @@ module hem_path_capture
       end else if (rank_valid_q && inner) begin
         inner_touch_o <= inner_touch_o || |touch;
         inner_match_o <= inner_match_o || |match;
-        inner_other_o <= inner_other_o || |(touch & ~match);
+        inner_other_o <= inner_other_o || |(touch & ~match & ~bound_match);
       end
     end
   end else begin : g_no_checks

@@ -359,6 +359,53 @@ module hem_tree_engine
   // route holds the value at s and a covering route exists.
   assign inner_left = inner_len == len_q && inner_under.len != '0;
 
+  // BOUNDARY OF A DELETE IN AN INTERNAL NODE
+  // A boundary above both leaves sits in a node that lane 0's path shares.
+  // It loses one from its count, or, when it ends no other route, gives its
+  // place to its predecessor, the last entry of lane 0's leaf.
+  logic                  bound_inner;
+  logic [   STAGE_W-1:0] bound_stage;
+  logic [   COUNT_W:0]   bound_slot;
+  hem_entry_t            bound_entry;
+  logic                  bound_last;
+
+  always_comb begin
+    bound_inner = 1'b0;
+    bound_stage = '0;
+    bound_slot  = '0;
+    bound_entry = '0;
+    for (int unsigned stage = 0; stage < LEAF_STAGE; stage++) begin
+      if (path_seen[0][stage] && path_seen[1][stage] && path_match[1][stage] &&
+          path_ptr[0][stage] == path_ptr[1][stage]) begin
+        bound_inner = remove_q && bound_valid_q;
+        bound_stage = STAGE_W'(stage);
+        bound_slot  = path_index[1][stage] - 1'b1;
+      end
+    end
+    for (int unsigned j = 0; j < MAX_ENTRIES; j++) begin
+      if ((COUNT_W + 1)'(j) == bound_slot) begin
+        bound_entry = path_node[0][bound_stage].entries[j];
+      end
+    end
+  end
+
+  assign bound_last = bound_entry.aux == VALUE_W'(1);
+
+  // The decision rewrites the node in lane 0's buffer, so whether the leaf
+  // gave up its last entry is kept from then on.
+  logic take_last;
+  logic take_last_q;
+
+  assign take_last = state_q == S_DECIDE ? bound_inner && bound_last : take_last_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      take_last_q <= 1'b0;
+    end else if (state_q == S_DECIDE) begin
+      take_last_q <= bound_inner && bound_last;
+    end
+  end
+
   // LEAF EDIT
   // The edit starts in the cycle of lane 0's leaf tap, so that it is done
   // by the slot that follows the probe wave. An empty tree edits an empty
@@ -556,6 +603,8 @@ module hem_tree_engine
       .inner_touch_i          (inner_other[0]),
       .inner_match_i          (inner_match[0]),
       .inner_left_i           (inner_left),
+      .bound_inner_i          (bound_inner),
+      .bound_last_i           (bound_last),
       .rsp_seen_i             (rsp_seen),
       .rsp_i                  (rsp),
       .ovf_seen_i             (ovf_seen_q),
@@ -590,9 +639,21 @@ module hem_tree_engine
       .new_entries_o          (edited_entries)
   );
 
-  // The successor of a deleted internal entry leaves the leaf and takes
-  // the entry's slot in its node.
+  // The successor of a deleted internal entry, or the predecessor of a
+  // removed internal boundary, leaves the leaf and takes the entry's slot.
+  hem_entry_t last_entry;
+  hem_entry_t bound_kept;
+
   always_comb begin
+    last_entry = '0;
+    for (int unsigned j = 0; j < MAX_ENTRIES; j++) begin
+      if ((COUNT_W + 1)'(j) + 1'b1 == edited_count) begin
+        last_entry = edited_entries[j];
+      end
+    end
+    bound_kept     = bound_entry;
+    bound_kept.aux = bound_entry.aux - 1'b1;
+
     new_count   = edited_count;
     new_entries = edited_entries;
     if (inner_delete) begin
@@ -601,11 +662,22 @@ module hem_tree_engine
         new_entries[j] = j + 1 < MAX_ENTRIES + 2 ? edited_entries[j+1 < MAX_ENTRIES + 2 ? j + 1 : 0] :
             '0;
       end
+    end else if (take_last) begin
+      new_count = edited_count - 1'b1;
+      for (int unsigned j = 0; j < MAX_ENTRIES + 2; j++) begin
+        if ((COUNT_W + 1)'(j) + 1'b1 == edited_count) begin
+          new_entries[j] = '0;
+        end
+      end
     end
-    inner_node = path_node[0][inner_stage];
+
+    inner_node = path_node[0][inner_delete ? inner_stage : bound_stage];
     for (int unsigned j = 0; j < MAX_ENTRIES; j++) begin
-      if ((COUNT_W + 1)'(j) == inner_slot) begin
+      if (inner_delete && (COUNT_W + 1)'(j) == inner_slot) begin
         inner_node.entries[j] = edited_entries[0];
+      end
+      if (!inner_delete && (COUNT_W + 1)'(j) == bound_slot) begin
+        inner_node.entries[j] = bound_last ? last_entry : bound_kept;
       end
     end
   end
@@ -1057,9 +1129,10 @@ module hem_tree_engine
   // Lane 0's buffer takes the node kept at this level, or the rewritten
   // parent one level up. Lane 1's takes right halves and sibling reads.
   always_comb begin
-    store[0]       = state_q == S_DECIDE && decide_edit && inner_delete &&
+    store[0]       = state_q == S_DECIDE && decide_edit && (inner_delete || bound_inner) &&
         decide_status == ST_SUCCESS;
-    store_stage[0] = state_q == S_DECIDE ? inner_stage : build_stage_q;
+    store_stage[0] = state_q == S_DECIDE ? (inner_delete ? inner_stage : bound_stage) :
+        build_stage_q;
     store_node[0]  = state_q == S_DECIDE ? inner_node : split_fits ? split_whole : split_left;
     store[1]       = 1'b0;
     store_stage[1] = build_stage_q;
@@ -1160,7 +1233,7 @@ module hem_tree_engine
       inner_q      <= 1'b0;
       inner_done_q <= 1'b0;
     end else if (state_q == S_DECIDE) begin
-      inner_q      <= decide_edit && inner_delete && decide_status == ST_SUCCESS;
+      inner_q      <= decide_edit && (inner_delete || bound_inner) && decide_status == ST_SUCCESS;
       inner_done_q <= 1'b0;
     end else if (tree_accept && inner_pick_q) begin
       inner_done_q <= 1'b1;
@@ -1169,7 +1242,7 @@ module hem_tree_engine
 
   always_ff @(posedge clk) begin
     if (state_q == S_DECIDE) begin
-      inner_stage_q <= inner_stage;
+      inner_stage_q <= inner_delete ? inner_stage : bound_stage;
     end
   end
 
