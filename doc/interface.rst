@@ -270,17 +270,23 @@ most ``F - 1``, where ``F`` is the fan-out of the family.
   child, and a delete of the last entry of a tree leaves the root invalid.
 - A deleted start entry held in an internal node is replaced by its
   successor, the first entry of the leaf that its search reaches.
+- A delete whose boundary is held in an internal node lowers its count
+  there. When the boundary ends no other route it is replaced by its
+  predecessor, the last entry of the start entry's leaf after the delete.
 
 A tree command completes as unsupported, and writes nothing, in each of
 these cases:
 
-- the start entry and the boundary are searched into different leaves;
+- the start entry and the boundary are searched into different leaves,
+  except for a delete whose boundary is held in an internal node;
 - an internal node on the path holds an entry with an address in
-  ``[s, e+1]``, other than the start entry of a delete;
+  ``[s, e+1]``, other than the start entry or the boundary of a delete;
+- a delete finds both its start entry and its boundary in internal nodes;
 - an insert finds its start entry in an internal node (a replace);
 - a delete finds its start entry in an internal node, the entry holds the
-  value at ``s`` and the route has a covering route, or the leaf has no
-  entry left to take its place.
+  value at ``s`` and the route has a covering route;
+- a delete must move a leaf entry into an internal node and the leaf has no
+  entry left.
 
 A command is judged in this order: a bad command, the ECC error, not found,
 tree full, unsupported, then the partition's cap and the node memory.

@@ -221,12 +221,16 @@ delete of the last entry writes the root table entry alone.
 A deleted start entry held in an internal node is replaced by its
 successor. Lane 0's search passes to the right of the entry and then down
 the leftmost children, so the successor is the first entry of lane 0's
-leaf once the edit has removed the boundary. The internal node is rewritten
-in the linking wave unless the merge cascade rebuilds it.
+leaf once the edit has removed the boundary. A boundary held in an internal node
+is found by lane 1 in a node that lane 0's path shares. Its count is
+lowered in place, or, when it ends no other route, the last entry of lane
+0's leaf takes its slot. Either way the internal node is rewritten in the
+linking wave unless the merge cascade rebuilds it.
 
 We refuse, as unsupported, every command whose entries in ``[s, e]`` lie in
-nodes the plan does not rewrite: two probes in different leaves, an
-internal entry in ``[s, e+1]`` on the path, and an internal delete whose
+nodes the plan does not rewrite: two probes in different leaves (other
+than for an internal boundary), an internal entry in ``[s, e+1]`` on the
+path that the command does not remove, and an internal delete whose
 route may have a covering route's start entry in the left subtree, which
 no probe reads. These are left to the range rewriter.
 
