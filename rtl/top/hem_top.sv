@@ -149,12 +149,11 @@ module hem_top
       .ovf_probe_o  (ovf_probe)
   );
 
-  // No scrubber yet, so its port is idle. The engine still waits for each
-  // wave's done and takes no wave ids.
+  // No scrubber yet, so its port is idle.
   logic unused_wave_ok;
   assign scrub_valid = 1'b0;
   assign scrub_wave = '0;
-  assign unused_wave_ok = ^{wave_id, wave_done_id, scrub_ready, scrub_done};
+  assign unused_wave_ok = ^{scrub_ready, scrub_done};
 
   // LANES
   hem_ovf_query_t [1:0]                        ovf_query;
@@ -433,10 +432,6 @@ module hem_top
       .class_deferred_o(class_deferred)
   );
 
-  // The engine hands over frees without waiting for ready.
-  logic unused_free_ok;
-  assign unused_free_ok = free_ready;
-
   // VRF MAP
   hem_map_req_t     part_query;
   hem_map_rsp_t     part_answer;
@@ -461,22 +456,6 @@ module hem_top
   );
 
   // TREE UPDATE ENGINE
-  // The sequencer in this tree takes one wave at a time and names no wave,
-  // so the id of the bubble is read from the probe port and the done names
-  // the wave last taken. Deferred free takes a word in every cycle.
-  logic [WAVE_ID_W-1:0] wave_id;
-  logic [WAVE_ID_W-1:0] wave_done_id;
-  logic                 free_ready;
-
-  assign wave_id    = probe[0].wave;
-  assign free_ready = 1'b1;
-
-  always_ff @(posedge clk) begin
-    if (wave_valid && wave_ready) begin
-      wave_done_id <= wave_id;
-    end
-  end
-
   hem_tree_engine #(
       .CFG(CFG)
   ) u_tree_engine (
@@ -522,11 +501,6 @@ module hem_top
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  // The engine hands over one free per command and does not wait for ready
-  // yet, so a free refused here would be lost.
-  assert property (@(posedge clk) disable iff (!rst_sync_n) free_valid |-> free_ready)
-  else $error("free handed over while the allocator was not ready");
-
   for (genvar lane = 0; lane < 2; lane++) begin : g_lane_assert
     assert property (@(posedge clk) disable iff (!rst_sync_n) !init_done |-> !req_ready_o[lane])
     else $error("lane %0d ready before init done", lane);
