@@ -32,6 +32,7 @@ module tb;
   localparam int unsigned FLAG_ONE_WAVE = 1;  // exactly one write wave, node and root
   localparam int unsigned FLAG_LATENCY = 2;  // completion within LATENCY_LIMIT of the grant
   localparam int unsigned FLAG_SAME_WORDS = 4;  // as many words linked after as before
+  localparam int unsigned FLAG_WHOLE = 8;  // tree full or success, never unsupported
   localparam int ROOT_ANY = -1;
   localparam int ROOT_NONE = -2;  // root entry invalid after the command
   localparam logic [63:0] V6_BASE = 64'h2001_0db8_0000_0000;
@@ -510,7 +511,7 @@ module tb;
   // then the root split, so it must be refused whole with no boundary left.
   function automatic void proof_cases();
     add_action(ACT_PRELOAD, 3, "R6");
-    add_cmd("R6", INS, FAM_V4, 1, 32, 3, 'h61);
+    add_cmd("R6", INS, FAM_V4, 1, 32, 3, 'h61, -1, FLAG_WHOLE);
     add_cmd("R6", DEL, FAM_V4, 1, 240, 4, 0, ST_SUCCESS);
     add_cmd("R6", INS, FAM_V4, 1, 248, 5, 'h62, ST_SUCCESS);
     add_cmd("R6", DEL, FAM_V4, 1, 0, 4, 0);
@@ -824,6 +825,7 @@ module tb;
   bit ref_full;
   int ref_walk;
   int words_before;
+  string tree_before;
   int cpl_count;
   hem_cpl_req_t cpl_taken;
   longint cpl_taken_cycle;
@@ -877,6 +879,7 @@ module tb;
     ref_full = 1'b0;
     ref_walk = 0;
     words_before = 0;
+    copy_splits = 0;
     if (!(cmd.opcode inside {OP_INSERT, OP_DELETE})) return;
     if (cmd.len > host_width(cmd.family)) return;
     if (cmd.vrf >= CFG.vrfs || cmd_part != partition_of(cmd.vrf)) return;
@@ -909,8 +912,9 @@ module tb;
     if (cmd_kind == KIND_TREE) begin
       void'(walk_tree(cmd.family, cmd.vrf, 1'b0, present, words));
       words_before = words.size();
+      tree_before = tree_dump(cmd.family, cmd.vrf);
       if (ref_status == ST_SUCCESS) begin
-        ref_walk = walk_nodes(route, cmd.opcode == OP_DELETE, words);
+        ref_walk = walk_nodes(route, cmd.opcode == OP_DELETE || index >= 0, words);
         if (cmd.opcode == OP_INSERT) ref_full = ref_tree_full(route, present);
       end
       add_neighbour_keys(present, route);
@@ -1020,10 +1024,11 @@ module tb;
     end
 
     // status
-    // A range walk over nodes off the two search paths may still be refused
-    // as unsupported. Tree full may instead be completed whole, and the
-    // table checks then judge the result.
-    unsupported_ok = cmd_kind == KIND_TREE && ref_walk > 0 && !cmd_adm_refused;
+    // A range rewrite over several nodes may still be refused as
+    // unsupported. Tree full may instead be completed whole, and the table
+    // checks then judge the result.
+    unsupported_ok = cmd_kind == KIND_TREE && ref_walk > 1 && !cmd_adm_refused &&
+        (current.flags & FLAG_WHOLE) == 0;
     full_ok = ref_full && !cmd_adm_refused;
     if (cmd_kind == KIND_BAD) required = ST_BAD_CMD;
     else if (cmd_adm_refused) required = cmd_kind == KIND_OVF ? ST_OVF_FULL : cmd_adm_status;
@@ -1044,8 +1049,9 @@ module tb;
            current.wanted >= 0 ? {" (case expects ", wanted_status.name(), ")"} : ""
            ));
       if (cmd_kind == KIND_TREE) begin
-        $display("    reference: tree full %0d, nodes off the paths to rewrite %0d", ref_full,
-                 ref_walk);
+        $display("    reference: tree full %0d, splits %0d, nodes written in [s, e] %0d, %0d words",
+                 ref_full, copy_splits, ref_walk, words_before);
+        $write("    tree before the command:\n%s", tree_before);
       end
     end else begin
       pass();

@@ -859,12 +859,32 @@ package tb_tree_engine_env_pkg;
     add_random_keys(family, 6, keys);
   endfunction
 
+  // Nodes of a small tree, one per line, for failure reports.
+  function automatic string tree_dump(logic family, int unsigned vrf);
+    hem_entry_t entries[$];
+    int words[$];
+    hem_node_t node;
+    string text;
+    void'(walk_tree(family, vrf, 1'b0, entries, words));
+    text = "";
+    if (words.size() > 16) return "      (more than 16 nodes)\n";
+    foreach (words[w]) begin
+      node = node_read(family, class_stage(words[w] / NODE_SPACE), words[w] % NODE_SPACE);
+      text = {text, $sformatf("      node %0d/%0d:", class_stage(words[w] / NODE_SPACE),
+                              words[w] % NODE_SPACE)};
+      for (int i = 0; i < node.count; i++) text = {text, " ", entry_text(node.entries[i])};
+      text = {text, "\n"};
+    end
+    return text;
+  endfunction
+
   // REFERENCE B-TREE INSERT
   // The tree is copied with child fields holding indices into the copy. A
   // node takes one entry more than it can hold while it splits.
   hem_node_t copy_node[$];
   int copy_stage[$];
   int copy_root;
+  int copy_splits;
 
   function automatic void copy_tree(logic family, int unsigned vrf);
     hem_root_t root;
@@ -943,6 +963,7 @@ package tb_tree_engine_env_pkg;
       end
 
       // split around the middle entry
+      copy_splits++;
       middle = (count + 1) / 2;
       node = '0;
       half = '0;
@@ -989,6 +1010,7 @@ package tb_tree_engine_env_pkg;
       if (!has_boundary && present[i].addr == last + 1'b1 && present[i].code == 0)
         has_boundary = 1'b1;
     end
+    copy_splits = 0;
     if (has_start) return 1'b0;
     copy_tree(route.family, route.vrf);
     if (!has_boundary) begin
@@ -1018,25 +1040,35 @@ package tb_tree_engine_env_pkg;
     end
   endfunction
 
-  // Nodes off the start and end+1 search paths holding entries of [s, e]
-  // whose value or covering route the command changes. Those need a range
-  // walk over further nodes.
+  // Nodes holding entries of [s, e] that the command writes: the node of its
+  // start entry and every node with an entry whose value or covering route
+  // changes. Two or more make a range rewrite over several nodes.
+  // A replace rewrites the same entries as a delete.
   function automatic int walk_nodes(route_t route, bit is_delete, ref int words[$]);
     hem_node_t node;
     hem_entry_t entry;
     logic [ADDR_W-1:0] start;
     logic [ADDR_W-1:0] last;
-    bit on_path[int];
     int touched;
     bit change;
+    bit start_path[int];
+    int start_word;
     start = route_start(route);
     last = route_end(route);
-    path_words(route.family, route.vrf, start, CODE_W'(route.len), on_path);
-    if (last != addr_ones(route.family))
-      path_words(route.family, route.vrf, last + 1'b1, '0, on_path);
     touched = 0;
+
+    // the node that holds the start entry, or the leaf that will
+    start_word = -1;
+    path_words(route.family, route.vrf, start, CODE_W'(route.len), start_path);
+    foreach (start_path[w]) begin
+      node = node_read(route.family, class_stage(w / NODE_SPACE), w % NODE_SPACE);
+      for (int i = 0; i < node.count; i++) begin
+        if (node.entries[i].addr == start && node.entries[i].code == route.len) start_word = w;
+      end
+      if (class_stage(w / NODE_SPACE) == LEAF_STAGE && start_word < 0) start_word = w;
+    end
+
     foreach (words[w]) begin
-      if (on_path.exists(words[w])) continue;
       node = node_read(route.family, class_stage(words[w] / NODE_SPACE), words[w] % NODE_SPACE);
       change = 1'b0;
       for (int i = 0; i < node.count; i++) begin
@@ -1051,7 +1083,7 @@ package tb_tree_engine_env_pkg;
           if (entry.code > route.len && entry.aux.len < route.len) change = 1'b1;
         end
       end
-      if (change) touched++;
+      if (change || words[w] == start_word) touched++;
     end
     return touched;
   endfunction
