@@ -865,6 +865,26 @@ module tb;
     end
   endfunction
 
+  // Keys at the entries of the internal nodes on both search paths, which a
+  // split or merge moves between levels.
+  function automatic void add_path_keys(route_t route);
+    bit on_path[int];
+    hem_node_t node;
+    logic [ADDR_W-1:0] addr;
+    path_words(route.family, route.vrf, route_start(route), CODE_W'(route.len), on_path);
+    if (route_end(route) != addr_ones(route.family))
+      path_words(route.family, route.vrf, route_end(route) + 1'b1, '0, on_path);
+    foreach (on_path[w]) begin
+      if (class_stage(w / NODE_SPACE) == LEAF_STAGE) continue;
+      node = node_read(route.family, class_stage(w / NODE_SPACE), w % NODE_SPACE);
+      for (int i = 0; i < node.count; i++) begin
+        addr = node.entries[i].addr;
+        probe_keys.push_back(addr_key(route.family, addr));
+        if (addr != 0) probe_keys.push_back(addr_key(route.family, addr - 1'b1));
+      end
+    end
+  endfunction
+
   function automatic void plan_command();
     route_t route;
     hem_entry_t present[$];
@@ -918,6 +938,7 @@ module tb;
         if (cmd.opcode == OP_INSERT) ref_full = ref_tree_full(route, present);
       end
       add_neighbour_keys(present, route);
+      add_path_keys(route);
     end
     case (cmd_kind)
       KIND_TREE: add_tree_keys(cmd.family, route_start(route), route_end(route), probe_keys);
