@@ -1314,7 +1314,7 @@ module tb;
     drv_free_ready = 1'b0;
     flights.delete();
     free_checks.delete();
-    bubble_id = '0;
+    bubble_id = WAVE_ID_W'(random_below(1 << WAVE_ID_W));
     free_waiting = 1'b0;
     offer_waiting = 1'b0;
     map_pending = 1'b0;
