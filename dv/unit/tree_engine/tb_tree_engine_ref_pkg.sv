@@ -11,6 +11,8 @@
 package tb_tree_engine_ref_pkg;
   import hem_pkg::*;
 
+  typedef class ref_impl;
+
 `ifdef TB_CFG_PROOF
   localparam hem_cfg_t CFG = HEM_CFG_PROOF;
 `else
@@ -91,40 +93,11 @@ package tb_tree_engine_ref_pkg;
   endfunction
 
   function automatic bit route_contains(route_t route, logic [KEY_W-1:0] key);
-    logic [ADDR_W-1:0] addr;
-    case (route_kind(
-        route.family, route.len
-    ))
-      KIND_DEFAULT: return 1'b1;
-      KIND_OVF: return (key & prefix_mask(route.family, route.len)) == route.prefix;
-      default: begin
-        addr = tree_addr(route.family, key);
-        return addr >= route_start(route) && addr <= route_end(route);
-      end
-    endcase
+    return ref_impl::route_contains(route, key);
   endfunction
 
   function automatic string route_text(route_t route);
-    if (route_kind(route.family, route.len) == KIND_TREE) begin
-      return $sformatf(
-          "%s vrf %0d %h/%0d nh %0h",
-          route.family ? "v6" : "v4",
-          route.vrf,
-          route_start(
-              route
-          ),
-          route.len,
-          route.next_hop
-      );
-    end
-    return $sformatf(
-        "%s vrf %0d %h/%0d nh %0h",
-        route.family ? "v6" : "v4",
-        route.vrf,
-        route.prefix,
-        route.len,
-        route.next_hop
-    );
+    return ref_impl::route_text(route);
   endfunction
 
   function automatic string answer_text(answer_t answer);
@@ -155,23 +128,7 @@ package tb_tree_engine_ref_pkg;
   // Linear longest match over one table, overflow routes included.
   function automatic answer_t ref_lookup(ref route_t routes[$], input logic family,
                                          input int unsigned vrf, input logic [KEY_W-1:0] key);
-    answer_t answer;
-    int best;
-    best   = -1;
-    answer = '{status: RSP_MISS, len: '0, next_hop: '0};
-    foreach (routes[i]) begin
-      if (routes[i].family == family && routes[i].vrf == vrf && route_contains(
-              routes[i], key
-          )) begin
-        if (best < 0 || routes[i].len > routes[best].len) best = i;
-      end
-    end
-    if (best >= 0) begin
-      answer.status = routes[best].len == 0 ? RSP_DEFAULT : RSP_HIT;
-      answer.len = routes[best].len;
-      answer.next_hop = routes[best].next_hop;
-    end
-    return answer;
+    return ref_impl::ref_lookup(routes, family, vrf, key);
   endfunction
 
   // EXPECTED TREE ENTRIES
@@ -186,68 +143,7 @@ package tb_tree_engine_ref_pkg;
   // current address gives every value and covering route.
   function automatic void ref_entries(ref route_t routes[$], input logic family,
                                       input int unsigned vrf, ref hem_entry_t entries[$]);
-    route_t by_start[entry_key_t];
-    route_t sorted[$];
-    route_t stack[$];
-    hem_entry_t by_key[entry_key_t];
-    hem_entry_t entry;
-    logic [ADDR_W-1:0] boundary;
-    entry_key_t key;
-    int next;
-    entries.delete();
-
-    // starts and shared boundaries
-    foreach (routes[i]) begin
-      if (routes[i].family != family || routes[i].vrf != vrf ||
-          route_kind(family, routes[i].len) != KIND_TREE) begin
-        continue;
-      end
-      key = {route_start(routes[i]), CODE_W'(routes[i].len)};
-      by_start[key] = routes[i];
-      entry = '0;
-      entry.addr = route_start(routes[i]);
-      entry.code = CODE_W'(routes[i].len);
-      by_key[key] = entry;
-      if (route_end(routes[i]) != addr_ones(family)) begin
-        boundary = route_end(routes[i]) + 1'b1;
-        key = {boundary, CODE_W'(0)};
-        if (!by_key.exists(key)) begin
-          entry = '0;
-          entry.addr = boundary;
-          by_key[key] = entry;
-        end
-        by_key[key].aux = hem_value_t'(by_key[key].aux + 1'b1);
-      end
-    end
-    foreach (by_start[k]) sorted.push_back(by_start[k]);
-
-    // sweep in address order
-    next = 0;
-    foreach (by_key[k]) begin
-      entry = by_key[k];
-      while (next < sorted.size() && route_start(sorted[next]) <= entry.addr) begin
-        while (stack.size() > 0 && route_end(stack[$]) < route_start(sorted[next]))
-          void'(stack.pop_back());
-        stack.push_back(sorted[next]);
-        next++;
-      end
-      while (stack.size() > 0 && route_end(stack[$]) < entry.addr) void'(stack.pop_back());
-      if (stack.size() > 0) begin
-        entry.value.len = CODE_W'(stack[$].len);
-        entry.value.next_hop = stack[$].next_hop;
-      end
-      if (entry.code != 0) begin
-        entry.aux = '0;
-        for (int i = stack.size() - 1; i >= 0; i--) begin
-          if (stack[i].len < entry.code) begin
-            entry.aux.len = CODE_W'(stack[i].len);
-            entry.aux.next_hop = stack[i].next_hop;
-            break;
-          end
-        end
-      end
-      entries.push_back(entry);
-    end
+    ref_impl::ref_entries(routes, family, vrf, entries);
   endfunction
 
   // A value of length 0 carries no next hop worth comparing.
@@ -256,31 +152,168 @@ package tb_tree_engine_ref_pkg;
   endfunction
 
   function automatic bit entry_same(hem_entry_t seen, hem_entry_t expected);
-    if (seen.addr != expected.addr || seen.code != expected.code) return 1'b0;
-    if (!value_same(seen.value, expected.value)) return 1'b0;
-    if (expected.code == 0) return seen.aux == expected.aux;
-    return value_same(seen.aux, expected.aux);
+    return ref_impl::entry_same(seen, expected);
   endfunction
 
   function automatic string entry_text(hem_entry_t entry);
-    if (entry.code == 0) begin
+    return ref_impl::entry_text(entry);
+  endfunction
+
+  // Kept out of line, so that the simulator compiles each body once.
+  class ref_impl;
+
+    static function automatic bit route_contains(route_t route, logic [KEY_W-1:0] key);
+      logic [ADDR_W-1:0] addr;
+      case (route_kind(
+          route.family, route.len
+      ))
+        KIND_DEFAULT: return 1'b1;
+        KIND_OVF: return (key & prefix_mask(route.family, route.len)) == route.prefix;
+        default: begin
+          addr = tree_addr(route.family, key);
+          return addr >= route_start(route) && addr <= route_end(route);
+        end
+      endcase
+    endfunction
+
+    static function automatic string route_text(route_t route);
+      if (route_kind(route.family, route.len) == KIND_TREE) begin
+        return $sformatf(
+            "%s vrf %0d %h/%0d nh %0h",
+            route.family ? "v6" : "v4",
+            route.vrf,
+            route_start(
+                route
+            ),
+            route.len,
+            route.next_hop
+        );
+      end
       return $sformatf(
-          "{%h,0 val %0d/%0h ends %0d}",
+          "%s vrf %0d %h/%0d nh %0h",
+          route.family ? "v6" : "v4",
+          route.vrf,
+          route.prefix,
+          route.len,
+          route.next_hop
+      );
+    endfunction
+
+    static function automatic answer_t ref_lookup(ref route_t routes[$], input logic family,
+                                           input int unsigned vrf, input logic [KEY_W-1:0] key);
+      answer_t answer;
+      int best;
+      best   = -1;
+      answer = '{status: RSP_MISS, len: '0, next_hop: '0};
+      foreach (routes[i]) begin
+        if (routes[i].family == family && routes[i].vrf == vrf && route_contains(
+                routes[i], key
+            )) begin
+          if (best < 0 || routes[i].len > routes[best].len) best = i;
+        end
+      end
+      if (best >= 0) begin
+        answer.status = routes[best].len == 0 ? RSP_DEFAULT : RSP_HIT;
+        answer.len = routes[best].len;
+        answer.next_hop = routes[best].next_hop;
+      end
+      return answer;
+    endfunction
+
+    static function automatic void ref_entries(ref route_t routes[$], input logic family,
+                                        input int unsigned vrf, ref hem_entry_t entries[$]);
+      route_t by_start[entry_key_t];
+      route_t sorted[$];
+      route_t open_routes[$];
+      hem_entry_t by_key[entry_key_t];
+      hem_entry_t entry;
+      logic [ADDR_W-1:0] boundary;
+      entry_key_t key;
+      int next;
+      entries.delete();
+
+      // starts and shared boundaries
+      foreach (routes[i]) begin
+        if (routes[i].family != family || routes[i].vrf != vrf ||
+            route_kind(family, routes[i].len) != KIND_TREE) begin
+          continue;
+        end
+        key = {route_start(routes[i]), CODE_W'(routes[i].len)};
+        by_start[key] = routes[i];
+        entry = '0;
+        entry.addr = route_start(routes[i]);
+        entry.code = CODE_W'(routes[i].len);
+        by_key[key] = entry;
+        if (route_end(routes[i]) != addr_ones(family)) begin
+          boundary = route_end(routes[i]) + 1'b1;
+          key = {boundary, CODE_W'(0)};
+          if (!by_key.exists(key)) begin
+            entry = '0;
+            entry.addr = boundary;
+            by_key[key] = entry;
+          end
+          by_key[key].aux = hem_value_t'(by_key[key].aux + 1'b1);
+        end
+      end
+      foreach (by_start[k]) sorted.push_back(by_start[k]);
+
+      // sweep in address order
+      next = 0;
+      foreach (by_key[k]) begin
+        entry = by_key[k];
+        while (next < sorted.size() && route_start(sorted[next]) <= entry.addr) begin
+          while (open_routes.size() > 0 && route_end(open_routes[$]) < route_start(sorted[next]))
+            void'(open_routes.pop_back());
+          open_routes.push_back(sorted[next]);
+          next++;
+        end
+        while (open_routes.size() > 0 && route_end(open_routes[$]) < entry.addr) void'(open_routes.pop_back());
+        if (open_routes.size() > 0) begin
+          entry.value.len = CODE_W'(open_routes[$].len);
+          entry.value.next_hop = open_routes[$].next_hop;
+        end
+        if (entry.code != 0) begin
+          entry.aux = '0;
+          for (int i = open_routes.size() - 1; i >= 0; i--) begin
+            if (open_routes[i].len < entry.code) begin
+              entry.aux.len = CODE_W'(open_routes[i].len);
+              entry.aux.next_hop = open_routes[i].next_hop;
+              break;
+            end
+          end
+        end
+        entries.push_back(entry);
+      end
+    endfunction
+
+    static function automatic bit entry_same(hem_entry_t seen, hem_entry_t expected);
+      if (seen.addr != expected.addr || seen.code != expected.code) return 1'b0;
+      if (!value_same(seen.value, expected.value)) return 1'b0;
+      if (expected.code == 0) return seen.aux == expected.aux;
+      return value_same(seen.aux, expected.aux);
+    endfunction
+
+    static function automatic string entry_text(hem_entry_t entry);
+      if (entry.code == 0) begin
+        return $sformatf(
+            "{%h,0 val %0d/%0h ends %0d}",
+            entry.addr,
+            entry.value.len,
+            entry.value.next_hop,
+            entry.aux
+        );
+      end
+      return $sformatf(
+          "{%h,%0d val %0d/%0h under %0d/%0h}",
           entry.addr,
+          entry.code,
           entry.value.len,
           entry.value.next_hop,
-          entry.aux
+          entry.aux.len,
+          entry.aux.next_hop
       );
-    end
-    return $sformatf(
-        "{%h,%0d val %0d/%0h under %0d/%0h}",
-        entry.addr,
-        entry.code,
-        entry.value.len,
-        entry.value.next_hop,
-        entry.aux.len,
-        entry.aux.next_hop
-    );
-  endfunction
+    endfunction
+
+  endclass
 
 endpackage
