@@ -32,7 +32,6 @@ module tb;
   localparam int unsigned FLAG_ONE_WAVE = 1;  // exactly one write wave, node and root
   localparam int unsigned FLAG_LATENCY = 2;  // completion within LATENCY_LIMIT of the grant
   localparam int unsigned FLAG_SAME_WORDS = 4;  // as many words linked after as before
-  localparam int unsigned FLAG_WHOLE = 8;  // tree full or success, never unsupported
   localparam int ROOT_ANY = -1;
   localparam int ROOT_NONE = -2;  // root entry invalid after the command
   localparam logic [63:0] V6_BASE = 64'h2001_0db8_0000_0000;
@@ -328,12 +327,13 @@ module tb;
 
     // a delete that empties the root leaf frees it
     add_cmd("empty the root", INS, FAM_V4, 9, v4(90, 0, 0, 0), 8, 'h901, ST_SUCCESS);
-    add_cmd("empty the root", DEL, FAM_V4, 9, v4(90, 0, 0, 0), 8, 0, ST_SUCCESS);
+    add_cmd("empty the root", DEL, FAM_V4, 9, v4(90, 0, 0, 0), 8, 0, ST_SUCCESS, 0, -1, ROOT_NONE);
     add_cmd("empty the root", INS, FAM_V4, 9, v4(255, 255, 0, 0), 16, 'h902, ST_SUCCESS);
     add_cmd("empty the root", DEL, FAM_V4, 9, v4(255, 255, 0, 0), 16, 0, ST_SUCCESS);
     add_cmd("empty the root", INS, FAM_V6, 9, v6(64'h2001_0db8_0000_0000, 0), 32, 'h903,
             ST_SUCCESS);
-    add_cmd("empty the root", DEL, FAM_V6, 9, v6(64'h2001_0db8_0000_0000, 0), 32, 0, ST_SUCCESS);
+    add_cmd("empty the root", DEL, FAM_V6, 9, v6(64'h2001_0db8_0000_0000, 0), 32, 0, ST_SUCCESS, 0,
+            -1, ROOT_NONE);
 
     // the leaf class down to its maintenance reserve
     add_action(ACT_PARK, class_of(FAM_V4, LEAF_STAGE), "reserve");
@@ -361,10 +361,10 @@ module tb;
     add_cmd("leaf split", INS, FAM_V4, 10, v4(100, 0, 12, 128), 25, 'ha15, ST_SUCCESS);
     add_cmd("leaf split", INS, FAM_V4, 10, v4(100, 0, 14, 0), 23, 'ha16);
     for (int i = 0; i < 12; i++) begin
-      add_cmd("leaf splits", INS, FAM_V4, 10, v4(100, 1, i, 0), 24, 'ha30 + i, ST_SUCCESS);
+      add_cmd("leaf splits", INS, FAM_V4, 10, v4(100, 1, 2 * i, 0), 24, 'ha30 + i, ST_SUCCESS);
     end
     for (int i = 0; i < 12; i++) begin
-      add_cmd("merges", DEL, FAM_V4, 10, v4(100, 1, i, 0), 24, 0, ST_SUCCESS);
+      add_cmd("merges", DEL, FAM_V4, 10, v4(100, 1, 2 * i, 0), 24, 0);
     end
     for (int i = 0; i < 3; i++) begin
       add_cmd("fill a leaf", INS, FAM_V6, 10, v6(64'h2001_0db8_0000_0000 + 2 * i, 0), 64, 'ha20 + i,
@@ -380,17 +380,21 @@ module tb;
     end
     add_action(ACT_PARK, class_of(FAM_V6, LEAF_STAGE), "merges on the reserve");
     for (int i = 0; i < 40; i++) begin
-      add_cmd("merge cascade v6", DEL, FAM_V6, 10, v6(64'h2001_0db8_0001_0000 + 2 * i, 0), 64, 0,
-              ST_SUCCESS);
+      add_cmd("merge cascade v6", DEL, FAM_V6, 10, v6(64'h2001_0db8_0001_0000 + 2 * i, 0), 64, 0);
     end
     add_action(ACT_UNPARK, 0, "merges on the reserve");
 
     // R6 at full fan-out: the start and end+1 land in two full leaves under a
     // nearly full root, with the separator between them inside the route
     add_action(ACT_PRELOAD, 1, "R6 analogue");
-    add_cmd("R6 analogue", INS, FAM_V4, 11, v4(60, 0, 38, 0), 23, 'hb01, ST_SUCCESS, 0, -1,
+    add_cmd("R6 analogue", INS, FAM_V4, 11, v4(60, 0, 38, 0), 23, 'hb01, ST_UNSUPPORTED);
+    add_cmd("R6 analogue", INS, FAM_V4, 11, v4(60, 0, 38, 0), 22, 'hb02, ST_UNSUPPORTED);
+
+    // both full leaves split in turn, and the root of 14 entries with them
+    add_cmd("root split", INS, FAM_V4, 11, v4(60, 0, 30, 128), 25, 'hb08, ST_SUCCESS, 0, -1,
+            LEAF_STAGE - 1);
+    add_cmd("root split", INS, FAM_V4, 11, v4(60, 0, 46, 128), 25, 'hb09, ST_SUCCESS, 0, -1,
             LEAF_STAGE - 2);
-    add_cmd("R6 analogue", INS, FAM_V4, 11, v4(60, 0, 38, 0), 22, 'hb02);
     add_cmd("two levels", INS, FAM_V4, 11, v4(60, 0, 58, 128), 25, 'hb03, ST_SUCCESS);
     add_cmd("two levels", INS, FAM_V4, 11, v4(60, 0, 60, 0), 22, 'hb04);
     add_cmd("two levels", DEL, FAM_V4, 11, v4(60, 0, 58, 128), 25, 0, ST_SUCCESS);
@@ -475,14 +479,13 @@ module tb;
     // entries held in the root: a start, then a boundary
     add_action(ACT_PRELOAD, 12, "internal delete");
     add_cmd("internal delete", DEL, FAM_V6, 48, v6(64'h2001_0db8_0000_0004, 0), 64, 0, ST_SUCCESS);
-    add_cmd("internal delete", DEL, FAM_V6, 48, v6(64'h2001_0db8_0000_000a, 0), 64, 0, ST_SUCCESS);
+    add_cmd("internal delete", DEL, FAM_V6, 48, v6(64'h2001_0db8_0000_000a, 0), 64, 0,
+            ST_UNSUPPORTED);
     for (int i = 0; i < 7; i++) begin
-      if (i == 2 || i == 5) continue;
-      add_cmd("internal delete", DEL, FAM_V6, 48, v6(64'h2001_0db8_0000_0000 + 2 * i, 0), 64, 0,
-              ST_SUCCESS);
+      if (i == 2) continue;
+      add_cmd("internal delete", DEL, FAM_V6, 48, v6(64'h2001_0db8_0000_0000 + 2 * i, 0), 64, 0);
     end
-    add_cmd("last entry", DEL, FAM_V6, 48, v6(64'hffff_ffff_ffff_ffff, 0), 64, 0, ST_SUCCESS, 0, -1,
-            ROOT_NONE);
+    add_cmd("internal delete", DEL, FAM_V6, 48, v6(64'hffff_ffff_ffff_ffff, 0), 64, 0);
   endfunction
 
   // Cascades through every level below the top: the root moves to the top
@@ -511,13 +514,13 @@ module tb;
   // then the root split, so it must be refused whole with no boundary left.
   function automatic void proof_cases();
     add_action(ACT_PRELOAD, 3, "R6");
-    add_cmd("R6", INS, FAM_V4, 1, 32, 3, 'h61, -1, FLAG_WHOLE);
+    add_cmd("R6", INS, FAM_V4, 1, 32, 3, 'h61, ST_TREE_FULL);
     add_cmd("R6", DEL, FAM_V4, 1, 240, 4, 0, ST_SUCCESS);
     add_cmd("R6", INS, FAM_V4, 1, 248, 5, 'h62, ST_SUCCESS);
     add_cmd("R6", DEL, FAM_V4, 1, 0, 4, 0);
     add_cmd("small tree", INS, FAM_V4, 2, 16, 4, 'h71, ST_SUCCESS, FLAG_ONE_WAVE);
     add_cmd("root split", INS, FAM_V4, 2, 16, 5, 'h72, ST_SUCCESS, 0, -1, LEAF_STAGE - 1);
-    add_cmd("small tree", DEL, FAM_V4, 2, 16, 4, 0, ST_SUCCESS);
+    add_cmd("small tree", DEL, FAM_V4, 2, 16, 4, 0);
     add_cmd("small tree", INS, FAM_V4, 2, 255, 8, 'h73, ST_SUCCESS);
     add_cmd("small tree", DEL, FAM_V4, 2, 16, 5, 0);
     add_cmd("small tree", INS, FAM_V6, 3, {8'h80, 120'h0}, 1, 'h74, ST_SUCCESS, FLAG_ONE_WAVE);
@@ -528,13 +531,13 @@ module tb;
     add_action(ACT_PRELOAD, 13, "tree full");
     add_cmd("tree full", INS, FAM_V4, 3, 200, 8, 'h81);
     add_cmd("tree full", INS, FAM_V4, 3, 4, 7, 'h82);
-    add_cmd("tree full", DEL, FAM_V4, 3, 0, 8, 0, ST_SUCCESS);
+    add_cmd("tree full", DEL, FAM_V4, 3, 0, 8, 0, ST_UNSUPPORTED);
     add_cmd("tree full", INS, FAM_V4, 3, 200, 8, 'h83);
 
     // merges up to the root, then the last entry
     add_action(ACT_PRELOAD, 14, "root shrink");
     add_cmd("root shrink", DEL, FAM_V6, 0, {8'h00, 120'h0}, 8, 0, ST_SUCCESS, 0, -1, LEAF_STAGE);
-    add_cmd("last entry", DEL, FAM_V6, 0, {8'hff, 120'h0}, 8, 0, ST_SUCCESS, 0, -1, ROOT_NONE);
+    add_cmd("last entry", DEL, FAM_V6, 0, {8'h40, 120'h0}, 8, 0, ST_SUCCESS, 0, -1, ROOT_NONE);
 
     // borrows from each side
     add_action(ACT_PRELOAD, 15, "borrow from the right");
@@ -607,7 +610,14 @@ module tb;
         preload_table(FAM_V4, id + 36, added, sizes);
       end
       13: preload_shape(FAM_V4, 3, 0, max_entries(CFG, FAM_V4), 1'b1, '0);
-      14: preload_shape(FAM_V6, 0, 0, 1, 1'b0, '0);
+      14: begin
+        route = '{family: FAM_V6, vrf: 0, prefix: {8'h00, 120'h0}, len: 8, next_hop: 'h94};
+        added.push_back(route);
+        route = '{family: FAM_V6, vrf: 0, prefix: {8'h40, 120'h0}, len: 8, next_hop: 'h95};
+        added.push_back(route);
+        sizes = '{2, 1};
+        preload_table(FAM_V6, 0, added, sizes);
+      end
       15: begin
         host_routes(FAM_V4, 0, '0, 5, added);
         sizes = '{2, 2};
@@ -823,7 +833,7 @@ module tb;
   hem_status_e ref_status;
   int ref_delta;
   bit ref_full;
-  int ref_walk;
+  string ref_why;
   int words_before;
   string tree_before;
   int cpl_count;
@@ -897,7 +907,7 @@ module tb;
     ref_status = ST_BAD_CMD;
     ref_delta = 0;
     ref_full = 1'b0;
-    ref_walk = 0;
+    ref_why = "";
     words_before = 0;
     copy_splits = 0;
     if (!(cmd.opcode inside {OP_INSERT, OP_DELETE})) return;
@@ -934,7 +944,7 @@ module tb;
       words_before = words.size();
       tree_before = tree_dump(cmd.family, cmd.vrf);
       if (ref_status == ST_SUCCESS) begin
-        ref_walk = walk_nodes(route, cmd.opcode == OP_DELETE || index >= 0, words);
+        ref_why = ref_unsupported(route, cmd.opcode == OP_DELETE);
         if (cmd.opcode == OP_INSERT) ref_full = ref_tree_full(route, present);
       end
       add_neighbour_keys(present, route);
@@ -1005,8 +1015,6 @@ module tb;
     hem_status_e status;
     hem_status_e required;
     bit status_ok;
-    bit unsupported_ok;
-    bit full_ok;
     bit directed;
     hem_root_t root;
     hem_entry_t entries[$];
@@ -1045,33 +1053,28 @@ module tb;
     end
 
     // status
-    // A range rewrite over several nodes may still be refused as
-    // unsupported. Tree full may instead be completed whole, and the table
-    // checks then judge the result.
-    unsupported_ok = cmd_kind == KIND_TREE && ref_walk > 1 && !cmd_adm_refused &&
-        (current.flags & FLAG_WHOLE) == 0;
-    full_ok = ref_full && !cmd_adm_refused;
+    // Judged in the specification's order: bad command, not found, tree
+    // full, unsupported, then the allocator's answer.
     if (cmd_kind == KIND_BAD) required = ST_BAD_CMD;
-    else if (cmd_adm_refused) required = cmd_kind == KIND_OVF ? ST_OVF_FULL : cmd_adm_status;
+    else if (ref_status != ST_SUCCESS) required = ref_status;
     else if (ref_full) required = ST_TREE_FULL;
+    else if (ref_why != "") required = ST_UNSUPPORTED;
+    else if (cmd_adm_refused) required = cmd_kind == KIND_OVF ? ST_OVF_FULL : cmd_adm_status;
     else required = ref_status;
-    status_ok = status == required || (unsupported_ok && status == ST_UNSUPPORTED) ||
-        (full_ok && status == ST_SUCCESS);
+    status_ok = status == required;
     if (current.wanted >= 0 && status != hem_status_e'(current.wanted)) status_ok = 1'b0;
     wanted_status = hem_status_e'(current.wanted);
     if (!status_ok) begin
       fail($sformatf(
-           "%s: status %s, expected %s%s%s%s",
+           "%s: status %s, expected %s%s",
            cmd_text(),
            status.name(),
            required.name(),
-           unsupported_ok ? " or ST_UNSUPPORTED" : "",
-           full_ok ? " or ST_SUCCESS" : "",
            current.wanted >= 0 ? {" (case expects ", wanted_status.name(), ")"} : ""
            ));
       if (cmd_kind == KIND_TREE) begin
-        $display("    reference: tree full %0d, splits %0d, nodes written in [s, e] %0d, %0d words",
-                 ref_full, copy_splits, ref_walk, words_before);
+        $display("    reference: tree full %0d, splits %0d, %0d words, unsupported: %s", ref_full,
+                 copy_splits, words_before, ref_why == "" ? "no" : ref_why);
         $write("    tree before the command:\n%s", tree_before);
       end
     end else begin

@@ -503,12 +503,9 @@ package tb_tree_engine_env_pkg;
     env_impl::path_words(family, vrf, addr, code, on_path);
   endfunction
 
-  // Nodes holding entries of [s, e] that the command writes: the node of its
-  // start entry and every node with an entry whose value or covering route
-  // changes. Two or more make a range rewrite over several nodes.
-  // A replace rewrites the same entries as a delete.
-  function automatic int walk_nodes(route_t route, bit is_delete, ref int words[$]);
-    return env_impl::walk_nodes(route, is_delete, words);
+  // Why the specification refuses a tree command as unsupported, or "".
+  function automatic string ref_unsupported(route_t route, bit is_delete);
+    return env_impl::ref_unsupported(route, is_delete);
   endfunction
 
   // PRELOADED TREES
@@ -1297,48 +1294,63 @@ package tb_tree_engine_env_pkg;
       end
     endfunction
 
-    static function automatic int walk_nodes(route_t route, bit is_delete, ref int words[$]);
+    static function automatic string ref_unsupported(route_t route, bit is_delete);
+      bit start_path[int];
+      bit boundary_path[int];
       hem_node_t node;
       hem_entry_t entry;
       logic [ADDR_W-1:0] start;
-      logic [ADDR_W-1:0] last;
-      int touched;
-      bit change;
-      bit start_path[int];
-      int start_word;
+      logic [ADDR_W-1:0] high;
+      bit has_boundary;
+      int start_leaf;
+      int boundary_leaf;
+      int leaf_left;
       start = route_start(route);
-      last = route_end(route);
-      touched = 0;
-
-      // the node that holds the start entry, or the leaf that will
-      start_word = -1;
+      has_boundary = route_end(route) != addr_ones(route.family);
+      high = has_boundary ? route_end(route) + 1'b1 : route_end(route);
+      if (!root_read(route.family, route.vrf).valid) return "";
       path_words(route.family, route.vrf, start, CODE_W'(route.len), start_path);
+      if (has_boundary) path_words(route.family, route.vrf, high, '0, boundary_path);
+      start_leaf = -1;
+      boundary_leaf = -1;
+      foreach (start_path[w]) if (class_stage(w / NODE_SPACE) == LEAF_STAGE) start_leaf = w;
+      foreach (boundary_path[w]) if (class_stage(w / NODE_SPACE) == LEAF_STAGE) boundary_leaf = w;
+      if (has_boundary && start_leaf != boundary_leaf) return "start and boundary in two leaves";
+      foreach (boundary_path[w]) start_path[w] = 1'b1;
+
+      // entries of [s, e+1] in internal nodes of the paths
       foreach (start_path[w]) begin
+        if (class_stage(w / NODE_SPACE) == LEAF_STAGE) continue;
         node = node_read(route.family, class_stage(w / NODE_SPACE), w % NODE_SPACE);
         for (int i = 0; i < node.count; i++) begin
-          if (node.entries[i].addr == start && node.entries[i].code == route.len) start_word = w;
-        end
-        if (class_stage(w / NODE_SPACE) == LEAF_STAGE && start_word < 0) start_word = w;
-      end
-
-      foreach (words[w]) begin
-        node = node_read(route.family, class_stage(words[w] / NODE_SPACE), words[w] % NODE_SPACE);
-        change = 1'b0;
-        for (int i = 0; i < node.count; i++) begin
           entry = node.entries[i];
-          if (entry.addr < start || entry.addr > last) continue;
-          if (entry.addr == start && entry.code == route.len) continue;
-          if (is_delete) begin
-            if (entry.value.len == route.len) change = 1'b1;
-            if (entry.code > route.len && entry.aux.len == route.len) change = 1'b1;
+          if (entry.addr < start || entry.addr > high) continue;
+          if (entry.addr == start && entry.code == route.len) begin
+            if (!is_delete) return "replace of a start entry in an internal node";
+            if (entry.value.len == route.len && entry.aux.len != 0)
+              return "internal start entry holding the value at s, with a covering route";
           end else begin
-            if (entry.value.len < route.len) change = 1'b1;
-            if (entry.code > route.len && entry.aux.len < route.len) change = 1'b1;
+            return "an internal node holds an entry of [s, e+1]";
           end
         end
-        if (change || words[w] == start_word) touched++;
       end
-      return touched;
+
+      // a successor must remain in the leaf for an internal start entry
+      if (is_delete && start_leaf >= 0) begin
+        node = node_read(route.family, LEAF_STAGE, start_leaf % NODE_SPACE);
+        leaf_left = 0;
+        for (int i = 0; i < node.count; i++) begin
+          entry = node.entries[i];
+          if (entry.addr == start && entry.code == route.len) return "";
+          if (has_boundary && entry.addr == high && entry.code == 0 &&
+              entry.aux == hem_value_t'(VALUE_W'(1))) begin
+            continue;
+          end
+          leaf_left++;
+        end
+        if (leaf_left == 0) return "no successor left in the leaf";
+      end
+      return "";
     endfunction
 
     static function automatic void preload_table(logic family, int unsigned vrf, ref route_t added[$],
