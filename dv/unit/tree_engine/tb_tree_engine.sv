@@ -476,6 +476,17 @@ module tb;
     add_cmd("borrow from the left", DEL, FAM_V4, 47, v4(10, 0, 0, 26), 32, 0, ST_SUCCESS,
             FLAG_SAME_WORDS, -1, LEAF_STAGE - 1);
 
+    // two borrows back to back with the leaf class at its reserve, so both
+    // take their shadow words from it
+    add_action(ACT_PRELOAD, 24, "borrows on the reserve");
+    add_action(ACT_PRELOAD, 25, "borrows on the reserve");
+    add_action(ACT_PARK, class_of(FAM_V6, LEAF_STAGE), "borrows on the reserve");
+    add_cmd("borrows on the reserve", DEL, FAM_V6, 56, v6(V6_BASE, 0), 64, 0, ST_SUCCESS,
+            FLAG_SAME_WORDS);
+    add_cmd("borrows on the reserve", DEL, FAM_V6, 57, v6(V6_BASE, 0), 64, 0, ST_SUCCESS,
+            FLAG_SAME_WORDS);
+    add_action(ACT_UNPARK, 0, "borrows on the reserve");
+
     // entries held in the root: a start, then a boundary
     add_action(ACT_PRELOAD, 12, "internal delete");
     add_cmd("internal delete", DEL, FAM_V6, 48, v6(64'h2001_0db8_0000_0004, 0), 64, 0, ST_SUCCESS);
@@ -599,10 +610,10 @@ module tb;
       5: preload_shape(FAM_V6, 41, LEAF_STAGE - 4, max_entries(CFG, FAM_V6), 1'b1, V6_BASE);
       6: preload_shape(FAM_V4, 42, LEAF_STAGE - 4, 1, 1'b0, 64'h0a00_0000);
       7: preload_shape(FAM_V6, 43, LEAF_STAGE - 5, 1, 1'b0, V6_BASE);
-      8, 9: begin
-        host_routes(FAM_V6, id + 36, V6_BASE, 15, added);
+      8, 9, 24, 25: begin
+        host_routes(FAM_V6, id < 20 ? id + 36 : id + 32, V6_BASE, 15, added);
         sizes = '{3, 7, 3};
-        preload_table(FAM_V6, id + 36, added, sizes);
+        preload_table(FAM_V6, id < 20 ? id + 36 : id + 32, added, sizes);
       end
       10, 11: begin
         host_routes(FAM_V4, id + 36, 64'h0a00_0000, 31, added);
