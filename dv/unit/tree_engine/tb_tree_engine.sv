@@ -491,7 +491,7 @@ module tb;
     add_action(ACT_PRELOAD, 12, "internal delete");
     add_cmd("internal delete", DEL, FAM_V6, 48, v6(64'h2001_0db8_0000_0004, 0), 64, 0, ST_SUCCESS);
     add_cmd("internal delete", DEL, FAM_V6, 48, v6(64'h2001_0db8_0000_000a, 0), 64, 0,
-            ST_UNSUPPORTED);
+            ST_SUCCESS);
     for (int i = 0; i < 7; i++) begin
       if (i == 2) continue;
       add_cmd("internal delete", DEL, FAM_V6, 48, v6(64'h2001_0db8_0000_0000 + 2 * i, 0), 64, 0);

@@ -1302,9 +1302,12 @@ package tb_tree_engine_env_pkg;
       logic [ADDR_W-1:0] start;
       logic [ADDR_W-1:0] high;
       bit has_boundary;
+      bit start_inside;  // held in an internal node
+      bit boundary_inside;
+      bit boundary_last;  // the boundary ends no other route
       int start_leaf;
       int boundary_leaf;
-      int leaf_left;
+      int left;
       start = route_start(route);
       has_boundary = route_end(route) != addr_ones(route.family);
       high = has_boundary ? route_end(route) + 1'b1 : route_end(route);
@@ -1315,10 +1318,12 @@ package tb_tree_engine_env_pkg;
       boundary_leaf = -1;
       foreach (start_path[w]) if (class_stage(w / NODE_SPACE) == LEAF_STAGE) start_leaf = w;
       foreach (boundary_path[w]) if (class_stage(w / NODE_SPACE) == LEAF_STAGE) boundary_leaf = w;
-      if (has_boundary && start_leaf != boundary_leaf) return "start and boundary in two leaves";
       foreach (boundary_path[w]) start_path[w] = 1'b1;
 
       // entries of [s, e+1] in internal nodes of the paths
+      start_inside = 1'b0;
+      boundary_inside = 1'b0;
+      boundary_last = 1'b0;
       foreach (start_path[w]) begin
         if (class_stage(w / NODE_SPACE) == LEAF_STAGE) continue;
         node = node_read(route.family, class_stage(w / NODE_SPACE), w % NODE_SPACE);
@@ -1327,28 +1332,35 @@ package tb_tree_engine_env_pkg;
           if (entry.addr < start || entry.addr > high) continue;
           if (entry.addr == start && entry.code == route.len) begin
             if (!is_delete) return "replace of a start entry in an internal node";
+            start_inside = 1'b1;
             if (entry.value.len == route.len && entry.aux.len != 0)
               return "internal start entry holding the value at s, with a covering route";
+          end else if (is_delete && has_boundary && entry.addr == high && entry.code == 0) begin
+            boundary_inside = 1'b1;
+            boundary_last = entry.aux == hem_value_t'(VALUE_W'(1));
           end else begin
             return "an internal node holds an entry of [s, e+1]";
           end
         end
       end
+      if (start_inside && boundary_inside) return "start entry and boundary both internal";
+      if (has_boundary && start_leaf != boundary_leaf && !boundary_inside)
+        return "start and boundary in two leaves";
 
-      // a successor must remain in the leaf for an internal start entry
-      if (is_delete && start_leaf >= 0) begin
+      // a leaf entry that moves up needs a leaf with an entry left
+      if (start_inside || (boundary_inside && boundary_last)) begin
         node = node_read(route.family, LEAF_STAGE, start_leaf % NODE_SPACE);
-        leaf_left = 0;
+        left = 0;
         for (int i = 0; i < node.count; i++) begin
           entry = node.entries[i];
-          if (entry.addr == start && entry.code == route.len) return "";
+          if (entry.addr == start && entry.code == route.len) continue;
           if (has_boundary && entry.addr == high && entry.code == 0 &&
               entry.aux == hem_value_t'(VALUE_W'(1))) begin
             continue;
           end
-          leaf_left++;
+          left++;
         end
-        if (leaf_left == 0) return "no successor left in the leaf";
+        if (left == 0) return "no leaf entry left to move up";
       end
       return "";
     endfunction
