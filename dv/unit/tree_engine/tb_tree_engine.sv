@@ -249,6 +249,18 @@ module tb;
     add_cmd("adjacent", DEL, FAM_V4, 3, v4(30, 2, 0, 0), 16, 0, ST_SUCCESS);
     add_cmd("adjacent", DEL, FAM_V4, 3, v4(30, 0, 0, 0), 16, 0, ST_SUCCESS);
 
+    // a start entry that shares its address with another route's boundary
+    add_cmd("shared address", INS, FAM_V4, 3, v4(10, 3, 0, 0), 16, 'h311, ST_SUCCESS);
+    add_cmd("shared address", INS, FAM_V4, 3, v4(10, 4, 0, 0), 16, 'h312, ST_SUCCESS);
+    add_cmd("shared address", DEL, FAM_V4, 3, v4(10, 4, 0, 0), 16, 0, ST_SUCCESS);
+    add_cmd("shared address", INS, FAM_V4, 3, v4(10, 4, 0, 0), 16, 'h313, ST_SUCCESS);
+    add_cmd("shared address", DEL, FAM_V4, 3, v4(10, 3, 0, 0), 16, 0, ST_SUCCESS);
+    add_cmd("shared address", DEL, FAM_V4, 3, v4(10, 4, 0, 0), 16, 0, ST_SUCCESS);
+    add_cmd("shared address", INS, FAM_V6, 3, v6(64'h2003_0000_0000_0000, 0), 16, 'h321, ST_SUCCESS);
+    add_cmd("shared address", INS, FAM_V6, 3, v6(64'h2004_0000_0000_0000, 0), 16, 'h322, ST_SUCCESS);
+    add_cmd("shared address", DEL, FAM_V6, 3, v6(64'h2004_0000_0000_0000, 0), 16, 0, ST_SUCCESS);
+    add_cmd("shared address", DEL, FAM_V6, 3, v6(64'h2003_0000_0000_0000, 0), 16, 0, ST_SUCCESS);
+
     // routes ending at the all-ones address carry no boundary
     add_cmd("all ones", INS, FAM_V4, 5, v4(255, 255, 255, 0), 24, 'h501, ST_SUCCESS);
     add_cmd("all ones", INS, FAM_V4, 5, v4(255, 0, 0, 0), 8, 'h502, ST_SUCCESS);
@@ -1400,8 +1412,10 @@ module tb;
   // TEST SEQUENCE
   hem_status_e status_name;
 
+  // Reset starts high so that it falls even when every variable starts at a
+  // random value.
   initial begin
-    rst_n = 1'b0;
+    rst_n = 1'b1;
     cycle = 0;
     all_done = 1'b0;
     cpl_ready_pct = 70;
@@ -1428,6 +1442,7 @@ module tb;
       add_action(ACT_SETTINGS, 12 * 1000 + 50, "random");
       add_action(ACT_RANDOM, RANDOM_COMMANDS, "random");
     end
+    #1 rst_n = 1'b0;
     repeat (5) @(posedge clk);
     rst_n = 1'b1;
     wait (all_done);

@@ -2183,7 +2183,9 @@ package tb_tree_engine_env_pkg;
       end
       if (flight.cmd_serial != cmd_serial) return;
       if (cmd_kind == KIND_TREE) void'(walk_tree(cmd.family, cmd.vrf, 1'b0, entries, words));
-      check_lookups(cmd.family, cmd.vrf, probe_keys, routes_old, routes_new, "after a write wave");
+      check_lookups(cmd.family, cmd.vrf, probe_keys, routes_old, routes_new,
+                  $sformatf("after a write wave of %s %h/%0d", cmd.opcode == OP_DELETE ?
+                            "delete" : "insert", cmd.prefix, cmd.len));
     endfunction
 
     static function automatic void lanes_step(logic [SLOT_W-1:0] slot, logic wave_ready,

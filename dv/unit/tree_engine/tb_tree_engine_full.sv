@@ -101,7 +101,8 @@ module tb_tree_engine_full;
   initial begin
     passed = 0;
     failed = 0;
-    rst_n  = 1'b0;
+    rst_n  = 1'b1;
+    #1 rst_n = 1'b0;
     repeat (3) @(posedge clk);
     rst_n = 1'b1;
     repeat (IDLE_CYCLES) begin
