@@ -260,6 +260,14 @@ module tb;
     add_cmd("shared address", INS, FAM_V6, 3, v6(64'h2004_0000_0000_0000, 0), 16, 'h322, ST_SUCCESS);
     add_cmd("shared address", DEL, FAM_V6, 3, v6(64'h2004_0000_0000_0000, 0), 16, 0, ST_SUCCESS);
     add_cmd("shared address", DEL, FAM_V6, 3, v6(64'h2003_0000_0000_0000, 0), 16, 0, ST_SUCCESS);
+    add_cmd("shared address", INS, FAM_V6, 3, v6(64'h2004_0000_0000_0000, 0), 16, 'h323, ST_SUCCESS);
+    add_cmd("shared address", INS, FAM_V6, 3, v6(64'h2003_0000_0000_0000, 0), 16, 'h324, ST_SUCCESS);
+    add_cmd("shared address", DEL, FAM_V6, 3, v6(64'h2004_0000_0000_0000, 0), 16, 0, ST_SUCCESS);
+    add_cmd("shared address", DEL, FAM_V6, 3, v6(64'h2003_0000_0000_0000, 0), 16, 0, ST_SUCCESS);
+    add_cmd("shared address", INS, FAM_V4, 3, v4(10, 4, 0, 0), 16, 'h314, ST_SUCCESS);
+    add_cmd("shared address", INS, FAM_V4, 3, v4(10, 3, 0, 0), 16, 'h315, ST_SUCCESS);
+    add_cmd("shared address", DEL, FAM_V4, 3, v4(10, 4, 0, 0), 16, 0, ST_SUCCESS);
+    add_cmd("shared address", DEL, FAM_V4, 3, v4(10, 3, 0, 0), 16, 0, ST_SUCCESS);
 
     // routes ending at the all-ones address carry no boundary
     add_cmd("all ones", INS, FAM_V4, 5, v4(255, 255, 255, 0), 24, 'h501, ST_SUCCESS);
@@ -499,6 +507,13 @@ module tb;
             FLAG_SAME_WORDS);
     add_action(ACT_UNPARK, 0, "borrows on the reserve");
 
+    // a start entry in the root whose address also holds a boundary in the
+    // left leaf, which must lose the deleted route's value
+    add_action(ACT_PRELOAD, 26, "same address in the left leaf");
+    add_cmd("same address in the left leaf", DEL, FAM_V6, 58, v6(64'h2004_0000_0000_0000, 0), 16,
+            0, ST_SUCCESS);
+    add_action(ACT_UNLOAD, 1000 + 58, "same address in the left leaf");
+
     // entries held in the root: a start, then a boundary
     add_action(ACT_PRELOAD, 12, "internal delete");
     add_cmd("internal delete", DEL, FAM_V6, 48, v6(64'h2001_0db8_0000_0004, 0), 64, 0, ST_SUCCESS);
@@ -664,6 +679,21 @@ module tb;
                     V6_BASE);
       22: preload_shape(FAM_V4, 52, first_stage(CFG, FAM_V4), 1, 1'b0, 64'h0a00_0000);
       23: preload_shape(FAM_V6, 53, first_stage(CFG, FAM_V6), 1, 1'b0, V6_BASE);
+      26: begin
+        route = '{family: FAM_V6, vrf: 58, prefix: v6(64'h0, 0), len: 31, next_hop: 'h581};
+        added.push_back(route);
+        route = '{family: FAM_V6, vrf: 58, prefix: v6(64'h2003_0000_0000_0000, 0), len: 16,
+                  next_hop: 'h582};
+        added.push_back(route);
+        route = '{family: FAM_V6, vrf: 58, prefix: v6(64'h2004_0000_0000_0000, 0), len: 16,
+                  next_hop: 'h583};
+        added.push_back(route);
+        route = '{family: FAM_V6, vrf: 58, prefix: v6(64'h8000_0001_0000_0000, 0), len: 33,
+                  next_hop: 'h584};
+        added.push_back(route);
+        sizes = '{4, 3};
+        preload_table(FAM_V6, 58, added, sizes);
+      end
       12: begin
         host_routes(FAM_V6, 48, V6_BASE, 15, added);
         sizes = '{4, 6, 3};
