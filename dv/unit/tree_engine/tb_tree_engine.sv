@@ -249,6 +249,26 @@ module tb;
     add_cmd("adjacent", DEL, FAM_V4, 3, v4(30, 2, 0, 0), 16, 0, ST_SUCCESS);
     add_cmd("adjacent", DEL, FAM_V4, 3, v4(30, 0, 0, 0), 16, 0, ST_SUCCESS);
 
+    // a start entry that shares its address with another route's boundary
+    add_cmd("shared address", INS, FAM_V4, 3, v4(10, 3, 0, 0), 16, 'h311, ST_SUCCESS);
+    add_cmd("shared address", INS, FAM_V4, 3, v4(10, 4, 0, 0), 16, 'h312, ST_SUCCESS);
+    add_cmd("shared address", DEL, FAM_V4, 3, v4(10, 4, 0, 0), 16, 0, ST_SUCCESS);
+    add_cmd("shared address", INS, FAM_V4, 3, v4(10, 4, 0, 0), 16, 'h313, ST_SUCCESS);
+    add_cmd("shared address", DEL, FAM_V4, 3, v4(10, 3, 0, 0), 16, 0, ST_SUCCESS);
+    add_cmd("shared address", DEL, FAM_V4, 3, v4(10, 4, 0, 0), 16, 0, ST_SUCCESS);
+    add_cmd("shared address", INS, FAM_V6, 3, v6(64'h2003_0000_0000_0000, 0), 16, 'h321, ST_SUCCESS);
+    add_cmd("shared address", INS, FAM_V6, 3, v6(64'h2004_0000_0000_0000, 0), 16, 'h322, ST_SUCCESS);
+    add_cmd("shared address", DEL, FAM_V6, 3, v6(64'h2004_0000_0000_0000, 0), 16, 0, ST_SUCCESS);
+    add_cmd("shared address", DEL, FAM_V6, 3, v6(64'h2003_0000_0000_0000, 0), 16, 0, ST_SUCCESS);
+    add_cmd("shared address", INS, FAM_V6, 3, v6(64'h2004_0000_0000_0000, 0), 16, 'h323, ST_SUCCESS);
+    add_cmd("shared address", INS, FAM_V6, 3, v6(64'h2003_0000_0000_0000, 0), 16, 'h324, ST_SUCCESS);
+    add_cmd("shared address", DEL, FAM_V6, 3, v6(64'h2004_0000_0000_0000, 0), 16, 0, ST_SUCCESS);
+    add_cmd("shared address", DEL, FAM_V6, 3, v6(64'h2003_0000_0000_0000, 0), 16, 0, ST_SUCCESS);
+    add_cmd("shared address", INS, FAM_V4, 3, v4(10, 4, 0, 0), 16, 'h314, ST_SUCCESS);
+    add_cmd("shared address", INS, FAM_V4, 3, v4(10, 3, 0, 0), 16, 'h315, ST_SUCCESS);
+    add_cmd("shared address", DEL, FAM_V4, 3, v4(10, 4, 0, 0), 16, 0, ST_SUCCESS);
+    add_cmd("shared address", DEL, FAM_V4, 3, v4(10, 3, 0, 0), 16, 0, ST_SUCCESS);
+
     // routes ending at the all-ones address carry no boundary
     add_cmd("all ones", INS, FAM_V4, 5, v4(255, 255, 255, 0), 24, 'h501, ST_SUCCESS);
     add_cmd("all ones", INS, FAM_V4, 5, v4(255, 0, 0, 0), 8, 'h502, ST_SUCCESS);
@@ -327,12 +347,13 @@ module tb;
 
     // a delete that empties the root leaf frees it
     add_cmd("empty the root", INS, FAM_V4, 9, v4(90, 0, 0, 0), 8, 'h901, ST_SUCCESS);
-    add_cmd("empty the root", DEL, FAM_V4, 9, v4(90, 0, 0, 0), 8, 0, ST_SUCCESS);
+    add_cmd("empty the root", DEL, FAM_V4, 9, v4(90, 0, 0, 0), 8, 0, ST_SUCCESS, 0, -1, ROOT_NONE);
     add_cmd("empty the root", INS, FAM_V4, 9, v4(255, 255, 0, 0), 16, 'h902, ST_SUCCESS);
     add_cmd("empty the root", DEL, FAM_V4, 9, v4(255, 255, 0, 0), 16, 0, ST_SUCCESS);
     add_cmd("empty the root", INS, FAM_V6, 9, v6(64'h2001_0db8_0000_0000, 0), 32, 'h903,
             ST_SUCCESS);
-    add_cmd("empty the root", DEL, FAM_V6, 9, v6(64'h2001_0db8_0000_0000, 0), 32, 0, ST_SUCCESS);
+    add_cmd("empty the root", DEL, FAM_V6, 9, v6(64'h2001_0db8_0000_0000, 0), 32, 0, ST_SUCCESS, 0,
+            -1, ROOT_NONE);
 
     // the leaf class down to its maintenance reserve
     add_action(ACT_PARK, class_of(FAM_V4, LEAF_STAGE), "reserve");
@@ -360,10 +381,10 @@ module tb;
     add_cmd("leaf split", INS, FAM_V4, 10, v4(100, 0, 12, 128), 25, 'ha15, ST_SUCCESS);
     add_cmd("leaf split", INS, FAM_V4, 10, v4(100, 0, 14, 0), 23, 'ha16);
     for (int i = 0; i < 12; i++) begin
-      add_cmd("leaf splits", INS, FAM_V4, 10, v4(100, 1, i, 0), 24, 'ha30 + i, ST_SUCCESS);
+      add_cmd("leaf splits", INS, FAM_V4, 10, v4(100, 1, 2 * i, 0), 24, 'ha30 + i, ST_SUCCESS);
     end
     for (int i = 0; i < 12; i++) begin
-      add_cmd("merges", DEL, FAM_V4, 10, v4(100, 1, i, 0), 24, 0, ST_SUCCESS);
+      add_cmd("merges", DEL, FAM_V4, 10, v4(100, 1, 2 * i, 0), 24, 0);
     end
     for (int i = 0; i < 3; i++) begin
       add_cmd("fill a leaf", INS, FAM_V6, 10, v6(64'h2001_0db8_0000_0000 + 2 * i, 0), 64, 'ha20 + i,
@@ -379,17 +400,21 @@ module tb;
     end
     add_action(ACT_PARK, class_of(FAM_V6, LEAF_STAGE), "merges on the reserve");
     for (int i = 0; i < 40; i++) begin
-      add_cmd("merge cascade v6", DEL, FAM_V6, 10, v6(64'h2001_0db8_0001_0000 + 2 * i, 0), 64, 0,
-              ST_SUCCESS);
+      add_cmd("merge cascade v6", DEL, FAM_V6, 10, v6(64'h2001_0db8_0001_0000 + 2 * i, 0), 64, 0);
     end
     add_action(ACT_UNPARK, 0, "merges on the reserve");
 
     // R6 at full fan-out: the start and end+1 land in two full leaves under a
     // nearly full root, with the separator between them inside the route
     add_action(ACT_PRELOAD, 1, "R6 analogue");
-    add_cmd("R6 analogue", INS, FAM_V4, 11, v4(60, 0, 38, 0), 23, 'hb01, ST_SUCCESS, 0, -1,
+    add_cmd("R6 analogue", INS, FAM_V4, 11, v4(60, 0, 38, 0), 23, 'hb01, ST_UNSUPPORTED);
+    add_cmd("R6 analogue", INS, FAM_V4, 11, v4(60, 0, 38, 0), 22, 'hb02, ST_UNSUPPORTED);
+
+    // both full leaves split in turn, and the root of 14 entries with them
+    add_cmd("root split", INS, FAM_V4, 11, v4(60, 0, 30, 128), 25, 'hb08, ST_SUCCESS, 0, -1,
+            LEAF_STAGE - 1);
+    add_cmd("root split", INS, FAM_V4, 11, v4(60, 0, 46, 128), 25, 'hb09, ST_SUCCESS, 0, -1,
             LEAF_STAGE - 2);
-    add_cmd("R6 analogue", INS, FAM_V4, 11, v4(60, 0, 38, 0), 22, 'hb02);
     add_cmd("two levels", INS, FAM_V4, 11, v4(60, 0, 58, 128), 25, 'hb03, ST_SUCCESS);
     add_cmd("two levels", INS, FAM_V4, 11, v4(60, 0, 60, 0), 22, 'hb04);
     add_cmd("two levels", DEL, FAM_V4, 11, v4(60, 0, 58, 128), 25, 0, ST_SUCCESS);
@@ -471,17 +496,34 @@ module tb;
     add_cmd("borrow from the left", DEL, FAM_V4, 47, v4(10, 0, 0, 26), 32, 0, ST_SUCCESS,
             FLAG_SAME_WORDS, -1, LEAF_STAGE - 1);
 
+    // two borrows back to back with the leaf class at its reserve, so both
+    // take their shadow words from it
+    add_action(ACT_PRELOAD, 24, "borrows on the reserve");
+    add_action(ACT_PRELOAD, 25, "borrows on the reserve");
+    add_action(ACT_PARK, class_of(FAM_V6, LEAF_STAGE), "borrows on the reserve");
+    add_cmd("borrows on the reserve", DEL, FAM_V6, 56, v6(V6_BASE, 0), 64, 0, ST_SUCCESS,
+            FLAG_SAME_WORDS);
+    add_cmd("borrows on the reserve", DEL, FAM_V6, 57, v6(V6_BASE, 0), 64, 0, ST_SUCCESS,
+            FLAG_SAME_WORDS);
+    add_action(ACT_UNPARK, 0, "borrows on the reserve");
+
+    // a start entry in the root whose address also holds a boundary in the
+    // left leaf, which must lose the deleted route's value
+    add_action(ACT_PRELOAD, 26, "same address in the left leaf");
+    add_cmd("same address in the left leaf", DEL, FAM_V6, 58, v6(64'h2004_0000_0000_0000, 0), 16,
+            0, ST_SUCCESS);
+    add_action(ACT_UNLOAD, 1000 + 58, "same address in the left leaf");
+
     // entries held in the root: a start, then a boundary
     add_action(ACT_PRELOAD, 12, "internal delete");
     add_cmd("internal delete", DEL, FAM_V6, 48, v6(64'h2001_0db8_0000_0004, 0), 64, 0, ST_SUCCESS);
-    add_cmd("internal delete", DEL, FAM_V6, 48, v6(64'h2001_0db8_0000_000a, 0), 64, 0, ST_SUCCESS);
+    add_cmd("internal delete", DEL, FAM_V6, 48, v6(64'h2001_0db8_0000_000a, 0), 64, 0,
+            ST_SUCCESS);
     for (int i = 0; i < 7; i++) begin
-      if (i == 2 || i == 5) continue;
-      add_cmd("internal delete", DEL, FAM_V6, 48, v6(64'h2001_0db8_0000_0000 + 2 * i, 0), 64, 0,
-              ST_SUCCESS);
+      if (i == 2) continue;
+      add_cmd("internal delete", DEL, FAM_V6, 48, v6(64'h2001_0db8_0000_0000 + 2 * i, 0), 64, 0);
     end
-    add_cmd("last entry", DEL, FAM_V6, 48, v6(64'hffff_ffff_ffff_ffff, 0), 64, 0, ST_SUCCESS, 0, -1,
-            ROOT_NONE);
+    add_cmd("internal delete", DEL, FAM_V6, 48, v6(64'hffff_ffff_ffff_ffff, 0), 64, 0);
   endfunction
 
   // Cascades through every level below the top: the root moves to the top
@@ -510,13 +552,13 @@ module tb;
   // then the root split, so it must be refused whole with no boundary left.
   function automatic void proof_cases();
     add_action(ACT_PRELOAD, 3, "R6");
-    add_cmd("R6", INS, FAM_V4, 1, 32, 3, 'h61);
+    add_cmd("R6", INS, FAM_V4, 1, 32, 3, 'h61, ST_TREE_FULL);
     add_cmd("R6", DEL, FAM_V4, 1, 240, 4, 0, ST_SUCCESS);
     add_cmd("R6", INS, FAM_V4, 1, 248, 5, 'h62, ST_SUCCESS);
     add_cmd("R6", DEL, FAM_V4, 1, 0, 4, 0);
     add_cmd("small tree", INS, FAM_V4, 2, 16, 4, 'h71, ST_SUCCESS, FLAG_ONE_WAVE);
     add_cmd("root split", INS, FAM_V4, 2, 16, 5, 'h72, ST_SUCCESS, 0, -1, LEAF_STAGE - 1);
-    add_cmd("small tree", DEL, FAM_V4, 2, 16, 4, 0, ST_SUCCESS);
+    add_cmd("small tree", DEL, FAM_V4, 2, 16, 4, 0);
     add_cmd("small tree", INS, FAM_V4, 2, 255, 8, 'h73, ST_SUCCESS);
     add_cmd("small tree", DEL, FAM_V4, 2, 16, 5, 0);
     add_cmd("small tree", INS, FAM_V6, 3, {8'h80, 120'h0}, 1, 'h74, ST_SUCCESS, FLAG_ONE_WAVE);
@@ -527,13 +569,13 @@ module tb;
     add_action(ACT_PRELOAD, 13, "tree full");
     add_cmd("tree full", INS, FAM_V4, 3, 200, 8, 'h81);
     add_cmd("tree full", INS, FAM_V4, 3, 4, 7, 'h82);
-    add_cmd("tree full", DEL, FAM_V4, 3, 0, 8, 0, ST_SUCCESS);
+    add_cmd("tree full", DEL, FAM_V4, 3, 0, 8, 0, ST_UNSUPPORTED);
     add_cmd("tree full", INS, FAM_V4, 3, 200, 8, 'h83);
 
     // merges up to the root, then the last entry
     add_action(ACT_PRELOAD, 14, "root shrink");
     add_cmd("root shrink", DEL, FAM_V6, 0, {8'h00, 120'h0}, 8, 0, ST_SUCCESS, 0, -1, LEAF_STAGE);
-    add_cmd("last entry", DEL, FAM_V6, 0, {8'hff, 120'h0}, 8, 0, ST_SUCCESS, 0, -1, ROOT_NONE);
+    add_cmd("last entry", DEL, FAM_V6, 0, {8'h40, 120'h0}, 8, 0, ST_SUCCESS, 0, -1, ROOT_NONE);
 
     // borrows from each side
     add_action(ACT_PRELOAD, 15, "borrow from the right");
@@ -595,10 +637,10 @@ module tb;
       5: preload_shape(FAM_V6, 41, LEAF_STAGE - 4, max_entries(CFG, FAM_V6), 1'b1, V6_BASE);
       6: preload_shape(FAM_V4, 42, LEAF_STAGE - 4, 1, 1'b0, 64'h0a00_0000);
       7: preload_shape(FAM_V6, 43, LEAF_STAGE - 5, 1, 1'b0, V6_BASE);
-      8, 9: begin
-        host_routes(FAM_V6, id + 36, V6_BASE, 15, added);
+      8, 9, 24, 25: begin
+        host_routes(FAM_V6, id < 20 ? id + 36 : id + 32, V6_BASE, 15, added);
         sizes = '{3, 7, 3};
-        preload_table(FAM_V6, id + 36, added, sizes);
+        preload_table(FAM_V6, id < 20 ? id + 36 : id + 32, added, sizes);
       end
       10, 11: begin
         host_routes(FAM_V4, id + 36, 64'h0a00_0000, 31, added);
@@ -606,7 +648,14 @@ module tb;
         preload_table(FAM_V4, id + 36, added, sizes);
       end
       13: preload_shape(FAM_V4, 3, 0, max_entries(CFG, FAM_V4), 1'b1, '0);
-      14: preload_shape(FAM_V6, 0, 0, 1, 1'b0, '0);
+      14: begin
+        route = '{family: FAM_V6, vrf: 0, prefix: {8'h00, 120'h0}, len: 8, next_hop: 'h94};
+        added.push_back(route);
+        route = '{family: FAM_V6, vrf: 0, prefix: {8'h40, 120'h0}, len: 8, next_hop: 'h95};
+        added.push_back(route);
+        sizes = '{2, 1};
+        preload_table(FAM_V6, 0, added, sizes);
+      end
       15: begin
         host_routes(FAM_V4, 0, '0, 5, added);
         sizes = '{2, 2};
@@ -630,6 +679,21 @@ module tb;
                     V6_BASE);
       22: preload_shape(FAM_V4, 52, first_stage(CFG, FAM_V4), 1, 1'b0, 64'h0a00_0000);
       23: preload_shape(FAM_V6, 53, first_stage(CFG, FAM_V6), 1, 1'b0, V6_BASE);
+      26: begin
+        route = '{family: FAM_V6, vrf: 58, prefix: v6(64'h0, 0), len: 31, next_hop: 'h581};
+        added.push_back(route);
+        route = '{family: FAM_V6, vrf: 58, prefix: v6(64'h2003_0000_0000_0000, 0), len: 16,
+                  next_hop: 'h582};
+        added.push_back(route);
+        route = '{family: FAM_V6, vrf: 58, prefix: v6(64'h2004_0000_0000_0000, 0), len: 16,
+                  next_hop: 'h583};
+        added.push_back(route);
+        route = '{family: FAM_V6, vrf: 58, prefix: v6(64'h8000_0001_0000_0000, 0), len: 33,
+                  next_hop: 'h584};
+        added.push_back(route);
+        sizes = '{4, 3};
+        preload_table(FAM_V6, 58, added, sizes);
+      end
       12: begin
         host_routes(FAM_V6, 48, V6_BASE, 15, added);
         sizes = '{4, 6, 3};
@@ -822,8 +886,10 @@ module tb;
   hem_status_e ref_status;
   int ref_delta;
   bit ref_full;
-  int ref_walk;
+  string ref_why;
   int words_before;
+  string tree_before;
+  int first_bubble_id;  // number of the first bubble after reset, random when -1
   int cpl_count;
   hem_cpl_req_t cpl_taken;
   longint cpl_taken_cycle;
@@ -863,6 +929,26 @@ module tb;
     end
   endfunction
 
+  // Keys at the entries of the internal nodes on both search paths, which a
+  // split or merge moves between levels.
+  function automatic void add_path_keys(route_t route);
+    bit on_path[int];
+    hem_node_t node;
+    logic [ADDR_W-1:0] addr;
+    path_words(route.family, route.vrf, route_start(route), CODE_W'(route.len), on_path);
+    if (route_end(route) != addr_ones(route.family))
+      path_words(route.family, route.vrf, route_end(route) + 1'b1, '0, on_path);
+    foreach (on_path[w]) begin
+      if (class_stage(w / NODE_SPACE) == LEAF_STAGE) continue;
+      node = node_read(route.family, class_stage(w / NODE_SPACE), w % NODE_SPACE);
+      for (int i = 0; i < node.count; i++) begin
+        addr = node.entries[i].addr;
+        probe_keys.push_back(addr_key(route.family, addr));
+        if (addr != 0) probe_keys.push_back(addr_key(route.family, addr - 1'b1));
+      end
+    end
+  endfunction
+
   function automatic void plan_command();
     route_t route;
     hem_entry_t present[$];
@@ -875,8 +961,9 @@ module tb;
     ref_status = ST_BAD_CMD;
     ref_delta = 0;
     ref_full = 1'b0;
-    ref_walk = 0;
+    ref_why = "";
     words_before = 0;
+    copy_splits = 0;
     if (!(cmd.opcode inside {OP_INSERT, OP_DELETE})) return;
     if (cmd.len > host_width(cmd.family)) return;
     if (cmd.vrf >= CFG.vrfs || cmd_part != partition_of(cmd.vrf)) return;
@@ -909,11 +996,13 @@ module tb;
     if (cmd_kind == KIND_TREE) begin
       void'(walk_tree(cmd.family, cmd.vrf, 1'b0, present, words));
       words_before = words.size();
+      tree_before = tree_dump(cmd.family, cmd.vrf);
       if (ref_status == ST_SUCCESS) begin
-        ref_walk = walk_nodes(route, cmd.opcode == OP_DELETE, words);
+        ref_why = ref_unsupported(route, cmd.opcode == OP_DELETE);
         if (cmd.opcode == OP_INSERT) ref_full = ref_tree_full(route, present);
       end
       add_neighbour_keys(present, route);
+      add_path_keys(route);
     end
     case (cmd_kind)
       KIND_TREE: add_tree_keys(cmd.family, route_start(route), route_end(route), probe_keys);
@@ -980,8 +1069,6 @@ module tb;
     hem_status_e status;
     hem_status_e required;
     bit status_ok;
-    bit unsupported_ok;
-    bit full_ok;
     bit directed;
     hem_root_t root;
     hem_entry_t entries[$];
@@ -1020,32 +1107,29 @@ module tb;
     end
 
     // status
-    // A range walk over nodes off the two search paths may still be refused
-    // as unsupported. Tree full may instead be completed whole, and the
-    // table checks then judge the result.
-    unsupported_ok = cmd_kind == KIND_TREE && ref_walk > 0 && !cmd_adm_refused;
-    full_ok = ref_full && !cmd_adm_refused;
+    // Judged in the specification's order: bad command, not found, tree
+    // full, unsupported, then the allocator's answer.
     if (cmd_kind == KIND_BAD) required = ST_BAD_CMD;
-    else if (cmd_adm_refused) required = cmd_kind == KIND_OVF ? ST_OVF_FULL : cmd_adm_status;
+    else if (ref_status != ST_SUCCESS) required = ref_status;
     else if (ref_full) required = ST_TREE_FULL;
+    else if (ref_why != "") required = ST_UNSUPPORTED;
+    else if (cmd_adm_refused) required = cmd_kind == KIND_OVF ? ST_OVF_FULL : cmd_adm_status;
     else required = ref_status;
-    status_ok = status == required || (unsupported_ok && status == ST_UNSUPPORTED) ||
-        (full_ok && status == ST_SUCCESS);
+    status_ok = status == required;
     if (current.wanted >= 0 && status != hem_status_e'(current.wanted)) status_ok = 1'b0;
     wanted_status = hem_status_e'(current.wanted);
     if (!status_ok) begin
       fail($sformatf(
-           "%s: status %s, expected %s%s%s%s",
+           "%s: status %s, expected %s%s",
            cmd_text(),
            status.name(),
            required.name(),
-           unsupported_ok ? " or ST_UNSUPPORTED" : "",
-           full_ok ? " or ST_SUCCESS" : "",
            current.wanted >= 0 ? {" (case expects ", wanted_status.name(), ")"} : ""
            ));
       if (cmd_kind == KIND_TREE) begin
-        $display("    reference: tree full %0d, nodes off the paths to rewrite %0d", ref_full,
-                 ref_walk);
+        $display("    reference: tree full %0d, splits %0d, %0d words, unsupported: %s", ref_full,
+                 copy_splits, words_before, ref_why == "" ? "no" : ref_why);
+        $write("    tree before the command:\n%s", tree_before);
       end
     end else begin
       pass();
@@ -1287,7 +1371,8 @@ module tb;
     drv_free_ready = 1'b0;
     flights.delete();
     free_checks.delete();
-    bubble_id = '0;
+    if (first_bubble_id >= 0) bubble_id = WAVE_ID_W'(first_bubble_id);
+    else bubble_id = WAVE_ID_W'(random_below(1 << WAVE_ID_W));
     free_waiting = 1'b0;
     offer_waiting = 1'b0;
     map_pending = 1'b0;
@@ -1359,8 +1444,10 @@ module tb;
   // TEST SEQUENCE
   hem_status_e status_name;
 
+  // Reset starts high so that it falls even when every variable starts at a
+  // random value.
   initial begin
-    rst_n = 1'b0;
+    rst_n = 1'b1;
     cycle = 0;
     all_done = 1'b0;
     cpl_ready_pct = 70;
@@ -1375,6 +1462,7 @@ module tb;
     adm_wait_count = 0;
     cmd_serial = 0;
     if (!$value$plusargs("tb_fault_wave=%d", fault_wave)) fault_wave = -1;
+    if (!$value$plusargs("tb_first_wave_id=%d", first_bubble_id)) first_bubble_id = -1;
     latency_sum   = 0;
     latency_count = 0;
     latency_max   = 0;
@@ -1387,6 +1475,7 @@ module tb;
       add_action(ACT_SETTINGS, 12 * 1000 + 50, "random");
       add_action(ACT_RANDOM, RANDOM_COMMANDS, "random");
     end
+    #1 rst_n = 1'b0;
     repeat (5) @(posedge clk);
     rst_n = 1'b1;
     wait (all_done);
