@@ -283,8 +283,8 @@ these cases:
   ``[s, e+1]``, other than the start entry or the boundary of a delete;
 - a delete finds both its start entry and its boundary in internal nodes;
 - an insert finds its start entry in an internal node (a replace);
-- a delete finds its start entry in an internal node, the entry holds the
-  value at ``s`` and the route has a covering route;
+- a delete finds its start entry in an internal node and the entry holds
+  the value at ``s`` (its value length is ``L``);
 - a delete must move a leaf entry into an internal node and the leaf has no
   entry left.
 

@@ -277,8 +277,9 @@ We refuse, as unsupported, every command whose entries in ``[s, e]`` lie in
 nodes the plan does not rewrite: two probes in different leaves (other
 than for an internal boundary), an internal entry in ``[s, e+1]`` on the
 path that the command does not remove, and an internal delete whose
-route may have a covering route's start entry in the left subtree, which
-no probe reads. These are left to the range rewriter.
+route holds the value at ``s``, because entries at ``s`` in the left
+subtree, which no probe reads, would keep the old value. These are left to
+the range rewriter.
 
 Allocator
 ---------

@@ -25,7 +25,7 @@ module hem_cmd_outcome
     input logic [1:0][PTR_W-1:0] leaf_ptr_i,
     input logic inner_touch_i,  // internal entry in [s, e+1] other than {s, L}
     input logic inner_match_i,
-    input logic inner_left_i,  // a shorter route's start may sit left of {s, L}, off the path
+    input logic inner_left_i,  // an entry at s left of {s, L}, off the path, may need a rewrite
     input logic bound_inner_i,  // delete whose boundary sits in an internal node on both paths
     input logic bound_last_i,  // that boundary ends no other route
     input logic [1:0] rsp_seen_i,

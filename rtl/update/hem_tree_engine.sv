@@ -354,10 +354,11 @@ module hem_tree_engine
     end
   end
 
-  // Start entries of covering routes at s come before {s, L}, so they sit in
-  // its left subtree, which no probe reads. They need a rewrite only when the
-  // route holds the value at s and a covering route exists.
-  assign inner_left = inner_len == len_q && inner_under.len != '0;
+  // Entries at s that come before {s, L} (starts of covering routes, the
+  // boundary of a route ending at s-1) sit in its left subtree, which no
+  // probe reads. They carry the value at s, so they need a rewrite whenever
+  // the deleted route holds it.
+  assign inner_left = inner_len == len_q;
 
   // BOUNDARY OF A DELETE IN AN INTERNAL NODE
   // A boundary above both leaves sits in a node that lane 0's path shares.
