@@ -63,11 +63,14 @@ module tb_tree_engine_full;
       .pop_done_i     (1'b0),
       .pop_ptr_i      ('0),
       .free_valid_o   (free_valid),
+      .free_ready_i   (1'b1),
       .free_o         (free),
       .wave_valid_o   (wave_valid),
       .wave_ready_i   (1'b0),
+      .wave_id_i      ('0),
       .wave_o         (wave),
       .wave_done_i    (1'b0),
+      .wave_done_id_i ('0),
       .tap_root_i     ('0),
       .tap_default_i  ('0),
       .tap_node_i     (tap_node),
@@ -98,7 +101,8 @@ module tb_tree_engine_full;
   initial begin
     passed = 0;
     failed = 0;
-    rst_n  = 1'b0;
+    rst_n  = 1'b1;
+    #1 rst_n = 1'b0;
     repeat (3) @(posedge clk);
     rst_n = 1'b1;
     repeat (IDLE_CYCLES) begin
