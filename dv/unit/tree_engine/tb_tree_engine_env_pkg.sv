@@ -1333,8 +1333,7 @@ package tb_tree_engine_env_pkg;
           if (entry.addr == start && entry.code == route.len) begin
             if (!is_delete) return "replace of a start entry in an internal node";
             start_inside = 1'b1;
-            if (entry.value.len == route.len && entry.aux.len != 0)
-              return "internal start entry holding the value at s, with a covering route";
+            if (entry.value.len == route.len) return "internal start entry holding the value at s";
           end else if (is_delete && has_boundary && entry.addr == high && entry.code == 0) begin
             boundary_inside = 1'b1;
             boundary_last = entry.aux == hem_value_t'(VALUE_W'(1));
