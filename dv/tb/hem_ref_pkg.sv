@@ -254,15 +254,15 @@ package hem_ref_pkg;
       return count;
     endfunction
 
-    // True when a tree entry other than the route's own start entry lies in
-    // [start, end] of the route, so that its range rewrite may reach past
-    // one node.
-    function automatic bit range_shared(route_key_t key);
+    // True when a tree entry other than the route's own start entry has an
+    // address in [s, e+1] (or [s, e] for a route ending at all ones).
+    function automatic bit span_shared(route_key_t key);
       int unsigned len = int'(key[LEN_W+127:128]);
       addr_t first = key[127:0];
-      addr_t last = route_end(family, first, len);
+      addr_t last;
       addr_t next = first;
       int unsigned own = routes.exists(key) ? 1 : 0;
+      if (!boundary_of(key, last)) last = route_end(family, first, len);
       if (entry_refs.exists(first) && entry_refs[first] > own) return 1'b1;
       if (entry_refs.next(next) == 0) return 1'b0;
       return next <= last;
@@ -340,6 +340,7 @@ package hem_ref_pkg;
     int unsigned unsupported_count;
     hem_cmd_t unsupported_cmds[$];
     bit splits_built = 1'b1;
+    bit verdict[longint unsigned];  // status 9 allowed, by cookie
     bit refusal_allowed = 1'b0;  // tree full or no space taken for a new tree route
     hem_cmd_t refused_cmds[$];
     int refused_status[$];
@@ -467,10 +468,14 @@ package hem_ref_pkg;
       return ST_SUCCESS;
     endfunction
 
-    // Status 9 is left for a range rewrite that may reach past one node,
-    // which needs a tree entry of another route inside the command's range.
-    // With +NO_SPLITS the release without splits is taken instead, where a
-    // table kept within one root node is the only one that never gets it.
+    // Status 9 follows the specification's unsupported cases, which depend
+    // on where entries sit in the tree. A test that runs a command alone
+    // judges them on the tree before the command and leaves the verdict
+    // here. Without a verdict, status 9 is taken for a new route whose
+    // [s, e+1] holds a tree entry, and for a replace or delete in a table
+    // that may hold several nodes. With +NO_SPLITS the release without
+    // splits is taken instead, where only a table kept within one root node
+    // never gets it.
     function automatic bit may_be_unsupported(hem_cmd_t cmd);
       hem_ref_table t;
       route_key_t   key;
@@ -478,8 +483,9 @@ package hem_ref_pkg;
       if (!is_tree_route(cmd.family, int'(cmd.len))) return 1'b0;
       t   = get_table(int'(cmd.vrf), cmd.family);
       key = t.key_of(to_addr(cmd.family, cmd.prefix), int'(cmd.len));
-      if (t.range_shared(key)) return 1'b1;
-      if (splits_built) return 1'b0;
+      if (verdict.exists(cmd.cookie)) return verdict[cmd.cookie];
+      if (cmd.opcode == OP_INSERT && !t.routes.exists(key) && t.span_shared(key)) return 1'b1;
+      if (splits_built) return t.multi_node && t.routes.exists(key);
       if (t.multi_node) return 1'b1;
       if (cmd.opcode == OP_INSERT) after = t.tree_entries(1'b1, key);
       else after = t.tree_entries();

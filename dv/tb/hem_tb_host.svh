@@ -303,6 +303,18 @@
     end
   endtask
 
+  // Waits until every command of the partition has its completion stored,
+  // read by software or not.
+  task automatic wait_stored(int unsigned p, int unsigned timeout = 200000);
+    longint unsigned start = cyc;
+    while (sw_queue[p].size() != 0 || submitted[p].size() != 0) begin
+      @(posedge clk);
+      if (cyc - start > timeout) begin
+        finish_fail($sformatf("partition %0d: completion not stored after %0d cycles", p, timeout));
+      end
+    end
+  endtask
+
   // COMPLETION POLLING
   // Software reads completions by phase bit, checks them against what the
   // monitor saw written, and hands the entries back with CPL_CONS.

@@ -345,3 +345,104 @@
       end
     end
   endtask
+
+  // UNSUPPORTED CASES
+  // The specification names the tree shapes in which a command completes
+  // as unsupported. They are judged on the tree as read before the command
+  // is rung, so only for commands that run alone. The last case is taken
+  // whole: a delete whose start entry sits in an internal node may be
+  // unsupported.
+  typedef struct {
+    int         leaf;         // pointer of the leaf reached, -1 when found above it
+    int         found_stage;  // stage holding the key, -1 when absent
+    order_key_t internal[$];  // entries of the internal nodes passed
+  } search_t;
+
+  function automatic void search_tree(int unsigned vrf, logic family, order_key_t key,
+                                      output search_t result);
+    hem_root_t   root = mirror_root(0, vrf, family);
+    int unsigned stage;
+    int unsigned ptr;
+    result.leaf = -1;
+    result.found_stage = -1;
+    result.internal.delete();
+    if (root.valid !== 1'b1) return;
+    stage = int'(root.stage);
+    ptr   = int'(root.ptr);
+    forever begin
+      hem_node_t   node = mirror_node(0, family, stage, ptr);
+      int unsigned rank = 0;
+      for (int unsigned i = 0; i < int'(node.count); i++) begin
+        order_key_t here = {node.entries[i].addr, node.entries[i].code};
+        if (stage != LAST_STAGE) result.internal.push_back(here);
+        if (here == key) result.found_stage = int'(stage);
+        if (here < key) rank = i + 1;
+      end
+      if (stage == LAST_STAGE) begin
+        result.leaf = int'(ptr);
+        return;
+      end
+      if (result.found_stage >= 0) return;
+      ptr   = int'(node.children[rank]);
+      stage = stage + 1;
+    end
+  endfunction
+
+  function automatic bit spec_unsupported(hem_cmd_t cmd);
+    addr_t      first = to_addr(cmd.family, cmd.prefix) & len_mask(int'(cmd.len));
+    addr_t      last = route_end(cmd.family, first, int'(cmd.len));
+    bit         has_boundary = last != len_mask(family_bits(cmd.family));
+    addr_t      boundary = last + family_step(cmd.family);
+    order_key_t start_key = tree_key(cmd.family, first, int'(cmd.len));
+    order_key_t boundary_key = tree_key(cmd.family, boundary, 0);
+    order_key_t low = tree_key(cmd.family, first, 0);
+    order_key_t high = has_boundary ? boundary_key : tree_key(cmd.family, last, 0);
+    bit         deleting = cmd.opcode == OP_DELETE;
+    search_t    start_search;
+    search_t    end_search;
+
+    if (!is_tree_route(cmd.family, int'(cmd.len))) return 1'b0;
+    search_tree(cmd.vrf, cmd.family, start_key, start_search);
+    if (has_boundary) search_tree(cmd.vrf, cmd.family, boundary_key, end_search);
+
+    if (has_boundary && start_search.leaf >= 0 && end_search.leaf >= 0 &&
+        start_search.leaf != end_search.leaf) begin
+      return 1'b1;
+    end
+    foreach (start_search.internal[i]) begin
+      if (in_span(
+              start_search.internal[i], low, high
+          ) && !(deleting && start_search.internal[i] == start_key)) begin
+        return 1'b1;
+      end
+    end
+    foreach (end_search.internal[i]) begin
+      if (in_span(
+              end_search.internal[i], low, high
+          ) && !(deleting && end_search.internal[i] == start_key)) begin
+        return 1'b1;
+      end
+    end
+    if (start_search.found_stage >= 0 && start_search.found_stage != int'(LAST_STAGE)) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // Tree key of a left-aligned address.
+  function automatic order_key_t tree_key(logic family, addr_t address, int unsigned code);
+    logic [ADDR_W-1:0] tree_addr;
+    if (family == FAM_V6) tree_addr = address[127:64];
+    else tree_addr = ADDR_W'(address[127:96]);
+    return {tree_addr, CODE_W'(code)};
+  endfunction
+
+  // Address within [s, e+1], or [s, e] for a route that ends at all ones.
+  function automatic bit in_span(order_key_t key, order_key_t low, order_key_t high);
+    logic [ADDR_W-1:0] address = key[ADDR_W+CODE_W-1:CODE_W];
+    return address >= low[ADDR_W+CODE_W-1:CODE_W] && address <= high[ADDR_W+CODE_W-1:CODE_W];
+  endfunction
+
+  // Registers the verdict with the model, to be used when the command
+  // completes.
+  function automatic void judge(hem_cmd_t cmd);
+    model.verdict[cmd.cookie] = spec_unsupported(cmd);
+  endfunction

@@ -115,8 +115,9 @@
       int stage = entry_stage(cmd.vrf, cmd.family, start_key(cmd));
       if (stage >= 0 && stage < int'(LAST_STAGE)) ev_internal_del[cmd.family][stage]++;
     end
+    judge(cmd);
     submit(p, cmd);
-    wait_commands();
+    wait_stored(p);
     if (last_status[p] == ST_UNSUPPORTED) begin
       note($sformatf(
            "status 9 for %s, start entry held in stage %0d of a tree rooted in stage %0d",
@@ -219,7 +220,8 @@
   // at full rate on the VRF, fillers in random order then fill nodes in the
   // middle, and deletes in random order take it back to empty. The tree is
   // checked after every command.
-  task automatic grow_shrink(logic family, int unsigned vrf, int unsigned levels_wanted);
+  task automatic grow_shrink(logic family, int unsigned vrf, int unsigned levels_wanted,
+                             output int unsigned left);
     tree_shape_t shape;
     int unsigned count = 0;
     int unsigned order                           [$];
@@ -261,7 +263,21 @@
     end
     removals.shuffle();
     foreach (removals[i]) tree_command(0, removals[i], shape);
-    if (shape.root_stage >= 0) fail($sformatf("%s tree keeps a root after its last delete", name));
+
+    // Routes left with status 9 are tried again while a pass removes any
+    for (int pass_index = 0; pass_index < 4; pass_index++) begin
+      hem_ref_table t = model.get_table(vrf, family);
+      route_key_t keys[$] = t.route_list;
+      int unsigned before_pass = t.size();
+      if (before_pass == 0) break;
+      foreach (keys[i]) tree_command(0, delete_of(family, vrf, keys[i]), shape);
+      if (t.size() == before_pass) break;
+    end
+    left = model.get_table(vrf, family).size();
+    note($sformatf("%s routes left with status 9 after every delete: %0d", name, left));
+    if (left == 0 && shape.root_stage >= 0) begin
+      fail($sformatf("%s tree keeps a root after its last delete", name));
+    end
 
     traffic_on = 1'b0;
     wait_lookups();
@@ -271,13 +287,14 @@
 
   task automatic test_tree_grow_shrink();
     tree_shape_t shape;
+    int unsigned left  [2];
     start_test();
     tree_test_defaults();
     check_free_lists_full("after init");
-    grow_shrink(FAM_V6, 3, 4);
-    grow_shrink(FAM_V4, 4, 3);
-    check_words("with both trees empty");
-    check_free_lists_full("after every route was deleted");
+    grow_shrink(FAM_V6, 3, 4, left[1]);
+    grow_shrink(FAM_V4, 4, 3, left[0]);
+    check_words("with both trees emptied");
+    if (left[0] == 0 && left[1] == 0) check_free_lists_full("after every route was deleted");
 
     // The emptied trees take routes again.
     for (int unsigned i = 0; i < 40; i++) begin
@@ -291,14 +308,12 @@
 
   // RANDOM TABLE
   // A random table per family is loaded through the rings with both lanes
-  // at full rate and deletes mixed in, measured one command at a time on
-  // the full table, then deleted whole. Structure and word accounts are
-  // checked at a sampled rate, because a full walk costs thousands of node
-  // reads.
+  // at full rate and deletes mixed in, then deleted whole. Commands run one
+  // at a time, so that each is judged for status 9 on the tree before it
+  // and each latency is its own. Structure and word accounts are checked at
+  // a sampled rate, because a full walk costs thousands of node reads.
   localparam int unsigned RANDOM_VRF = 5;
   localparam int unsigned RANDOM_PART = 1;
-  int unsigned random_vrf[2] = '{RANDOM_VRF, RANDOM_VRF};
-  int unsigned random_part[2] = '{RANDOM_PART, RANDOM_PART};
   bit taken_routes[2][route_key_t];  // routes ever inserted by the random test
 
   function automatic hem_cmd_t new_random_insert(logic family);
@@ -309,29 +324,48 @@
       if (taken_routes[family].exists(key)) continue;
       taken_routes[family][key] = 1'b1;
       return gen.make_cmd(
-          OP_INSERT, family, random_vrf[family], to_key(family, prefix, '0), len, 20'($urandom)
+          OP_INSERT, family, RANDOM_VRF, to_key(family, prefix, '0), len, 20'($urandom)
       );
     end
   endfunction
 
-  function automatic hem_cmd_t delete_of(logic family, route_key_t key);
-    return gen.make_cmd(
-        OP_DELETE,
-        family,
-        random_vrf[family],
-        to_key(
-            family, key[127:0], '0
-        ),
-        int'(key[LEN_W+127:128]),
-        20'h0
-    );
+  function automatic hem_cmd_t delete_of(logic family, int unsigned vrf, route_key_t key);
+    return gen.make_cmd(OP_DELETE, family, vrf, to_key(family, key[127:0], '0),
+                        int'(key[LEN_W+127:128]), 20'h0);
   endfunction
 
-  task automatic random_checkpoint(string when);
+  task automatic run_alone(int unsigned p, hem_cmd_t cmd);
+    judge(cmd);
+    submit(p, cmd);
+    wait_stored(p);
+  endtask
+
+  task automatic checkpoint(int unsigned vrfs[$], string when);
     tree_shape_t shape;
     wait_commands(400000);
-    for (int f = 0; f < 2; f++) check_tree(random_vrf[f], 1'(f), shape);
+    foreach (vrfs[i]) for (int f = 0; f < 2; f++) check_tree(vrfs[i], 1'(f), shape);
     check_words(when);
+  endtask
+
+  // Deletes every route of the table one at a time, in random order, and
+  // goes over the routes left with status 9 again while a pass removes
+  // any. Returns how many are left.
+  task automatic delete_table(int unsigned p, int unsigned vrf, logic family,
+                              int unsigned check_every, output int unsigned left);
+    hem_ref_table t = model.get_table(vrf, family);
+    int unsigned  done = 0;
+    for (int pass_index = 0; pass_index < 4 && t.size() != 0; pass_index++) begin
+      route_key_t keys[$] = t.route_list;
+      int unsigned before_pass = t.size();
+      keys.shuffle();
+      foreach (keys[i]) begin
+        run_alone(p, delete_of(family, vrf, keys[i]));
+        done++;
+        if (done % check_every == 0) checkpoint('{vrf}, $sformatf("after %0d deletes", done));
+      end
+      if (t.size() == before_pass) break;
+    end
+    left = t.size();
   endtask
 
   task automatic test_tree_random();
@@ -340,15 +374,17 @@
     int unsigned delete_pct = 10;
     int unsigned measured = 200;
     int unsigned worst;
-    int unsigned sent = 0;
+    int unsigned left[2];
     int load_insert[$];
+    int load_insert_engine[$];
     int load_delete[$];
+    int load_delete_engine[$];
+    hem_cmd_t load_left_out[$];
 
     void'($value$plusargs("PREFIXES=%d", prefixes));
     void'($value$plusargs("CHECK_EVERY=%d", check_every));
     void'($value$plusargs("MEASURED=%d", measured));
     start_test(8, 8);
-    tree_test_defaults();
     map_vrf(RANDOM_VRF, RANDOM_PART, 1'b1);
     for (int f = 0; f < 2; f++) taken_routes[f].delete();
     gen.traffic_vrfs = '{RANDOM_VRF};
@@ -357,39 +393,33 @@
     measure_start();
 
     // Load
-    for (int unsigned i = 0; i < prefixes; i++) begin
+    for (int unsigned i = 1; i <= prefixes; i++) begin
       for (int f = 0; f < 2; f++) begin
-        hem_ref_table t = model.get_table(random_vrf[f], 1'(f));
+        hem_ref_table t = model.get_table(RANDOM_VRF, 1'(f));
         if (t.size() > 16 && $urandom_range(99) < delete_pct) begin
-          submit(random_part[f], delete_of(1'(f), t.pick()), $urandom_range(3) == 0);
+          run_alone(RANDOM_PART, delete_of(1'(f), RANDOM_VRF, t.pick()));
         end
-        submit(random_part[f], new_random_insert(1'(f)), $urandom_range(3) == 0);
+        run_alone(RANDOM_PART, new_random_insert(1'(f)));
       end
-      sent++;
-      if (sent % 8 == 0) begin
-        doorbell(RANDOM_PART);
-        keep_below_all(96);
-      end
-      if (sent % check_every == 0)
-        random_checkpoint($sformatf("after %0d inserts per family", sent));
+      if (i % check_every == 0) checkpoint('{RANDOM_VRF}, $sformatf("after %0d inserts", i));
     end
-    random_checkpoint("with the table loaded");
+    checkpoint('{RANDOM_VRF}, "with the table loaded");
     load_insert = insert_latency;
+    load_insert_engine = insert_engine;
     load_delete = delete_latency;
+    load_delete_engine = delete_engine;
+    load_left_out = left_out;
     for (int f = 0; f < 2; f++) begin
+      hem_ref_table t = model.get_table(RANDOM_VRF, 1'(f));
       note($sformatf(
            "%s table loaded: %0d routes, %0d tree entries",
            (f != 0) ? "IPv6" : "IPv4",
-           model.get_table(
-               random_vrf[f], 1'(f)
-           ).size(),
-           model.get_table(
-               random_vrf[f], 1'(f)
-           ).tree_entries()
+           t.size(),
+           t.tree_entries()
            ));
     end
 
-    // Latency, one command at a time on the loaded table
+    // Latency on the loaded table
     insert_latency.delete();
     insert_engine.delete();
     delete_latency.delete();
@@ -398,52 +428,46 @@
     for (int unsigned i = 0; i < measured; i++) begin
       logic family = 1'(i % 2);
       hem_cmd_t cmd = new_random_insert(family);
-      submit(random_part[family], cmd);
-      wait_commands();
+      run_alone(RANDOM_PART, cmd);
       repeat ($urandom_range(20)) @(posedge clk);
-      submit(random_part[family], delete_of(family, {cmd.len, to_addr(family, cmd.prefix)}));
-      wait_commands();
+      run_alone(RANDOM_PART, delete_of(family, RANDOM_VRF, {cmd.len, to_addr(family, cmd.prefix)}));
       repeat ($urandom_range(20)) @(posedge clk);
     end
-    $display("LATENCY table of %0d prefixes per family, one command at a time", prefixes);
-    latency_report("insert, doorbell to completion", insert_latency, 100);
-    latency_report("insert, command read to completion", insert_engine, 100);
-    latency_report("delete, doorbell to completion", delete_latency, 100);
-    latency_report("delete, command read to completion", delete_engine, 100);
-    latency_check("insert, doorbell to completion", insert_latency);
-    latency_check("delete, doorbell to completion", delete_latency);
-    $display("LATENCY left out (status 9): %0d commands", left_out.size());
-    foreach (left_out[i]) if (i < 20) $display("LATENCY left out: %s", cmd_str(left_out[i]));
+    $display("LATENCY while loading %0d prefixes per family, one command at a time", prefixes);
+    latency_figures(load_insert, load_insert_engine, load_delete, load_delete_engine,
+                    load_left_out);
+    $display("LATENCY on the loaded table, %0d inserts and deletes one at a time", measured);
+    latency_figures(insert_latency, insert_engine, delete_latency, delete_engine, left_out);
 
     // Delete whole
-    for (int f = 0; f < 2; f++) begin
-      hem_ref_table t = model.get_table(random_vrf[f], 1'(f));
-      route_key_t keys[$] = t.route_list;
-      keys.shuffle();
-      foreach (keys[i]) begin
-        submit(random_part[f], delete_of(1'(f), keys[i]), i % 8 == 7 || i == keys.size() - 1);
-        if (i % 8 == 7) keep_below_all(96);
-        if (i % check_every == check_every - 1) begin
-          random_checkpoint($sformatf("after %0d deletes", i + 1));
-        end
-      end
-    end
-    random_checkpoint("with the table deleted");
+    for (int f = 0; f < 2; f++) delete_table(RANDOM_PART, RANDOM_VRF, 1'(f), check_every, left[f]);
+    checkpoint('{RANDOM_VRF}, "with the table deleted");
     worst = measure_stop("full rate while the table was loaded and deleted");
     traffic_on = 1'b0;
     wait_lookups();
     if (worst < 899) fail($sformatf("lane accept rate %0d per mille while commands ran", worst));
-    latency_report("insert while loading, doorbell to completion", load_insert);
-    latency_report("delete while loading, doorbell to completion", load_delete);
-
-    // Routes that the whole-table delete left behind were refused with
-    // status 9, and the model keeps them.
-    for (int f = 0; f < 2; f++) begin
-      hem_ref_table t = model.get_table(random_vrf[f], 1'(f));
-      note($sformatf("%s routes left after the delete: %0d", (f != 0) ? "IPv6" : "IPv4", t.size()));
-      if (t.size() == 0) check_free_lists_full("after the table was deleted");
-    end
+    note($sformatf(
+         "routes left with status 9 after the delete: IPv4 %0d, IPv6 %0d", left[0], left[1]));
+    if (left[0] == 0 && left[1] == 0) check_free_lists_full("after the table was deleted");
   endtask
+
+  function automatic void latency_figures(int insert_bell[$], int insert_read[$],
+                                          int delete_bell[$], int delete_read[$],
+                                          hem_cmd_t skipped[$]);
+    int unsigned inserts = 0;
+    latency_report("insert, doorbell to completion", insert_bell, 100);
+    latency_report("insert, command read to completion", insert_read, 100);
+    latency_report("delete, doorbell to completion", delete_bell, 100);
+    latency_report("delete, command read to completion", delete_read, 100);
+    latency_check("insert, doorbell to completion", insert_bell);
+    latency_check("insert, command read to completion", insert_read);
+    latency_check("delete, doorbell to completion", delete_bell);
+    latency_check("delete, command read to completion", delete_read);
+    foreach (skipped[i]) if (skipped[i].opcode == OP_INSERT) inserts++;
+    $display("LATENCY left out (status 9): %0d inserts, %0d deletes", inserts,
+             skipped.size() - inserts);
+    foreach (skipped[i]) if (i < 10) $display("LATENCY left out: %s", cmd_str(skipped[i]));
+  endfunction
 
   // The update target on the table, reported without failing the test.
   function automatic void latency_check(string what, int values[$]);
@@ -527,6 +551,7 @@
     int unsigned vrf[2] = '{9, 10};
     int unsigned part[2] = '{1, 2};
     int unsigned routes[2] = '{0, 0};
+    int unsigned left[2];
     bit refused[2] = '{1'b0, 1'b0};
     tree_shape_t shape;
     void'($value$plusargs("ORDER=%s", order));
@@ -572,28 +597,11 @@
     model.refusal_allowed = 1'b0;
 
     // Empty, then fill in part again
-    for (int f = 0; f < 2; f++) begin
-      hem_ref_table t = model.get_table(vrf[f], 1'(f));
-      route_key_t keys[$] = t.route_list;
-      keys.shuffle();
-      foreach (keys[i]) begin
-        submit(part[f], gen.make_cmd(
-               OP_DELETE,
-               1'(f),
-               vrf[f],
-               to_key(
-                   1'(f), keys[i][127:0], '0
-               ),
-               int'(keys[i][LEN_W+127:128]),
-               20'h0
-               ), i % 8 == 7);
-        if (i % 8 == 7) keep_below_all(64);
-      end
-      doorbell(part[f]);
-    end
-    wait_commands(400000);
+    for (int f = 0; f < 2; f++) delete_table(part[f], vrf[f], 1'(f), 4096, left[f]);
     random_checkpoint_pair(vrf, "with both trees emptied");
-    check_free_lists_full("after both full trees were emptied");
+    note($sformatf(
+         "routes left with status 9 after the delete: IPv4 %0d, IPv6 %0d", left[0], left[1]));
+    if (left[0] == 0 && left[1] == 0) check_free_lists_full("after both full trees were emptied");
     for (int unsigned i = 0; i < 200; i++) begin
       for (int f = 0; f < 2; f++) submit(part[f], spaced_cmd(OP_INSERT, 1'(f), vrf[f], i, 1'b0));
     end
