@@ -99,14 +99,19 @@ counts the tree entries of each table as routes come and go (one start
 entry per tree route, one boundary per distinct end plus one), so a table
 of 32K routes costs no scan per lookup or per command.
 
-The range rewrite over more than one node is not built yet. Such a command
-completes with status 9 (unsupported) and writes nothing. The model accepts
-status 9 in place of success only for a tree insert or delete whose range
-``[start, end]`` holds a tree entry of another route, because only then can
-the rewrite reach past one node. Any other status 9 is a failure. Every
+A tree command completes as unsupported (status 9), with nothing written,
+in the cases that the specification lists under tree commands. They depend
+on where entries sit in the tree, which the model does not keep. A test that
+runs a command alone judges the cases on the tree as read through the
+memories' testbench copies just before the command is rung (see tree checks
+below), and the model then takes status 9 only when a case applies. A
+delete whose start entry sits in an internal node is taken as a case
+whole. Commands that are rung in batches get a looser rule: status 9 is
+taken for a new route whose ``[s, e+1]`` already holds a tree entry, and for
+a replace or a delete in a table that has held more than one node. Every
 test prints how many status 9 completions it saw. ``+NO_SPLITS`` restores
-the older rule for a design without splits, where status 9 was also allowed
-once a table could need more than its root node.
+the rule for a design without splits, where status 9 was taken once a table
+could need more than its root node.
 
 Lookup checks
 ~~~~~~~~~~~~~

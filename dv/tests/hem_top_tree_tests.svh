@@ -223,60 +223,71 @@
   task automatic grow_shrink(logic family, int unsigned vrf, int unsigned levels_wanted,
                              output int unsigned left);
     tree_shape_t shape;
-    int unsigned count = 0;
-    int unsigned order                           [$];
-    hem_cmd_t    removals                        [$];
     string       name = family ? "IPv6" : "IPv4";
 
     check_tree(vrf, family, shape);
     gen.traffic_vrfs = '{vrf};
     traffic_on = 1'b1;
 
-    while (shape.root_stage < 0 || shape.root_stage > int'(MAX_STAGES - levels_wanted)) begin
-      tree_command(0, spaced_cmd(OP_INSERT, family, vrf, count, 1'b0), shape);
-      count++;
-      if (count > 4000) begin
-        fail($sformatf("%s tree did not reach %0d levels in 4,000 inserts", name, levels_wanted));
-        break;
+    // Two rounds, so that deletes in another order meet other siblings
+    for (int round = 0; round < 2; round++) begin
+      int unsigned count = 0;
+      int unsigned order[$];
+      hem_cmd_t    removals[$];
+
+      while (shape.root_stage < 0 || shape.root_stage > int'(MAX_STAGES - levels_wanted)) begin
+        tree_command(0, spaced_cmd(OP_INSERT, family, vrf, count, 1'b0), shape);
+        count++;
+        if (count > 4000) begin
+          fail($sformatf("%s tree did not reach %0d levels in 4,000 inserts", name, levels_wanted));
+          break;
+        end
       end
-    end
-    note($sformatf("%s tree of %0d levels after %0d ascending inserts", name, levels_wanted, count
-         ));
+      note($sformatf("%s tree of %0d levels after %0d ascending inserts", name, levels_wanted, count
+           ));
 
-    for (int unsigned i = 0; i < count; i++) order.push_back(i);
-    order.shuffle();
-    foreach (order[i]) begin
-      if (i % 2 == 0) tree_command(0, spaced_cmd(OP_INSERT, family, vrf, order[i], 1'b1), shape);
-    end
-    check_words($sformatf("with the %s tree grown", name));
+      // Fillers, and second halves that share a boundary and so shift
+      // which entry a split moves up
+      for (int unsigned i = 0; i < count; i++) order.push_back(i);
+      order.shuffle();
+      foreach (order[i]) begin
+        if (i % 2 == 0) begin
+          tree_command(0, spaced_cmd(OP_INSERT, family, vrf, order[i], 1'b1), shape);
+          removals.push_back(spaced_cmd(OP_DELETE, family, vrf, order[i], 1'b1));
+        end
+        if (i % 3 == 0) begin
+          tree_command(0, half_cmd(OP_INSERT, family, vrf, order[i]), shape);
+          removals.push_back(half_cmd(OP_DELETE, family, vrf, order[i]));
+        end
+        removals.push_back(spaced_cmd(OP_DELETE, family, vrf, order[i], 1'b0));
+      end
+      check_words($sformatf("with the %s tree grown", name));
 
-    // Replace every next hop, in entries at every level
-    for (int unsigned i = 0; i < count; i++) begin
-      hem_cmd_t cmd = spaced_cmd(OP_INSERT, family, vrf, i, 1'b0);
-      cmd.next_hop = cmd.next_hop ^ 20'hA5A5A;
-      tree_command(0, cmd, shape);
-    end
+      // Replace every next hop, in entries at every level
+      for (int unsigned i = 0; i < count; i++) begin
+        hem_cmd_t cmd = spaced_cmd(OP_INSERT, family, vrf, i, 1'b0);
+        cmd.next_hop = cmd.next_hop ^ 20'hA5A5A;
+        tree_command(0, cmd, shape);
+      end
 
-    foreach (order[i]) begin
-      removals.push_back(spaced_cmd(OP_DELETE, family, vrf, order[i], 1'b0));
-      if (i % 2 == 0) removals.push_back(spaced_cmd(OP_DELETE, family, vrf, order[i], 1'b1));
-    end
-    removals.shuffle();
-    foreach (removals[i]) tree_command(0, removals[i], shape);
+      removals.shuffle();
+      foreach (removals[i]) tree_command(0, removals[i], shape);
 
-    // Routes left with status 9 are tried again while a pass removes any
-    for (int pass_index = 0; pass_index < 4; pass_index++) begin
-      hem_ref_table t = model.get_table(vrf, family);
-      route_key_t keys[$] = t.route_list;
-      int unsigned before_pass = t.size();
-      if (before_pass == 0) break;
-      foreach (keys[i]) tree_command(0, delete_of(family, vrf, keys[i]), shape);
-      if (t.size() == before_pass) break;
-    end
-    left = model.get_table(vrf, family).size();
-    note($sformatf("%s routes left with status 9 after every delete: %0d", name, left));
-    if (left == 0 && shape.root_stage >= 0) begin
-      fail($sformatf("%s tree keeps a root after its last delete", name));
+      // Routes left with status 9 are tried again while a pass removes any
+      for (int pass_index = 0; pass_index < 4; pass_index++) begin
+        hem_ref_table t = model.get_table(vrf, family);
+        route_key_t keys[$] = t.route_list;
+        int unsigned before_pass = t.size();
+        if (before_pass == 0) break;
+        keys.shuffle();
+        foreach (keys[i]) tree_command(0, delete_of(family, vrf, keys[i]), shape);
+        if (t.size() == before_pass) break;
+      end
+      left = model.get_table(vrf, family).size();
+      note($sformatf("%s routes left with status 9 after every delete: %0d", name, left));
+      if (left != 0) break;
+      if (shape.root_stage >= 0)
+        fail($sformatf("%s tree keeps a root after its last delete", name));
     end
 
     traffic_on = 1'b0;
@@ -284,6 +295,16 @@
     event_report(family);
     expect_events(family, levels_wanted);
   endtask
+
+  // Second half of route i, ending where it ends.
+  function automatic hem_cmd_t half_cmd(hem_opcode_e opcode, logic family, int unsigned vrf,
+                                        int unsigned i);
+    logic [KEY_W-1:0] prefix = spaced_prefix(family, i, 1'b0);
+    int unsigned len = spaced_len(family, 1'b0) + 1;
+    if (family == FAM_V4) prefix[31-spaced_len(family, 1'b0)] = 1'b1;
+    else prefix[127-spaced_len(family, 1'b0)] = 1'b1;
+    return gen.make_cmd(opcode, family, vrf, prefix, len, 20'(i * 2 + 20'h40000));
+  endfunction
 
   task automatic test_tree_grow_shrink();
     tree_shape_t shape;
