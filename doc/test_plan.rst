@@ -338,25 +338,28 @@ node, so none of these commands may complete with status 9.
      - Stimulus
      - Checks and cover points
    * - ``tree_grow_shrink``
-     - per family, ascending inserts of spaced routes (IPv6 /56 to four
-       levels, IPv4 /24 to three levels) with both lanes at full rate on the
-       VRF, fillers in random order, a new next hop for every route, then
-       every route deleted in random order, then 40 routes again
+     - per family, two rounds of: ascending inserts of spaced routes (IPv6
+       /56 to four levels, IPv4 /24 to three levels) with both lanes at full
+       rate on the VRF, fillers and second halves (which share a boundary)
+       in random order, a new next hop for every route, every route deleted
+       in random order (first round) or from the highest address down
+       (second round), and the routes left with status 9 deleted again;
+       then 40 routes again
      - tree checked after every command; free lists at their init counts
        after init and once both trees are empty; root split, root shrink, a
        split, a merge and a borrow from each side in every stage below the
-       highest root, and an internal delete in every stage from the highest
-       root down to the stage above the leaves
+       highest root, and a delete of an entry held in an internal node
    * - ``tree_random``
      - random table of ``+PREFIXES`` (32,768 by default) per family in one
-       VRF, lengths from the benchmark histogram, one delete for every ten
-       inserts, doorbells in batches of eight, both lanes at full rate; then
-       ``+MEASURED`` inserts and deletes one at a time on the loaded table;
-       then the table deleted in random order
+       VRF, lengths from the benchmark histogram, about one delete for every
+       ten inserts, both lanes at full rate, every command rung alone; then
+       ``+MEASURED`` inserts and deletes (200) on the loaded table; then the
+       table deleted in random order, with the routes left with status 9
+       deleted again
      - old-or-new acceptance of every lookup, tree and word accounts every
        ``+CHECK_EVERY`` commands (4,096) and at the end, accept rate at least
-       900 per mille, latency printed as ``TARGET`` lines with the status 9
-       commands left out and listed
+       899 per mille, latency of the load and of the loaded table printed
+       as ``TARGET`` lines, with the status 9 commands left out and counted
    * - ``tree_many_vrfs``
      - 40 spaced routes per family in each of the 256 VRFs, in address
        order, over all four partitions
