@@ -230,8 +230,12 @@
     gen.traffic_vrfs = '{vrf};
     traffic_on = 1'b1;
 
-    // Two rounds, so that deletes in another order meet other siblings
-    for (int round = 0; round < 2; round++) begin
+    // Three rounds: fillers everywhere and deletes in random order, then
+    // fillers in the upper half and deletes from the bottom up, then
+    // fillers in the lower half and deletes from the top down. The fuller
+    // side then has entries to spare when the other side runs short, at
+    // every level up to the root's children.
+    for (int round = 0; round < 3; round++) begin
       int unsigned count = 0;
       int unsigned order[$];
       hem_cmd_t    removals[$];
@@ -252,11 +256,12 @@
       for (int unsigned i = 0; i < count; i++) order.push_back(i);
       order.shuffle();
       foreach (order[i]) begin
-        if (i % 2 == 0) begin
+        bit fill = round == 0 || (round == 1) == (order[i] >= count / 2);
+        if (i % 2 == 0 && fill) begin
           tree_command(0, spaced_cmd(OP_INSERT, family, vrf, order[i], 1'b1), shape);
           removals.push_back(spaced_cmd(OP_DELETE, family, vrf, order[i], 1'b1));
         end
-        if (i % 3 == 0) begin
+        if (i % 3 == 0 && fill) begin
           tree_command(0, half_cmd(OP_INSERT, family, vrf, order[i]), shape);
           removals.push_back(half_cmd(OP_DELETE, family, vrf, order[i]));
         end
@@ -271,9 +276,8 @@
         tree_command(0, cmd, shape);
       end
 
-      // Random order, then from the top of the address space down, so that
-      // right-hand nodes run short while their left siblings can spare
       if (round == 0) removals.shuffle();
+      else if (round == 1) removals.sort() with (item.prefix);
       else removals.rsort() with (item.prefix);
       foreach (removals[i]) tree_command(0, removals[i], shape);
 
