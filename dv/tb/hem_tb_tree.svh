@@ -349,12 +349,14 @@
   // UNSUPPORTED CASES
   // The specification names the tree shapes in which a command completes
   // as unsupported. They are judged on the tree as read before the command
-  // is rung, so only for commands that run alone. The last case is taken
-  // whole: a delete whose start entry sits in an internal node may be
-  // unsupported.
+  // is rung, so only for commands that run alone. One case is taken whole:
+  // any delete whose start entry sits in an internal node may be
+  // unsupported, because whether the entry holds the value at s is not
+  // read here.
   typedef struct {
     int         leaf;         // pointer of the leaf reached, -1 when found above it
     int         found_stage;  // stage holding the key, -1 when absent
+    int         leaf_count;   // entries of the leaf reached
     order_key_t internal[$];  // entries of the internal nodes passed
   } search_t;
 
@@ -380,6 +382,7 @@
       end
       if (stage == LAST_STAGE) begin
         result.leaf = int'(ptr);
+        result.leaf_count = int'(node.count);
         return;
       end
       if (result.found_stage >= 0) return;
@@ -405,25 +408,32 @@
     search_tree(cmd.vrf, cmd.family, start_key, start_search);
     if (has_boundary) search_tree(cmd.vrf, cmd.family, boundary_key, end_search);
 
+    // Leaves apart, unless a delete finds its boundary above the leaves
     if (has_boundary && start_search.leaf >= 0 && end_search.leaf >= 0 &&
         start_search.leaf != end_search.leaf) begin
       return 1'b1;
     end
+
+    // Another entry of [s, e+1] in an internal node on either path
     foreach (start_search.internal[i]) begin
-      if (in_span(
-              start_search.internal[i], low, high
-          ) && !(deleting && start_search.internal[i] == start_key)) begin
+      if (spans_other(start_search.internal[i], low, high, deleting, start_key, boundary_key)) begin
         return 1'b1;
       end
     end
     foreach (end_search.internal[i]) begin
-      if (in_span(
-              end_search.internal[i], low, high
-          ) && !(deleting && end_search.internal[i] == start_key)) begin
+      if (spans_other(end_search.internal[i], low, high, deleting, start_key, boundary_key)) begin
         return 1'b1;
       end
     end
+
+    // Start entry above the leaves: a replace, or a delete taken whole
     if (start_search.found_stage >= 0 && start_search.found_stage != int'(LAST_STAGE)) return 1'b1;
+
+    // A delete whose boundary moves up needs an entry left in its leaf
+    if (deleting && has_boundary && end_search.found_stage >= 0 &&
+        end_search.found_stage != int'(LAST_STAGE) && start_search.leaf_count <= 1) begin
+      return 1'b1;
+    end
     return 1'b0;
   endfunction
 
@@ -435,9 +445,12 @@
     return {tree_addr, CODE_W'(code)};
   endfunction
 
-  // Address within [s, e+1], or [s, e] for a route that ends at all ones.
-  function automatic bit in_span(order_key_t key, order_key_t low, order_key_t high);
+  // Address within [s, e+1], or [s, e] for a route that ends at all ones,
+  // and not the start entry or boundary of a delete.
+  function automatic bit spans_other(order_key_t key, order_key_t low, order_key_t high,
+                                     bit deleting, order_key_t start_key, order_key_t boundary_key);
     logic [ADDR_W-1:0] address = key[ADDR_W+CODE_W-1:CODE_W];
+    if (deleting && (key == start_key || key == boundary_key)) return 1'b0;
     return address >= low[ADDR_W+CODE_W-1:CODE_W] && address <= high[ADDR_W+CODE_W-1:CODE_W];
   endfunction
 
