@@ -338,15 +338,15 @@ node, so none of these commands may complete with status 9.
      - Stimulus
      - Checks and cover points
    * - ``tree_grow_shrink``
-     - per family, three rounds of: ascending inserts of spaced routes
+     - per family, three rounds of: inserts of spaced routes
        (IPv6 /56 to four levels, IPv4 /24 to three levels) with both lanes
        at full rate on the VRF, fillers and second halves (which share a
        boundary) in random order, a new next hop for every route, every
        route deleted, and the routes left with status 9 deleted again. The
        first round fills everywhere and deletes in random order, the second
        fills the upper half and deletes from the lowest address up, the
-       third fills the lower half and deletes from the highest address
-       down. Then 40 routes again
+       third grows the tree from the highest address down, without fillers,
+       and deletes from the highest address down. Then 40 routes again
      - tree checked after every command; free lists at their init counts
        after init and once both trees are empty; root split, root shrink, a
        split, a merge and a borrow from each side in every stage below the

@@ -231,32 +231,34 @@
     traffic_on = 1'b1;
 
     // Three rounds: fillers everywhere and deletes in random order, then
-    // fillers in the upper half and deletes from the bottom up, then
-    // fillers in the lower half and deletes from the top down. The fuller
-    // side then has entries to spare when the other side runs short, at
-    // every level up to the root's children.
+    // fillers in the upper half and deletes from the bottom up, then a tree
+    // grown from the top down, which leaves right-hand nodes one over their
+    // minimum, and deletes from the top down. One side then has entries to
+    // spare when the other runs short, at every level up to the root's
+    // children.
     for (int round = 0; round < 3; round++) begin
       int unsigned count = 0;
       int unsigned order[$];
       hem_cmd_t    removals[$];
+      int unsigned index[$];  // route number of each insert, in order
 
       while (shape.root_stage < 0 || shape.root_stage > int'(MAX_STAGES - levels_wanted)) begin
-        tree_command(0, spaced_cmd(OP_INSERT, family, vrf, count, 1'b0), shape);
+        index.push_back((round == 2) ? 3999 - count : count);
+        tree_command(0, spaced_cmd(OP_INSERT, family, vrf, index[count], 1'b0), shape);
         count++;
         if (count > 4000) begin
           fail($sformatf("%s tree did not reach %0d levels in 4,000 inserts", name, levels_wanted));
           break;
         end
       end
-      note($sformatf("%s tree of %0d levels after %0d ascending inserts", name, levels_wanted, count
-           ));
+      note($sformatf("%s tree of %0d levels after %0d inserts", name, levels_wanted, count));
 
       // Fillers, and second halves that share a boundary and so shift
       // which entry a split moves up
-      for (int unsigned i = 0; i < count; i++) order.push_back(i);
+      foreach (index[i]) order.push_back(index[i]);
       order.shuffle();
       foreach (order[i]) begin
-        bit fill = round == 0 || (round == 1) == (order[i] >= count / 2);
+        bit fill = round == 0 || (round == 1 && order[i] >= count / 2);
         if (i % 2 == 0 && fill) begin
           tree_command(0, spaced_cmd(OP_INSERT, family, vrf, order[i], 1'b1), shape);
           removals.push_back(spaced_cmd(OP_DELETE, family, vrf, order[i], 1'b1));
@@ -270,8 +272,8 @@
       check_words($sformatf("with the %s tree grown", name));
 
       // Replace every next hop, in entries at every level
-      for (int unsigned i = 0; i < count; i++) begin
-        hem_cmd_t cmd = spaced_cmd(OP_INSERT, family, vrf, i, 1'b0);
+      foreach (index[i]) begin
+        hem_cmd_t cmd = spaced_cmd(OP_INSERT, family, vrf, index[i], 1'b0);
         cmd.next_hop = cmd.next_hop ^ 20'hA5A5A;
         tree_command(0, cmd, shape);
       end
