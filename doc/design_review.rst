@@ -63,8 +63,9 @@ missing.
      - Admission applies both insertions in order to the captured paths and
        decides tree full before any write.
      - Update-engine unit test. At the top level ``tree_random`` and
-       ``tree_grow_shrink`` compare every completion with the model and
-       check the tree's structure and entry count after commands, so a
+       ``tree_grow_shrink`` judge every command against the specification's
+       unsupported cases on the tree before it, compare every completion
+       with the model and check the tree's structure and entry count, so a
        stale boundary or a refusal after a write fails them. No top-level
        test builds the exact tree of the case.
    * - R7
