@@ -285,8 +285,8 @@
       reg_read(REG_CLASS_DEFERRED, second_read);
       if (first_read == second_read) break;
     end
-    free_words = free_count;
-    deferred_words = second_read;
+    free_words = int'(free_count[16:0]);
+    deferred_words = int'(second_read[16:0]);
   endtask
 
   // Every word of every tree class is in exactly one of a tree, its free
