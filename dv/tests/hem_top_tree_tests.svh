@@ -253,6 +253,17 @@
       end
       note($sformatf("%s tree of %0d levels after %0d inserts", name, levels_wanted, count));
 
+      // A tree grown from the top down goes on growing at its left edge,
+      // so that the root's first child has entries to spare
+      if (round == 2) begin
+        int unsigned extra = count / 2;
+        for (int unsigned k = 0; k < extra; k++) begin
+          index.push_back(3999 - count);
+          tree_command(0, spaced_cmd(OP_INSERT, family, vrf, index[count], 1'b0), shape);
+          count++;
+        end
+      end
+
       // Fillers, and second halves that share a boundary and so shift
       // which entry a split moves up
       foreach (index[i]) order.push_back(index[i]);
