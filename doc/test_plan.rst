@@ -346,7 +346,8 @@ node, so none of these commands may complete with status 9.
        first round fills everywhere and deletes in random order, the second
        fills the upper half and deletes from the lowest address up, the
        third grows the tree from the highest address down, without fillers,
-       and deletes from the highest address down. Then 40 routes again
+       by half as many routes again once it has its height, and deletes
+       from the highest address down. Then 40 routes again
      - tree checked after every command; free lists at their init counts
        after init and once both trees are empty; root split, root shrink, a
        split, a merge and a borrow from each side in every stage below the
