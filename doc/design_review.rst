@@ -95,7 +95,8 @@ missing.
      - Lane unit test and top-level tests use eight IPv6 stages.
        ``tree_capacity`` fills one VRF per family in ascending and in
        descending order at the reduced size and prints the entries at the
-       first refusal against the specification's per-VRF figure.
+       first refusal against the specification's per-VRF figure. It has not
+       yet been run to its end, so the count is not yet known.
    * - R10
      - A shadow word between allocation and link, and the maintenance
        reserve, belong to none of tree, free list and deferred free.
@@ -104,9 +105,11 @@ missing.
        allocation to unlink.
      - Allocator unit test checks free plus deferred plus allocated equals
        the class depth. A bounded proof at depth 30 (``make formal``) covers
-       admission and pops but not a return from deferred free. Every
-       top-level tree test checks that the words of all trees plus
-       ``CLASS_FREE`` plus ``CLASS_DEFERRED`` equal each class depth.
+       admission and pops but not a return from deferred free. The
+       top-level tree tests (``tree_grow_shrink``, ``tree_random``) check
+       that the words of all trees plus ``CLASS_FREE`` plus
+       ``CLASS_DEFERRED`` equal each class depth, and that the free lists
+       are back at their init counts once every route is deleted.
    * - R11
      - A walk costs about three frames per leaf, not two.
      - minor
