@@ -63,8 +63,9 @@ missing.
      - Admission applies both insertions in order to the captured paths and
        decides tree full before any write.
      - Update-engine unit test. At the top level ``tree_random`` and
-       ``tree_grow_shrink`` compare every completion with the model and
-       check the tree's structure and entry count after commands, so a
+       ``tree_grow_shrink`` judge every command against the specification's
+       unsupported cases on the tree before it, compare every completion
+       with the model and check the tree's structure and entry count, so a
        stale boundary or a refusal after a write fails them. No top-level
        test builds the exact tree of the case.
    * - R7
@@ -94,7 +95,8 @@ missing.
      - Lane unit test and top-level tests use eight IPv6 stages.
        ``tree_capacity`` fills one VRF per family in ascending and in
        descending order at the reduced size and prints the entries at the
-       first refusal against the specification's per-VRF figure.
+       first refusal against the specification's per-VRF figure. It has not
+       yet been run to its end, so the count is not yet known.
    * - R10
      - A shadow word between allocation and link, and the maintenance
        reserve, belong to none of tree, free list and deferred free.
@@ -103,9 +105,11 @@ missing.
        allocation to unlink.
      - Allocator unit test checks free plus deferred plus allocated equals
        the class depth. A bounded proof at depth 30 (``make formal``) covers
-       admission and pops but not a return from deferred free. Every
-       top-level tree test checks that the words of all trees plus
-       ``CLASS_FREE`` plus ``CLASS_DEFERRED`` equal each class depth.
+       admission and pops but not a return from deferred free. The
+       top-level tree tests (``tree_grow_shrink``, ``tree_random``) check
+       that the words of all trees plus ``CLASS_FREE`` plus
+       ``CLASS_DEFERRED`` equal each class depth, and that the free lists
+       are back at their init counts once every route is deleted.
    * - R11
      - A walk costs about three frames per leaf, not two.
      - minor
