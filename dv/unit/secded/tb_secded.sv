@@ -33,6 +33,20 @@ module tb;
     return r + 1;
   endfunction
 
+  // Code positions count from 1, the check bits sit at the powers of two and
+  // data bit 0 at position 3.
+  function automatic int unsigned code_position(int unsigned index);
+    int unsigned position = 0;
+    int unsigned data_seen = 0;
+    forever begin
+      position++;
+      if ((position & (position - 1)) != 0) begin
+        if (data_seen == index) return position;
+        data_seen++;
+      end
+    end
+  endfunction
+
   // WIDTHS
   for (genvar w = 0; w < WIDTHS; w++) begin : g_width
     localparam int unsigned DATA_W = WIDTH_LIST[w];
@@ -75,6 +89,20 @@ module tb;
       #1;
     endtask
 
+    // Extended Hamming code with even overall parity in the top check bit.
+    function automatic logic [CHECK_W-1:0] reference_check(logic [DATA_W-1:0] data);
+      logic [CHECK_W-1:0] check_bits = '0;
+      for (int unsigned i = 0; i < DATA_W; i++) begin
+        if (data[i]) begin
+          for (int unsigned k = 0; k < CHECK_W - 1; k++) begin
+            if (((code_position(i) >> k) & 1) != 0) check_bits[k] = !check_bits[k];
+          end
+        end
+      end
+      check_bits[CHECK_W-1] = ^{data, check_bits[CHECK_W-2:0]};
+      return check_bits;
+    endfunction
+
     task automatic sweep(input logic [DATA_W-1:0] data);
       logic [WORD_W-1:0] word;
       logic [CHECK_W-1:0] single_syndrome[WORD_W];
@@ -82,6 +110,9 @@ module tb;
       bit distinct = 1'b1;
 
       encode(data, word);
+      check(word[WORD_W-1:DATA_W] == reference_check(data),
+            $sformatf("width %0d data %0h: check bits %0h, expected %0h", DATA_W, data,
+                      word[WORD_W-1:DATA_W], reference_check(data)));
 
       // No flip
       decode(word);
