@@ -1038,7 +1038,9 @@
       "isolation",
       "many_vrfs",
       "ovf_full",
-      "random"
+      "random",
+      "ecc_lookup_single",
+      "ecc_lookup_double"
   };
 
   int unsigned test_go = 0;
@@ -1203,6 +1205,24 @@
       test_random();
       test_go = 0;
     end
+
+  initial begin
+    automatic int unsigned number = test_number("ecc_lookup_single");
+    forever begin
+      wait (test_go == number);
+      test_ecc_lookup_single();
+      test_go = 0;
+    end
+  end
+
+  initial begin
+    automatic int unsigned number = test_number("ecc_lookup_double");
+    forever begin
+      wait (test_go == number);
+      test_ecc_lookup_double();
+      test_go = 0;
+    end
+  end
 
   // Settings and measurements go back to their defaults before each test.
   function automatic void test_defaults();

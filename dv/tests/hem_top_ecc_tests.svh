@@ -1,0 +1,515 @@
+  // Flipped words are wider than the mask variable's users, so assignments
+  // from it truncate on purpose.
+  /* verilator lint_off WIDTHTRUNC */
+
+  // Dispatch number of a test, found by name so that tests appended to the
+  // list keep working wherever they land in it.
+  function automatic int unsigned test_number(string name);
+    foreach (all_tests[i]) if (all_tests[i] == name) return i + 1;
+    return 0;
+  endfunction
+
+  // FAULT INJECTION
+  // A flip is armed for one memory of one lane. At the falling edge before
+  // the write of the targeted word, the RAM wrapper's write data is forced to
+  // the flipped word for that edge only, so only the lane's own replica
+  // stores the error.
+  localparam int unsigned INJECT_W = 4096;
+
+  typedef enum int unsigned {
+    TARGET_NODE,
+    TARGET_ROOT,
+    TARGET_DEFAULT
+  } inject_target_e;
+
+  typedef struct {
+    bit             armed;
+    inject_target_e target;
+    int unsigned    lane;
+    int unsigned    stage;
+    int unsigned    family;
+    bit             any_address;
+    int unsigned    address;
+    int unsigned    flips;  // 1 or 2 bits, in one granule
+  } inject_t;
+
+  inject_t         inject;
+  int unsigned     inject_hits = 0;
+  int unsigned     inject_hit_address;
+  int unsigned     inject_hit_bits[2];
+  int unsigned     inject_word_w;  // data bits of the word hit
+  int unsigned     inject_granule;
+  longint unsigned inject_hit_cycle;
+
+  function automatic void inject_arm(inject_target_e target, int unsigned lane, int unsigned stage,
+                                     int unsigned family, bit any_address, int unsigned address,
+                                     int unsigned flips);
+    inject = '{armed: 1'b1, target: target, lane: lane, stage: stage, family: family,
+               any_address: any_address, address: address, flips: flips};
+  endfunction
+
+  function automatic bit inject_match(inject_target_e target, int unsigned lane,
+                                      int unsigned stage, int unsigned family, bit write,
+                                      int unsigned address);
+    return inject.armed && rst_n && write && inject.target == target && inject.lane == lane &&
+        (target != TARGET_NODE || (inject.stage == stage && inject.family == family)) &&
+        (inject.any_address || inject.address == address);
+  endfunction
+
+  // Data width of a stored word of the given total width, from the layout of
+  // data bits followed by the check bits of each granule.
+  function automatic int unsigned word_data_w(int unsigned total_w);
+    for (int unsigned data_w = 1; data_w < total_w; data_w++) begin
+      if (data_w + secded_word_check_w(data_w) == total_w) return data_w;
+    end
+    return 0;
+  endfunction
+
+  // Position of bit n of granule g's codeword (data, then check bits).
+  function automatic int unsigned granule_bit(int unsigned data_w, int unsigned granule,
+                                              int unsigned n);
+    int unsigned granule_w = secded_granule_w(data_w, granule);
+    int unsigned check_base = data_w;
+    if (n < granule_w) return granule * SECDED_GRANULE_W + n;
+    for (int unsigned g = 0; g < granule; g++) begin
+      check_base += secded_check_w(secded_granule_w(data_w, g));
+    end
+    return check_base + n - granule_w;
+  endfunction
+
+  function automatic logic [INJECT_W-1:0] inject_apply(logic [INJECT_W-1:0] word,
+                                                       int unsigned total_w, int unsigned address);
+    int unsigned data_w = word_data_w(total_w);
+    int unsigned granule;
+    int unsigned code_w;
+    int unsigned first;
+    int unsigned second;
+    logic [INJECT_W-1:0] flipped = word;
+
+    inject.armed = 1'b0;
+    inject_hits++;
+    inject_hit_address = address;
+    inject_hit_cycle = cyc;
+    if (data_w == 0) begin
+      fail($sformatf("fault injection: a %0d-bit word does not fit the SECDED layout", total_w));
+      return word;
+    end
+    granule = $urandom_range(secded_granules(data_w) - 1);
+    code_w = secded_granule_w(data_w, granule) + secded_check_w(secded_granule_w(data_w, granule));
+    first = $urandom_range(code_w - 1);
+    second = (first + 1 + $urandom_range(code_w - 2)) % code_w;
+    inject_word_w = data_w;
+    inject_granule = granule;
+    inject_hit_bits[0] = granule_bit(data_w, granule, first);
+    inject_hit_bits[1] = granule_bit(data_w, granule, second);
+    flipped[inject_hit_bits[0]] = !flipped[inject_hit_bits[0]];
+    if (inject.flips == 2) flipped[inject_hit_bits[1]] = !flipped[inject_hit_bits[1]];
+    note($sformatf(
+         "flip %0d bit(s) of a %0d-bit word at address %0d: bits %0d%s, granule %0d",
+         inject.flips,
+         data_w,
+         address,
+         inject_hit_bits[0],
+         (inject.flips == 2) ? $sformatf(" and %0d", inject_hit_bits[1]) : "",
+         granule
+         ));
+    return flipped;
+  endfunction
+
+  `define HEM_NODE_RAM(l, s, f) dut.g_lane[l].u_lane.g_stage[s].g_used.u_stage.g_family[f].g_mem.u_mem.u_ram
+  `define HEM_ROOT_RAM(l) dut.g_lane[l].u_lane.u_ingress.u_root_table
+  `define HEM_DEFAULT_RAM(l) dut.g_lane[l].u_lane.u_result.u_default_table
+  `define HEM_ROOT_MIRROR(l) dut.g_lane[l].u_lane.u_ingress.root_mirror
+
+  for (genvar l = 0; l < LANES; l++) begin : g_inject
+    logic [INJECT_W-1:0] root_word;
+    logic [INJECT_W-1:0] default_word;
+
+    always @(negedge clk) begin
+      if (inject_match(
+              TARGET_ROOT,
+              l,
+              0,
+              0,
+              `HEM_ROOT_RAM(l).en_i && `HEM_ROOT_RAM(l).write_i,
+              int'(`HEM_ROOT_RAM(l).addr_i)
+          )) begin
+        root_word = inject_apply(INJECT_W'(`HEM_ROOT_RAM(l).wdata_i), $bits(`HEM_ROOT_RAM(l).wdata_i),
+                                 int'(`HEM_ROOT_RAM(l).addr_i));
+        force `HEM_ROOT_RAM(l).wdata_i = root_word;
+        @(posedge clk);
+        #1;
+        release `HEM_ROOT_RAM(l).wdata_i;
+      end
+    end
+
+    always @(negedge clk) begin
+      if (inject_match(
+              TARGET_DEFAULT,
+              l,
+              0,
+              0,
+              `HEM_DEFAULT_RAM(l).en_i && `HEM_DEFAULT_RAM(l).write_i,
+              int'(`HEM_DEFAULT_RAM(l).addr_i)
+          )) begin
+        default_word = inject_apply(
+            INJECT_W'(`HEM_DEFAULT_RAM(l).wdata_i), $bits(`HEM_DEFAULT_RAM(l).wdata_i),
+            int'(`HEM_DEFAULT_RAM(l).addr_i));
+        force `HEM_DEFAULT_RAM(l).wdata_i = default_word;
+        @(posedge clk);
+        #1;
+        release `HEM_DEFAULT_RAM(l).wdata_i;
+      end
+    end
+
+    for (genvar s = 0; s < CFG.stages; s++) begin : g_stage
+      for (genvar f = 0; f < 2; f++) begin : g_family
+        if (has_memory(CFG, 1'(f), s)) begin : g_mem
+          logic [INJECT_W-1:0] node_word;
+
+          always @(negedge clk) begin
+            if (inject_match(
+                    TARGET_NODE,
+                    l,
+                    s,
+                    f,
+                    `HEM_NODE_RAM(l, s, f).en_i && `HEM_NODE_RAM(l, s, f).write_i,
+                    int'(`HEM_NODE_RAM(l, s, f).addr_i)
+                )) begin
+              node_word = inject_apply(
+                  INJECT_W'(`HEM_NODE_RAM(l, s, f).wdata_i), $bits(`HEM_NODE_RAM(l, s, f).wdata_i),
+                  int'(`HEM_NODE_RAM(l, s, f).addr_i));
+              force `HEM_NODE_RAM(l, s, f).wdata_i = node_word;
+              @(posedge clk);
+              #1;
+              release `HEM_NODE_RAM(l, s, f).wdata_i;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // Root entry of a VRF and family as the lane's root table holds it.
+  function automatic hem_root_t root_of(int unsigned lane, int unsigned vrf, logic family);
+    int unsigned address = int'(family) * VRFS + vrf;
+    return (lane == 0) ? `HEM_ROOT_MIRROR(0)[address] : `HEM_ROOT_MIRROR(1)[address];
+  endfunction
+
+  `undef HEM_NODE_RAM
+  `undef HEM_ROOT_RAM
+  `undef HEM_DEFAULT_RAM
+  `undef HEM_ROOT_MIRROR
+
+  // EXPECTED ERRORS
+  // Lookups of a listed VRF and family on a lane get the error answer in
+  // place of the model's, or in addition to it while a repair may land.
+  localparam answer_t ERROR_ANSWER = '{status: RSP_ERROR, length: '0, next_hop: '0};
+
+  typedef enum int unsigned {
+    ERR_ONLY,
+    ERR_OR_MODEL
+  } error_mode_e;
+
+  error_mode_e     error_expected  [LANES][int];
+  longint unsigned overridden_upto [LANES] = '{0, 0};
+  longint unsigned error_responses [LANES] = '{0, 0};
+
+  always @(posedge clk) begin
+    for (int l = 0; l < LANES; l++) begin
+      foreach (expected[l][i]) begin
+        automatic hem_ref_lookup lookup = expected[l][i];
+        automatic int id = model.table_id(int'(lookup.req.vrf), lookup.req.family);
+        if (lookup.accept_cycle <= overridden_upto[l]) continue;
+        overridden_upto[l] = lookup.accept_cycle;
+        if (!error_expected[l].exists(id)) continue;
+        if (error_expected[l][id] == ERR_ONLY) lookup.answers.delete();
+        lookup.answers.push_back(ERROR_ANSWER);
+      end
+    end
+  end
+
+  function automatic void errors_clear();
+    for (int l = 0; l < LANES; l++) error_expected[l].delete();
+  endfunction
+
+  // SPECIAL COMPLETIONS
+  // The reference model knows no cap, reservation or ECC status. A command
+  // whose status the test predicts is listed by cookie, and its completion
+  // write is taken off the host memory's event queue before the common
+  // monitor sees it, with the same ring checks.
+  int special_status[longint unsigned];
+  int unsigned special_seen = 0;
+
+  function automatic void expect_status(hem_cmd_t cmd, int status);
+    special_status[cmd.cookie] = status;
+  endfunction
+
+  function automatic void special_completion(int unsigned p, mem_event_t ev);
+    hem_cpl_t cpl = hem_cpl_t'(ev.data);
+    int unsigned index = int'((ev.addr - cpl_base[p]) >> 4);
+    int want = special_status[cpl.cookie];
+    hem_ref_cmd record;
+
+    special_status.delete(cpl.cookie);
+    special_seen++;
+    if (index != hw_cpl_index[p]) begin
+      fail($sformatf(
+           "partition %0d: completion written at index %0d, expected %0d", p, index, hw_cpl_index[p]
+           ));
+    end
+    if (submitted[p].size() == 0 || submitted[p][0].cmd.cookie != cpl.cookie) begin
+      fail($sformatf("partition %0d: completion 0x%016h out of order", p, cpl.cookie));
+      return;
+    end
+    if (cpl.partition != 8'(p) || cpl.phase != hw_phase[p] || cpl.rsvd != '0) begin
+      fail($sformatf(
+           "partition %0d: completion fields partition %0d phase %0d reserved 0x%h",
+           p,
+           cpl.partition,
+           cpl.phase,
+           cpl.rsvd
+           ));
+    end
+    record = submitted[p].pop_front();
+    record.status = int'(cpl.status);
+    record.done_cycle = ev.cycle;
+    if (record.status != want) begin
+      fail($sformatf(
+           "partition %0d: %s: status %0d (%s), expected %0d (%s)",
+           p,
+           cmd_str(
+               record.cmd
+           ),
+           record.status,
+           status_name(
+               record.status
+           ),
+           want,
+           status_name(
+               want
+           )
+           ));
+      // Keep the model with the design so that later lookups stay meaningful
+      if (record.status == ST_SUCCESS) void'(model.complete(p, record.cmd, ST_SUCCESS));
+    end else begin
+      pass();
+    end
+    status_count[record.status&15]++;
+    cpl_latency[p].push_back(int'(record.done_cycle - record.doorbell_cycle));
+    unread[p].push_back(record);
+    stored_count[p]++;
+    completions_seen++;
+    hw_cpl_index[p] = (hw_cpl_index[p] + 1) % cpl_size[p];
+    if (hw_cpl_index[p] == 0) hw_phase[p] = !hw_phase[p];
+  endfunction
+
+  // Runs between the rising edge, where the host memory logs its events,
+  // and the falling edge, where the common monitor reads them.
+  always @(posedge clk) begin
+    #(HALF_PERIOD - 1);
+    if (rst_n && special_status.num() != 0) begin
+      mem_event_t kept[$];
+      while (u_mem.events.size() != 0) begin
+        automatic mem_event_t ev = u_mem.events.pop_front();
+        automatic int p = cpl_ring_of(ev.addr);
+        automatic hem_cpl_t cpl = hem_cpl_t'(ev.data);
+        if (ev.kind == EV_WRITE && p >= 0 && special_status.exists(cpl.cookie)) begin
+          special_completion(p, ev);
+        end else begin
+          kept.push_back(ev);
+        end
+      end
+      u_mem.events = kept;
+    end
+  end
+
+  // PER-VRF COUNT MODEL
+  // Responses are counted per VRF over both lanes as they leave the block.
+  // Hit and default count as hits. VRFs beyond the configured number are
+  // not counted.
+  typedef struct {
+    longint unsigned hit;
+    longint unsigned miss;
+    longint unsigned error;
+  } vrf_counts_t;
+
+  vrf_counts_t counted      [int];
+  int unsigned response_vrf [LANES][$];
+
+  function automatic vrf_counts_t counts_of(int unsigned vrf);
+    if (!counted.exists(int'(vrf))) return '{hit: 0, miss: 0, error: 0};
+    return counted[int'(vrf)];
+  endfunction
+
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      counted.delete();
+      for (int l = 0; l < LANES; l++) response_vrf[l].delete();
+    end else begin
+      for (int l = 0; l < LANES; l++) begin
+        if (sample_accept[l]) response_vrf[l].push_back(int'(sample_req[l].vrf));
+        if (sample_rsp[l] && !sample_reset && response_vrf[l].size() != 0) begin
+          automatic int unsigned vrf = response_vrf[l].pop_front();
+          automatic vrf_counts_t counts = counts_of(vrf);
+          if (vrf < VRFS) begin
+            case (sample_rsp_data[l].status)
+              RSP_HIT, RSP_DEFAULT: counts.hit++;
+              RSP_MISS: counts.miss++;
+              default: counts.error++;
+            endcase
+            counted[int'(vrf)] = counts;
+          end
+          if (sample_rsp_data[l].status == RSP_ERROR) error_responses[l]++;
+        end
+      end
+    end
+  end
+
+
+  // ECC REGISTERS
+  task automatic ecc_setup();
+  endtask
+
+  task automatic ecc_case_registers(inject_target_e target, int unsigned lane, logic family,
+                                    int unsigned vrf, int unsigned flips,
+                                    longint unsigned error_count);
+  endtask
+
+  // ECC ON THE LOOKUP PATH
+  function automatic string target_name(inject_target_e target);
+    case (target)
+      TARGET_NODE: return "leaf";
+      TARGET_ROOT: return "root table";
+      default: return "default table";
+    endcase
+  endfunction
+
+  function automatic route_t first_route(int unsigned vrf, logic family);
+    if (family == FAM_V4) return r4(vrf, ip4(10, vrf % 256, 0, 0), 16, 20'(16'hA000 + vrf));
+    return r6(vrf, 128'h2001_0db8 << 96 | 128'(vrf) << 80, 48, 20'(16'hB000 + vrf));
+  endfunction
+
+  function automatic route_t second_route(int unsigned vrf, logic family);
+    if (family == FAM_V4) return r4(vrf, ip4(10, vrf % 256, 7, 0), 24, 20'(16'hC000 + vrf));
+    return r6(vrf, 128'h2001_0db8 << 96 | 128'(vrf) << 80 | 128'h7 << 64, 64, 20'(16'hD000 + vrf));
+  endfunction
+
+  function automatic void insert_route(int unsigned p, route_t route);
+    ins(p, route.vrf, route.family, route.prefix, route.len, route.next_hop);
+  endfunction
+
+  // Stores one word of a fresh VRF with the flips in one lane's replica and
+  // returns once the command that wrote it has completed. Returns 0 when the
+  // word was not written.
+  task automatic plant_error(inject_target_e target, int unsigned lane, logic family,
+                             int unsigned vrf, int unsigned flips, output bit planted);
+    int unsigned hits_before = inject_hits;
+    hem_root_t root;
+    planted = 1'b0;
+
+    case (target)
+      TARGET_ROOT: begin
+        inject_arm(TARGET_ROOT, lane, 0, 0, 1'b0, int'(family) * VRFS + vrf, flips);
+        insert_route(0, first_route(vrf, family));
+        wait_commands();
+      end
+      TARGET_DEFAULT: begin
+        insert_route(0, first_route(vrf, family));
+        wait_commands();
+        inject_arm(TARGET_DEFAULT, lane, 0, 0, 1'b0, int'(family) * VRFS + vrf, flips);
+        ins(0, vrf, family, '0, 0, 20'(16'hE000 + vrf));
+        wait_commands();
+      end
+      default: begin
+        insert_route(0, first_route(vrf, family));
+        wait_commands();
+        root = root_of(lane, vrf, family);
+        if (!root.valid) begin
+          fail($sformatf("vrf %0d family %0d has no valid root after an insert", vrf, family));
+          return;
+        end
+        inject_arm(TARGET_NODE, lane, int'(root.stage), int'(family), 1'b1, 0, flips);
+        insert_route(0, second_route(vrf, family));
+        wait_commands();
+        root = root_of(lane, vrf, family);
+        if (inject_hits != hits_before && (!root.valid || int'(root.ptr) != inject_hit_address)) begin
+          fail($sformatf(
+               "vrf %0d family %0d: the flipped word %0d is not the root leaf %0d",
+               vrf,
+               family,
+               inject_hit_address,
+               root.ptr
+               ));
+          return;
+        end
+      end
+    endcase
+    inject.armed = 1'b0;
+    if (inject_hits == hits_before) begin
+      fail($sformatf(
+           "%s of vrf %0d family %0d: no write to flip in lane %0d", target_name(target), vrf,
+           family, lane));
+      return;
+    end
+    planted = 1'b1;
+  endtask
+
+  // One flipped word per case, each in a VRF of its own, swept on both
+  // lanes. A double flip gives error on its own lane only and a single flip
+  // the right answer on both.
+  task automatic ecc_lookup_cases(int unsigned flips, int unsigned first_vrf);
+    int unsigned vrf = first_vrf;
+    for (int t = 0; t < 3; t++) begin
+      for (int f = 0; f < 2; f++) begin
+        for (int unsigned lane = 0; lane < LANES; lane++) begin
+          inject_target_e target = inject_target_e'(t);
+          logic family = 1'(f);
+          longint unsigned errors_seen[LANES];
+          bit planted;
+
+          plant_error(target, lane, family, vrf, flips, planted);
+          if (planted) begin
+            if (flips == 2) error_expected[lane][model.table_id(vrf, family)] = ERR_ONLY;
+            errors_seen = error_responses;
+            sweep('{vrf}, 6);
+            errors_seen[0] = error_responses[0] - errors_seen[0];
+            errors_seen[1] = error_responses[1] - errors_seen[1];
+            if (errors_seen[1-lane] != 0 || (flips == 2) != (errors_seen[lane] != 0)) begin
+              fail($sformatf(
+                   "%0d flips in the %s of vrf %0d family %0d, lane %0d: %0d and %0d error responses on lanes 0 and 1",
+                   flips,
+                   target_name(
+                       target
+                   ),
+                   vrf,
+                   family,
+                   lane,
+                   errors_seen[0],
+                   errors_seen[1]
+                   ));
+            end else begin
+              pass();
+            end
+            ecc_case_registers(target, lane, family, vrf, flips, errors_seen[lane]);
+            errors_clear();
+          end
+          vrf++;
+        end
+      end
+    end
+  endtask
+
+  task automatic test_ecc_lookup_single();
+    start_test();
+    ecc_setup();
+    ecc_lookup_cases(1, 100);
+  endtask
+
+  task automatic test_ecc_lookup_double();
+    start_test();
+    ecc_setup();
+    ecc_lookup_cases(2, 120);
+  endtask
+
+  /* verilator lint_on WIDTHTRUNC */
