@@ -217,7 +217,7 @@
 
   always @(posedge clk) begin
     for (int l = 0; l < LANES; l++) begin
-      foreach (expected[l][i]) begin
+      for (int i = 0; i < expected[l].size(); i++) begin
         automatic hem_ref_lookup lookup = expected[l][i];
         automatic int id = model.table_id(int'(lookup.req.vrf), lookup.req.family);
         if (lookup.accept_cycle <= overridden_upto[l]) continue;
@@ -328,13 +328,22 @@
   // Responses are counted per VRF over both lanes as they leave the block.
   // Hit and default count as hits. VRFs beyond the configured number are
   // not counted.
-  typedef struct {
-    longint unsigned hit;
-    longint unsigned miss;
-    longint unsigned error;
+  typedef struct packed {
+    logic [63:0] hit;
+    logic [63:0] miss;
+    logic [63:0] error;
   } vrf_counts_t;
 
-  vrf_counts_t counted      [int];
+  // Responses of the last few cycles, so that counts can be taken back to
+  // the snapshot cycle, which is known only once the write response rises.
+  typedef struct {
+    longint unsigned cycle;
+    int unsigned     vrf;
+    hem_rsp_status_e status;
+  } counted_event_t;
+
+  vrf_counts_t    counted      [int];
+  counted_event_t recent_events[$];
   int unsigned response_vrf [LANES][$];
 
   function automatic vrf_counts_t counts_of(int unsigned vrf);
@@ -359,6 +368,8 @@
               default: counts.error++;
             endcase
             counted[int'(vrf)] = counts;
+            recent_events.push_back('{cycle: sample_cycle, vrf: vrf,
+                                      status: sample_rsp_data[l].status});
           end
           if (sample_rsp_data[l].status == RSP_ERROR) error_responses[l]++;
         end
@@ -510,6 +521,243 @@
     start_test();
     ecc_setup();
     ecc_lookup_cases(2, 120);
+  endtask
+
+  // LOOKUP COUNTERS
+  localparam int unsigned REG_CTR_VRF = 'h0A0;
+  localparam int unsigned REG_CTR_CTRL = 'h0A4;
+  localparam int unsigned REG_CTR_HIT_LO = 'h0A8;
+  localparam int unsigned REG_CTR_HIT_HI = 'h0AC;
+  localparam int unsigned REG_CTR_MISS_LO = 'h0B0;
+  localparam int unsigned REG_CTR_MISS_HI = 'h0B4;
+  localparam int unsigned REG_CTR_ERROR_LO = 'h0B8;
+  localparam int unsigned REG_CTR_ERROR_HI = 'h0BC;
+  localparam logic [31:0] CTR_SNAPSHOT = 32'h1;
+  localparam logic [31:0] CTR_CLEAR = 32'h2;
+  localparam int unsigned SNAPSHOT_TO_BVALID = 4;
+  localparam int unsigned SNAPSHOT_MIN = 2;
+  localparam int unsigned SNAPSHOT_MAX = 11;
+  localparam int unsigned RECENT_CYCLES = 64;
+
+  longint unsigned rsp_cycles[$];  // cycles with a response on either lane
+  longint unsigned bvalid_rise = 0;
+  longint unsigned aw_accept = 0;
+  longint unsigned w_accept = 0;
+  bit              bvalid_before = 1'b0;
+
+  always @(posedge clk) begin
+    if (s_axil_awvalid && s_axil_awready) aw_accept = cyc;
+    if (s_axil_wvalid && s_axil_wready) w_accept = cyc;
+    if (s_axil_bvalid && !bvalid_before) bvalid_rise = cyc;
+    bvalid_before = s_axil_bvalid;
+  end
+
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      recent_events.delete();
+      rsp_cycles.delete();
+    end else begin
+      if ((sample_rsp[0] || sample_rsp[1]) && !sample_reset) rsp_cycles.push_back(sample_cycle);
+      while (recent_events.size() != 0 && recent_events[0].cycle + RECENT_CYCLES < sample_cycle) begin
+        void'(recent_events.pop_front());
+      end
+      while (rsp_cycles.size() != 0 && rsp_cycles[0] + RECENT_CYCLES < sample_cycle) begin
+        void'(rsp_cycles.pop_front());
+      end
+    end
+  end
+
+  // Counts of the VRF made up of responses before the given cycle.
+  function automatic vrf_counts_t counts_before(int unsigned vrf, longint unsigned cycle);
+    vrf_counts_t counts = counts_of(vrf);
+    foreach (recent_events[i]) begin
+      if (recent_events[i].vrf != vrf || recent_events[i].cycle < cycle) continue;
+      case (recent_events[i].status)
+        RSP_HIT, RSP_DEFAULT: counts.hit--;
+        RSP_MISS: counts.miss--;
+        default: counts.error--;
+      endcase
+    end
+    return counts;
+  endfunction
+
+  function automatic string counts_str(vrf_counts_t counts);
+    return $sformatf("hit %0d miss %0d error %0d", counts.hit, counts.miss, counts.error);
+  endfunction
+
+  // Snapshot, or clear, of one VRF during any traffic. The snapshot cycle
+  // is taken from the write response and checked against the write, and
+  // the counts read must be exactly those of the responses before it.
+  task automatic counter_snapshot(int unsigned vrf, bit clear, output vrf_counts_t seen);
+    logic [31:0] data[6];
+    longint unsigned snapshot;
+    longint unsigned accepted;
+    vrf_counts_t want;
+    reg_write(REG_CTR_VRF, vrf);
+    reg_write(REG_CTR_CTRL, clear ? CTR_CLEAR : CTR_SNAPSHOT);
+    @(negedge clk);
+    #1;
+    snapshot = bvalid_rise - SNAPSHOT_TO_BVALID;
+    accepted = (aw_accept > w_accept) ? aw_accept : w_accept;
+
+    // The counts at the snapshot, and after a clear only what came after it
+    want = counts_before(vrf, snapshot);
+    if (clear && vrf < VRFS) begin
+      vrf_counts_t now = counts_of(vrf);
+      counted[int'(vrf)] = '{hit: now.hit - want.hit, miss: now.miss - want.miss,
+                             error: now.error - want.error};
+    end
+    if (vrf >= VRFS) want = '{hit: 0, miss: 0, error: 0};
+
+    if (snapshot < accepted + SNAPSHOT_MIN || snapshot > accepted + SNAPSHOT_MAX) begin
+      fail($sformatf(
+           "counter snapshot at %0d, %0d cycles after the write was accepted, expected %0d to %0d",
+           snapshot,
+           snapshot - accepted,
+           SNAPSHOT_MIN,
+           SNAPSHOT_MAX
+           ));
+    end
+    foreach (rsp_cycles[i]) begin
+      if (rsp_cycles[i] == snapshot) fail($sformatf("lookup response in snapshot cycle %0d", snapshot));
+    end
+
+    reg_read(REG_CTR_HIT_LO, data[0]);
+    reg_read(REG_CTR_HIT_HI, data[1]);
+    reg_read(REG_CTR_MISS_HI, data[3]);
+    reg_read(REG_CTR_MISS_LO, data[2]);
+    reg_read(REG_CTR_ERROR_LO, data[4]);
+    reg_read(REG_CTR_ERROR_HI, data[5]);
+    seen = '{hit: {data[1][15:0], data[0]}, miss: {data[3][15:0], data[2]},
+             error: {data[5][15:0], data[4]}};
+    if (data[1][31:16] != 0 || data[3][31:16] != 0 || data[5][31:16] != 0) begin
+      fail($sformatf("vrf %0d: counter high words 0x%h 0x%h 0x%h have bits above 15", vrf, data[1],
+                     data[3], data[5]));
+    end
+    if (seen != want) begin
+      fail($sformatf(
+           "vrf %0d %s at cycle %0d: %s, expected %s",
+           vrf,
+           clear ? "clear" : "snapshot",
+           snapshot,
+           counts_str(
+               seen
+           ),
+           counts_str(
+               want
+           )
+           ));
+    end else begin
+      pass();
+    end
+  endtask
+
+  // LOOKUP PATTERNS
+  // The counter tests drive their own lookups: both lanes at full rate on
+  // a VRF pattern, with keys that hit, fall to a default or miss.
+  typedef enum int unsigned {
+    PATTERN_OFF,
+    PATTERN_ONE,  // every lookup on the first VRF
+    PATTERN_ALTERNATE,  // the VRFs in turn on each lane, the lanes out of step
+    PATTERN_SAME,  // the VRFs in turn, both lanes on the same VRF in a cycle
+    PATTERN_RANDOM
+  } pattern_e;
+
+  pattern_e    pattern = PATTERN_OFF;
+  int unsigned pattern_vrfs[$];
+  int unsigned pattern_step[LANES] = '{0, 0};
+
+  function automatic hem_req_t pattern_req(int unsigned lane);
+    int unsigned vrf;
+    logic family = 1'($urandom_range(3) == 0);
+    addr_t keys[$];
+    case (pattern)
+      PATTERN_ONE: vrf = pattern_vrfs[0];
+      PATTERN_ALTERNATE: vrf = pattern_vrfs[(pattern_step[lane] + lane) % pattern_vrfs.size()];
+      PATTERN_SAME: vrf = pattern_vrfs[pattern_step[lane] % pattern_vrfs.size()];
+      default: vrf = pattern_vrfs[$urandom_range(pattern_vrfs.size() - 1)];
+    endcase
+    pattern_step[lane]++;
+    if ($urandom_range(1) == 0 && model.tables.exists(model.table_id(vrf, family))) begin
+      hem_ref_table t = model.tables[model.table_id(vrf, family)];
+      foreach (t.routes[key]) begin
+        gen.route_keys(family, key[127:0], int'(key[LEN_W+127:128]), keys);
+        break;
+      end
+    end
+    if (keys.size() == 0) return gen.make_req(lane, vrf, family, gen.random_address(family));
+    return gen.make_req(lane, vrf, family, keys[$urandom_range(keys.size() - 1)]);
+  endfunction
+
+  // The lanes accept together, so keeping both queues at the same depth
+  // keeps PATTERN_SAME in step.
+  always @(negedge clk) begin
+    if (pattern != PATTERN_OFF && rst_n) begin
+      for (int l = 0; l < LANES; l++) begin
+        while (lane_q[l].size() < 4) lane_q[l].push_back(pattern_req(l));
+      end
+    end
+  end
+
+  task automatic pattern_stop();
+    pattern = PATTERN_OFF;
+    wait_lookups();
+    repeat (LATENCY + 2) @(posedge clk);
+  endtask
+
+  // Counter VRFs: IPv4 routes and no default (hits and misses), IPv4 and
+  // IPv6 routes over defaults (hits and defaults), and an empty VRF.
+  task automatic counter_tables(int unsigned vrfs[$]);
+    foreach (vrfs[i]) begin
+      int unsigned vrf = vrfs[i];
+      if (i % 3 == 2) continue;
+      ins(0, vrf, FAM_V4, ip4(10, vrf % 256, 0, 0), 16, 20'(vrf));
+      ins(0, vrf, FAM_V4, ip4(192, 168, vrf % 256, 0), 24, 20'(vrf + 1000));
+      if (i % 3 == 1) begin
+        ins(0, vrf, FAM_V4, '0, 0, 20'(vrf + 2000));
+        ins(0, vrf, FAM_V6, 128'h2001_0db8 << 96 | 128'(vrf) << 80, 48, 20'(vrf + 3000));
+        ins(0, vrf, FAM_V6, '0, 0, 20'(vrf + 4000));
+      end
+    end
+    wait_commands();
+  endtask
+
+  task automatic counters_exact(int unsigned vrfs[$]);
+    vrf_counts_t seen;
+    foreach (vrfs[i]) counter_snapshot(vrfs[i], 1'b0, seen);
+  endtask
+
+  // Design review R1: one VRF on both lanes back to back, then VRFs in
+  // turn, with snapshots and clears taken while the lanes run at full rate.
+  task automatic test_counters();
+    int unsigned vrfs[$] = '{60, 61, 62, 63};
+    vrf_counts_t seen;
+    start_test();
+    u_axil.delay_pct = 0;
+    counter_tables(vrfs);
+    counters_exact(vrfs);
+    pattern_vrfs = vrfs;
+
+    for (int p = PATTERN_ONE; p <= PATTERN_RANDOM; p++) begin
+      pattern = pattern_e'(p);
+      note($sformatf("counter pattern %s", pattern.name()));
+      for (int n = 0; n < 24; n++) begin
+        repeat ($urandom_range(120, 1)) @(posedge clk);
+        counter_snapshot(vrfs[$urandom_range(vrfs.size() - 1)], n % 4 == 3, seen);
+      end
+      pattern_stop();
+      counters_exact(vrfs);
+    end
+
+    // Snapshots of VRFs beyond the configured number read 0 and clear nothing
+    pattern = PATTERN_ALTERNATE;
+    counter_snapshot(VRFS, 1'b1, seen);
+    counter_snapshot(4095, 1'b0, seen);
+    pattern_stop();
+    counters_exact(vrfs);
+    if (counts_of(vrfs[0]).hit == 0 || counts_of(vrfs[0]).miss == 0) begin
+      fail("counter traffic gave no hit or no miss");
+    end
   endtask
 
   /* verilator lint_on WIDTHTRUNC */

@@ -1040,7 +1040,8 @@
       "ovf_full",
       "random",
       "ecc_lookup_single",
-      "ecc_lookup_double"
+      "ecc_lookup_double",
+      "counters"
   };
 
   int unsigned test_go = 0;
@@ -1220,6 +1221,15 @@
     forever begin
       wait (test_go == number);
       test_ecc_lookup_double();
+      test_go = 0;
+    end
+  end
+
+  initial begin
+    automatic int unsigned number = test_number("counters");
+    forever begin
+      wait (test_go == number);
+      test_counters();
       test_go = 0;
     end
   end
