@@ -541,6 +541,7 @@
 
   longint unsigned rsp_cycles[$];  // cycles with a response on either lane
   longint unsigned bvalid_rise = 0;
+  longint unsigned last_snapshot_accept = 0;
   longint unsigned aw_accept = 0;
   longint unsigned w_accept = 0;
   bit              bvalid_before = 1'b0;
@@ -588,17 +589,21 @@
   // Snapshot, or clear, of one VRF during any traffic. The snapshot cycle
   // is taken from the write response and checked against the write, and
   // the counts read must be exactly those of the responses before it.
-  task automatic counter_snapshot(int unsigned vrf, bit clear, output vrf_counts_t seen);
+  // A write during init waits for the counts to be zeroed, so its snapshot
+  // cycle is not bounded.
+  task automatic counter_snapshot(int unsigned vrf, bit clear, output vrf_counts_t seen,
+                                  input bit select = 1'b1, input bit during_init = 1'b0);
     logic [31:0] data[6];
     longint unsigned snapshot;
     longint unsigned accepted;
     vrf_counts_t want;
-    reg_write(REG_CTR_VRF, vrf);
+    if (select) reg_write(REG_CTR_VRF, vrf);
     reg_write(REG_CTR_CTRL, clear ? CTR_CLEAR : CTR_SNAPSHOT);
     @(negedge clk);
     #1;
     snapshot = bvalid_rise - SNAPSHOT_TO_BVALID;
     accepted = (aw_accept > w_accept) ? aw_accept : w_accept;
+    last_snapshot_accept = accepted;
 
     // The counts at the snapshot, and after a clear only what came after it
     want = counts_before(vrf, snapshot);
@@ -609,7 +614,8 @@
     end
     if (vrf >= VRFS) want = '{hit: 0, miss: 0, error: 0};
 
-    if (snapshot < accepted + SNAPSHOT_MIN || snapshot > accepted + SNAPSHOT_MAX) begin
+    if (!during_init && (snapshot < accepted + SNAPSHOT_MIN || snapshot > accepted + SNAPSHOT_MAX))
+    begin
       fail($sformatf(
            "counter snapshot at %0d, %0d cycles after the write was accepted, expected %0d to %0d",
            snapshot,
@@ -758,6 +764,92 @@
     if (counts_of(vrfs[0]).hit == 0 || counts_of(vrfs[0]).miss == 0) begin
       fail("counter traffic gave no hit or no miss");
     end
+  endtask
+
+  // Reset in the middle of counted traffic, a snapshot in the first cycle
+  // after reset, snapshots through init, and snapshots without a gap across
+  // the end of init while requests wait to be accepted in the first ready
+  // cycle.
+  task automatic test_counters_init();
+    int unsigned vrfs[$] = '{0, 5, 200};
+    vrf_counts_t seen;
+    longint unsigned start;
+    longint unsigned issue;
+    longint unsigned lead;
+    longint unsigned init_span;
+    start_test();
+    init_span = first_ready_cycle - release_cycle;
+    u_axil.delay_pct = 0;
+    counter_tables(vrfs);
+    pattern_vrfs = vrfs;
+    pattern = PATTERN_RANDOM;
+    repeat (300) @(posedge clk);
+    counter_snapshot(5, 1'b0, seen);
+    if (seen.hit + seen.miss == 0) fail("no lookups counted before the reset");
+
+    apply_reset();
+    pattern = PATTERN_RANDOM;
+    counter_snapshot(0, 1'b0, seen, 1'b0, 1'b1);
+    start = cyc;
+    while (cyc < release_cycle + init_span - 2500) begin
+      counter_snapshot(vrfs[$urandom_range(vrfs.size() - 1)], 1'b0, seen, 1'b1, 1'b1);
+      repeat (2000) @(posedge clk);
+      kick();
+    end
+
+    // One snapshot write timed to be accepted in the first ready cycle, with
+    // the write channel's lead measured just before.
+    u_axil.split_aw_w = 1'b0;
+    reg_write(REG_CTR_VRF, 5);
+    issue = cyc;
+    counter_snapshot(5, 1'b0, seen, 1'b0, 1'b1);
+    lead = last_snapshot_accept - issue;
+    while (cyc + lead < release_cycle + init_span) @(posedge clk);
+    counter_snapshot(5, 1'b0, seen, 1'b0, !init_seen);
+    if (last_snapshot_accept != first_ready_cycle) begin
+      fail($sformatf(
+           "snapshot write accepted at %0d, first ready cycle %0d", last_snapshot_accept,
+           first_ready_cycle));
+    end
+    u_axil.split_aw_w = 1'b1;
+
+    while (!init_seen || cyc < first_ready_cycle + 200) begin
+      counter_snapshot(5, 1'b0, seen, 1'b0, !init_seen);
+      kick();
+      if (cyc - start > 2 * INIT_CYCLES) finish_fail("lanes never became ready after init");
+    end
+    if (first_accept_cycle != first_ready_cycle) begin
+      fail($sformatf(
+           "first request accepted at %0d, lanes ready at %0d", first_accept_cycle, first_ready_cycle
+           ));
+    end
+    pattern_stop();
+    counters_exact(vrfs);
+  endtask
+
+  // Error counts from a double flip in one lane's root word of a VRF.
+  task automatic test_counters_error();
+    int unsigned vrfs[$] = '{40, 41};
+    vrf_counts_t seen;
+    bit planted;
+    start_test();
+    u_axil.delay_pct = 0;
+    plant_error(TARGET_ROOT, 0, FAM_V4, 40, 2, planted);
+    insert_route(0, first_route(41, FAM_V4));
+    wait_commands();
+    error_expected[0][model.table_id(40, FAM_V4)] = ERR_ONLY;
+    pattern_vrfs = vrfs;
+    for (int p = PATTERN_ONE; p <= PATTERN_SAME; p++) begin
+      pattern = pattern_e'(p);
+      for (int n = 0; n < 12; n++) begin
+        repeat ($urandom_range(120, 1)) @(posedge clk);
+        counter_snapshot(vrfs[$urandom_range(1)], n % 4 == 3, seen);
+      end
+      pattern_stop();
+      counters_exact(vrfs);
+    end
+    if (counts_of(40).error == 0) fail("no error counted");
+    errors_clear();
   endtask
 
   /* verilator lint_on WIDTHTRUNC */

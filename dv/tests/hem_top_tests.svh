@@ -1041,7 +1041,9 @@
       "random",
       "ecc_lookup_single",
       "ecc_lookup_double",
-      "counters"
+      "counters",
+      "counters_init",
+      "counters_error"
   };
 
   int unsigned test_go = 0;
@@ -1230,6 +1232,24 @@
     forever begin
       wait (test_go == number);
       test_counters();
+      test_go = 0;
+    end
+  end
+
+  initial begin
+    automatic int unsigned number = test_number("counters_init");
+    forever begin
+      wait (test_go == number);
+      test_counters_init();
+      test_go = 0;
+    end
+  end
+
+  initial begin
+    automatic int unsigned number = test_number("counters_error");
+    forever begin
+      wait (test_go == number);
+      test_counters_error();
       test_go = 0;
     end
   end
