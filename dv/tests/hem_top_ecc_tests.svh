@@ -196,6 +196,31 @@
     return (lane == 0) ? `HEM_ROOT_MIRROR(0)[address] : `HEM_ROOT_MIRROR(1)[address];
   endfunction
 
+  // Node as written, from the testbench copy kept by the level memory. Both
+  // replicas are written alike, so lane 0's copy serves both lanes. The
+  // stages listed are those of the reduced configuration.
+  `define HEM_MIRROR(s, f) dut.g_lane[0].u_lane.g_stage[s].g_used.u_stage.g_family[f].g_mem.u_mem.mirror
+
+  function automatic hem_node_t mirror_node(int unsigned stage, logic family, int unsigned ptr);
+    case ({family, 3'(stage)})
+      {FAM_V4, 3'd2}: return `HEM_MIRROR(2, 0)[ptr];
+      {FAM_V4, 3'd3}: return `HEM_MIRROR(3, 0)[ptr];
+      {FAM_V4, 3'd4}: return `HEM_MIRROR(4, 0)[ptr];
+      {FAM_V4, 3'd5}: return `HEM_MIRROR(5, 0)[ptr];
+      {FAM_V4, 3'd6}: return `HEM_MIRROR(6, 0)[ptr];
+      {FAM_V4, 3'd7}: return `HEM_MIRROR(7, 0)[ptr];
+      {FAM_V6, 3'd0}: return `HEM_MIRROR(0, 1)[ptr];
+      {FAM_V6, 3'd1}: return `HEM_MIRROR(1, 1)[ptr];
+      {FAM_V6, 3'd2}: return `HEM_MIRROR(2, 1)[ptr];
+      {FAM_V6, 3'd3}: return `HEM_MIRROR(3, 1)[ptr];
+      {FAM_V6, 3'd4}: return `HEM_MIRROR(4, 1)[ptr];
+      {FAM_V6, 3'd5}: return `HEM_MIRROR(5, 1)[ptr];
+      {FAM_V6, 3'd6}: return `HEM_MIRROR(6, 1)[ptr];
+      default: return `HEM_MIRROR(7, 1)[ptr];
+    endcase
+  endfunction
+
+  `undef HEM_MIRROR
   `undef HEM_NODE_RAM
   `undef HEM_ROOT_RAM
   `undef HEM_DEFAULT_RAM
@@ -212,6 +237,33 @@
   } error_mode_e;
 
   error_mode_e     error_expected  [LANES][int];
+
+  // A node word with flips: lookups of its family whose search reads it
+  typedef struct {
+    bit          valid;
+    int unsigned vrf;
+    logic        family;
+    int unsigned stage;
+    int unsigned ptr;
+  } error_node_t;
+
+  error_node_t     error_node      [LANES];
+
+  // Whether a lookup's search reads the given node word, found by walking
+  // the written nodes from the VRF's root.
+  function automatic bit path_reads(hem_req_t req, int unsigned stage, int unsigned ptr);
+    hem_root_t root = root_of(0, int'(req.vrf), req.family);
+    logic [ADDR_W-1:0] key = (req.family == FAM_V6) ? req.key[KEY_W-1-:ADDR_W] :
+        ADDR_W'(req.key[31:0]);
+    int unsigned at = int'(root.ptr);
+    if (!root.valid || req.vrf >= VRFS) return 1'b0;
+    for (int unsigned s = root.stage; s < CFG.stages; s++) begin
+      hem_node_t node = mirror_node(s, req.family, at);
+      if (s == stage) return at == ptr;
+      if (s + 1 < CFG.stages) at = int'(node.children[node_rank(node, key, '1)]);
+    end
+    return 1'b0;
+  endfunction
   longint unsigned overridden_upto [LANES] = '{0, 0};
   longint unsigned error_responses [LANES] = '{0, 0};
 
@@ -222,6 +274,13 @@
         automatic int id = model.table_id(int'(lookup.req.vrf), lookup.req.family);
         if (lookup.accept_cycle <= overridden_upto[l]) continue;
         overridden_upto[l] = lookup.accept_cycle;
+        if (error_node[l].valid && lookup.req.vrf == error_node[l].vrf &&
+            lookup.req.family == error_node[l].family &&
+            path_reads(lookup.req, error_node[l].stage, error_node[l].ptr)) begin
+          lookup.answers.delete();
+          lookup.answers.push_back(ERROR_ANSWER);
+          continue;
+        end
         if (!error_expected[l].exists(id)) continue;
         if (error_expected[l][id] == ERR_ONLY) lookup.answers.delete();
         lookup.answers.push_back(ERROR_ANSWER);
@@ -230,7 +289,10 @@
   end
 
   function automatic void errors_clear();
-    for (int l = 0; l < LANES; l++) error_expected[l].delete();
+    for (int l = 0; l < LANES; l++) begin
+      error_expected[l].delete();
+      error_node[l].valid = 1'b0;
+    end
   endfunction
 
   // SPECIAL COMPLETIONS
@@ -521,6 +583,119 @@
     start_test();
     ecc_setup();
     ecc_lookup_cases(2, 120);
+  endtask
+
+  // ERRORS BELOW THE ROOT
+  // A VRF is grown by random inserts until its root sits at the target
+  // stage or above. A flip is then armed on the target stage of one lane,
+  // and inserts go on until the engine writes a word there. Lookups whose
+  // search reads that word must answer error on that lane only.
+  function automatic route_t grow_route(int unsigned vrf, logic family);
+    int unsigned len = (family == FAM_V4) ? $urandom_range(32, 16) : $urandom_range(64, 32);
+    addr_t prefix = gen.random_address(family) & len_mask(len);
+    return '{vrf: vrf, family: family, prefix: to_key(family, prefix, '0), len: len,
+             next_hop: 20'($urandom())};
+  endfunction
+
+  task automatic grow_until(int unsigned vrf, logic family, int unsigned limit, output bit done);
+    int unsigned count = 0;
+    done = 1'b0;
+    while (count < limit) begin
+      insert_route(0, grow_route(vrf, family));
+      count++;
+      wait_commands();
+      if (inject_hits != 0 && !inject.armed) begin
+        done = 1'b1;
+        return;
+      end
+    end
+  endtask
+
+  task automatic ecc_stage_case(int unsigned vrf, logic family, int unsigned stage,
+                                int unsigned lane, int unsigned flips);
+    int unsigned grown = 0;
+    bit done;
+    hem_root_t root;
+    longint unsigned errors_seen[LANES];
+
+    // Deep enough
+    root = root_of(0, vrf, family);
+    while (!root.valid || root.stage > stage) begin
+      for (int k = 0; k < 8; k++) insert_route(0, grow_route(vrf, family));
+      grown += 8;
+      wait_commands();
+      root = root_of(0, vrf, family);
+      if (grown > 600) begin
+        fail($sformatf("family %0d: root still at stage %0d after %0d inserts", family,
+                       root.stage, grown));
+        return;
+      end
+    end
+
+    // One write on the stage, flipped in one lane
+    inject_hits = 0;
+    inject_arm(TARGET_NODE, lane, stage, int'(family), 1'b1, 0, flips);
+    grow_until(vrf, family, 200, done);
+    inject.armed = 1'b0;
+    if (!done) begin
+      fail($sformatf("family %0d stage %0d: no write to flip", family, stage));
+      return;
+    end
+    note($sformatf(
+         "vrf %0d family %0d: %0d flips at stage %0d word %0d in lane %0d, root at stage %0d",
+         vrf,
+         family,
+         flips,
+         stage,
+         inject_hit_address,
+         lane,
+         root_of(
+             0, vrf, family
+         ).stage
+         ));
+
+    if (flips == 2) begin
+      error_node[lane] = '{valid: 1'b1, vrf: vrf, family: family, stage: stage,
+                           ptr: inject_hit_address};
+    end
+    errors_seen = error_responses;
+    sweep('{vrf}, 24);
+    errors_seen[0] = error_responses[0] - errors_seen[0];
+    errors_seen[1] = error_responses[1] - errors_seen[1];
+    if (errors_seen[1-lane] != 0 || (flips == 1 && errors_seen[lane] != 0)) begin
+      fail($sformatf(
+           "%0d flips at stage %0d: %0d and %0d error responses on lanes 0 and 1",
+           flips,
+           stage,
+           errors_seen[0],
+           errors_seen[1]
+           ));
+    end else begin
+      pass();
+    end
+    if (flips == 2 && errors_seen[lane] == 0) begin
+      note($sformatf("stage %0d: no swept key read the flipped word %0d", stage,
+                     inject_hit_address));
+    end
+    errors_clear();
+  endtask
+
+  // Each case grows a VRF of its own, because the engine reads the word
+  // with flips in later commands.
+  task automatic test_ecc_lookup_stages();
+    int unsigned vrf = 140;
+    start_test();
+    ecc_setup();
+    for (int f = 0; f < 2; f++) begin
+      logic family = 1'(f);
+      int unsigned deepest = (family == FAM_V4) ? CFG.stages - 3 : CFG.stages - 4;
+      for (int unsigned stage = CFG.stages - 1; stage >= deepest; stage--) begin
+        for (int unsigned flips = 1; flips <= 2; flips++) begin
+          ecc_stage_case(vrf, family, stage, (stage + flips) % 2, flips);
+          vrf++;
+        end
+      end
+    end
   endtask
 
   // LOOKUP COUNTERS

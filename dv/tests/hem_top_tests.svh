@@ -1043,7 +1043,8 @@
       "ecc_lookup_double",
       "counters",
       "counters_init",
-      "counters_error"
+      "counters_error",
+      "ecc_lookup_stages"
   };
 
   int unsigned test_go = 0;
@@ -1250,6 +1251,15 @@
     forever begin
       wait (test_go == number);
       test_counters_error();
+      test_go = 0;
+    end
+  end
+
+  initial begin
+    automatic int unsigned number = test_number("ecc_lookup_stages");
+    forever begin
+      wait (test_go == number);
+      test_ecc_lookup_stages();
       test_go = 0;
     end
   end
