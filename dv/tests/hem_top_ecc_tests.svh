@@ -33,7 +33,10 @@
     int unsigned    flips;  // 1 or 2 bits, in one granule
   } inject_t;
 
+  localparam int unsigned BOTH_LANES = LANES;  // lane value that flips both replicas alike
+
   inject_t         inject;
+  int unsigned     inject_pair = 0;  // replicas flipped so far by a both-lane flip
   int unsigned     inject_hits = 0;
   int unsigned     inject_hit_address;
   int unsigned     inject_hit_bits[2];
@@ -46,12 +49,14 @@
                                      int unsigned flips);
     inject = '{armed: 1'b1, target: target, lane: lane, stage: stage, family: family,
                any_address: any_address, address: address, flips: flips};
+    inject_pair = 0;
   endfunction
 
   function automatic bit inject_match(inject_target_e target, int unsigned lane,
                                       int unsigned stage, int unsigned family, bit write,
                                       int unsigned address);
-    return inject.armed && rst_n && write && inject.target == target && inject.lane == lane &&
+    return inject.armed && rst_n && write && inject.target == target &&
+        (inject.lane == lane || inject.lane == BOTH_LANES) &&
         (target != TARGET_NODE || (inject.stage == stage && inject.family == family)) &&
         (inject.any_address || inject.address == address);
   endfunction
@@ -86,7 +91,16 @@
     int unsigned second;
     logic [INJECT_W-1:0] flipped = word;
 
-    inject.armed = 1'b0;
+    // The second replica of a both-lane flip takes the same bits
+    if (inject.lane == BOTH_LANES && inject_pair == 1) begin
+      inject_pair = 0;
+      inject.armed = 1'b0;
+      flipped[inject_hit_bits[0]] = !flipped[inject_hit_bits[0]];
+      if (inject.flips == 2) flipped[inject_hit_bits[1]] = !flipped[inject_hit_bits[1]];
+      return flipped;
+    end
+    if (inject.lane == BOTH_LANES) inject_pair = 1;
+    else inject.armed = 1'b0;
     inject_hits++;
     inject_hit_address = address;
     inject_hit_cycle = cyc;
@@ -696,6 +710,97 @@
         end
       end
     end
+  endtask
+
+  // COMMANDS ON WORDS WITH ERRORS
+  localparam logic [31:0] IRQ_ECC = 32'h8;
+
+  task automatic expect_irq_ecc(bit set, string when);
+    logic [31:0] data;
+    reg_read(REG_IRQ_STATUS, data);
+    if (data[3] != set) begin
+      fail($sformatf("%s: IRQ_STATUS 0x%08h, ECC bit expected %0d", when, data, set));
+    end else begin
+      pass();
+    end
+  endtask
+
+  // A leaf with two flipped bits in both replicas: lookups answer error on
+  // both lanes, and a command that reads the leaf before any write
+  // completes with ECC error and changes nothing. A flip in one replica
+  // leaves the other copy good, so a command on that leaf succeeds and
+  // rewrites it. The root table case is the same with the VRF's root entry.
+  task automatic test_ecc_command();
+    hem_cmd_t cmd;
+    bit planted;
+    hem_root_t root;
+    int unsigned hits_before;
+    start_test();
+    ecc_setup();
+    reg_write(REG_IRQ_ENABLE, IRQ_ECC);
+    expect_irq_ecc(1'b0, "after init");
+
+    // Leaf in both replicas
+    insert_route(0, first_route(170, FAM_V4));
+    wait_commands();
+    root = root_of(0, 170, FAM_V4);
+    hits_before = inject_hits;
+    inject_arm(TARGET_NODE, BOTH_LANES, int'(root.stage), int'(FAM_V4), 1'b1, 0, 2);
+    insert_route(0, second_route(170, FAM_V4));
+    wait_commands();
+    inject.armed = 1'b0;
+    if (inject_hits == hits_before) fail("leaf of vrf 170: no write to flip");
+    error_expected[0][model.table_id(170, FAM_V4)] = ERR_ONLY;
+    error_expected[1][model.table_id(170, FAM_V4)] = ERR_ONLY;
+    sweep('{170}, 4);
+    expect_irq_ecc(1'b1, "lookups read an uncorrectable leaf");
+    if (!irq) fail("irq_o low with IRQ_STATUS.ECC enabled and set");
+    reg_write(REG_IRQ_STATUS, IRQ_ECC);
+    expect_irq_ecc(1'b0, "IRQ_STATUS.ECC written with 1");
+
+    cmd = gen.make_cmd(OP_INSERT, FAM_V4, 170, ip4(10, 170, 99, 0), 24, 20'h170AA);
+    expect_status(cmd, ST_ECC_ERROR);
+    submit(0, cmd);
+    cmd = gen.make_cmd(OP_DELETE, FAM_V4, 170, first_route(170, FAM_V4).prefix, 16, '0);
+    expect_status(cmd, ST_ECC_ERROR);
+    submit(0, cmd);
+    insert_route(0, first_route(171, FAM_V4));
+    wait_commands();
+    sweep('{170, 171}, 4);
+    expect_irq_ecc(1'b1, "commands met an uncorrectable leaf");
+    reg_write(REG_IRQ_STATUS, IRQ_ECC);
+    errors_clear();
+
+    // Root entry in both replicas
+    hits_before = inject_hits;
+    inject_arm(TARGET_ROOT, BOTH_LANES, 0, 0, 1'b0, int'(FAM_V4) * VRFS + 172, 2);
+    insert_route(0, first_route(172, FAM_V4));
+    wait_commands();
+    inject.armed = 1'b0;
+    if (inject_hits == hits_before) fail("root of vrf 172: no write to flip");
+    error_expected[0][model.table_id(172, FAM_V4)] = ERR_ONLY;
+    error_expected[1][model.table_id(172, FAM_V4)] = ERR_ONLY;
+    sweep('{172}, 4);
+    cmd = gen.make_cmd(OP_INSERT, FAM_V4, 172, ip4(10, 172, 99, 0), 24, 20'h172AA);
+    expect_status(cmd, ST_ECC_ERROR);
+    submit(0, cmd);
+    wait_commands();
+    sweep('{172}, 4);
+    errors_clear();
+
+    // Leaf in one replica only
+    plant_error(TARGET_NODE, 1, FAM_V4, 171, 2, planted);
+    if (planted) begin
+      error_expected[1][model.table_id(171, FAM_V4)] = ERR_ONLY;
+      sweep('{171}, 4);
+      errors_clear();
+      insert_route(0, r4(171, ip4(10, 171, 99, 0), 24, 20'h171AA));
+      wait_commands();
+      sweep('{171}, 4);
+    end
+
+    if (special_status.num() != 0) fail($sformatf("%0d predicted completions never seen",
+                                                  special_status.num()));
   endtask
 
   // LOOKUP COUNTERS

@@ -1044,7 +1044,8 @@
       "counters",
       "counters_init",
       "counters_error",
-      "ecc_lookup_stages"
+      "ecc_lookup_stages",
+      "ecc_command"
   };
 
   int unsigned test_go = 0;
@@ -1260,6 +1261,15 @@
     forever begin
       wait (test_go == number);
       test_ecc_lookup_stages();
+      test_go = 0;
+    end
+  end
+
+  initial begin
+    automatic int unsigned number = test_number("ecc_command");
+    forever begin
+      wait (test_go == number);
+      test_ecc_command();
       test_go = 0;
     end
   end
