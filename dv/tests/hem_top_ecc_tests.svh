@@ -454,13 +454,12 @@
   end
 
 
-  // ECC REGISTERS
-  task automatic ecc_setup();
-  endtask
+  // The scrubber is stopped so that it cannot repair a planted word while
+  // a test still expects the error.
+  localparam int unsigned REG_SCRUB_CTRL = 'h080;
 
-  task automatic ecc_case_registers(inject_target_e target, int unsigned lane, logic family,
-                                    int unsigned vrf, int unsigned flips,
-                                    longint unsigned error_count);
+  task automatic ecc_setup();
+    reg_write(REG_SCRUB_CTRL, 32'h0);
   endtask
 
   // ECC ON THE LOOKUP PATH
@@ -578,7 +577,6 @@
             end else begin
               pass();
             end
-            ecc_case_registers(target, lane, family, vrf, flips, errors_seen[lane]);
             errors_clear();
           end
           vrf++;
@@ -1130,6 +1128,218 @@
     end
     if (counts_of(40).error == 0) fail("no error counted");
     errors_clear();
+  endtask
+
+  // PARTITION ACCOUNTS
+  localparam int unsigned REG_ACCT_SELECT = 'h040;
+  localparam int unsigned REG_ACCT_RESERVATION = 'h044;
+  localparam int unsigned REG_ACCT_CAP = 'h048;
+  localparam int unsigned REG_ACCT_USED = 'h04C;
+  localparam int unsigned REG_CLASS_FREE = 'h050;
+  localparam int unsigned REG_CLASS_DEFERRED = 'h054;
+  localparam int unsigned REG_ACCT_STATUS = 'h058;
+  localparam logic [31:0] IRQ_RESV_REFUSED = 32'h10;
+  localparam int unsigned LEAF4 = 8 + 7;  // class of the IPv4 leaves
+  localparam int unsigned STAGE6_4 = 8 + 6;  // class of the IPv4 nodes above the leaves
+  localparam int unsigned MAINTENANCE_RESERVE = 2;
+
+  task automatic acct_select(int unsigned partition, int unsigned class_id);
+    reg_write(REG_ACCT_SELECT, {19'd0, 5'(class_id), 4'd0, 4'(partition)});
+  endtask
+
+  task automatic acct_read(int unsigned partition, int unsigned class_id, int unsigned offset,
+                           output int unsigned value);
+    logic [31:0] data;
+    acct_select(partition, class_id);
+    reg_read(offset, data);
+    value = int'(data);
+  endtask
+
+  // Writes a reservation or cap and checks the refusal flag and interrupt
+  task automatic acct_write(int unsigned partition, int unsigned class_id, int unsigned offset,
+                            int unsigned value, bit expect_refused);
+    logic [31:0] data;
+    int unsigned previous;
+    acct_read(partition, class_id, offset, previous);
+    reg_write(REG_IRQ_STATUS, IRQ_RESV_REFUSED);
+    reg_write(offset, value);
+    reg_read(REG_ACCT_STATUS, data);
+    if (data[0] != expect_refused) begin
+      fail($sformatf("partition %0d class %0d: write of %0d to 0x%03h %s, ACCT_STATUS 0x%h",
+                     partition, class_id, value, offset, expect_refused ? "taken" : "refused",
+                     data));
+    end else begin
+      pass();
+    end
+    reg_read(offset, data);
+    if (int'(data) != (expect_refused ? previous : value)) begin
+      fail($sformatf("partition %0d class %0d: 0x%03h reads %0d after writing %0d", partition,
+                     class_id, offset, data, value));
+    end
+    if (offset == REG_ACCT_RESERVATION) begin
+      reg_read(REG_IRQ_STATUS, data);
+      if (data[4] != expect_refused) begin
+        fail($sformatf("IRQ_STATUS.RESV_REFUSED %0d after a reservation write %s", data[4],
+                       expect_refused ? "expected refused" : "expected taken"));
+      end
+    end
+  endtask
+
+  task automatic expect_used(int unsigned partition, int unsigned class_id, int unsigned used,
+                             string when);
+    int unsigned seen;
+    acct_read(partition, class_id, REG_ACCT_USED, seen);
+    if (seen != used) begin
+      fail($sformatf("%s: partition %0d class %0d ACCT_USED %0d, expected %0d", when, partition,
+                     class_id, seen, used));
+    end else begin
+      pass();
+    end
+  endtask
+
+  // Waits for deferred free of a class to drain back to its free list
+  task automatic drain_deferred(int unsigned class_id);
+    int unsigned deferred = 1;
+    longint unsigned start = cyc;
+    while (deferred != 0) begin
+      acct_read(0, class_id, REG_CLASS_DEFERRED, deferred);
+      if (cyc - start > 2000) begin
+        fail($sformatf("class %0d: %0d words still in deferred free", class_id, deferred));
+        return;
+      end
+    end
+  endtask
+
+  function automatic hem_cmd_t new_vrf_insert(int unsigned vrf);
+    return gen.make_cmd(OP_INSERT, FAM_V4, vrf, ip4(10, vrf % 256, 0, 0), 16, 20'(vrf));
+  endfunction
+
+  // Partition 1 at its cap of IPv4 leaves is refused with nothing written
+  // while partition 2 keeps allocating, and gets its words back on deletes.
+  task automatic test_acct_cap();
+    hem_cmd_t cmd;
+    int unsigned cap = 3;
+    start_test();
+    for (int v = 0; v < 8; v++) map_vrf(10 + v, 1, 1'b1);
+    for (int v = 0; v < 12; v++) map_vrf(30 + v, 2, 1'b1);
+    expect_used(1, LEAF4, 0, "after init");
+    acct_write(1, LEAF4, REG_ACCT_CAP, cap, 1'b0);
+
+    // Each new VRF takes one leaf word. Partition 2 runs alongside.
+    for (int v = 0; v < 6; v++) begin
+      cmd = new_vrf_insert(10 + v);
+      if (v >= cap) expect_status(cmd, ST_CAP_EXCEEDED);
+      submit(1, cmd);
+    end
+    for (int v = 0; v < 12; v++) submit(2, new_vrf_insert(30 + v));
+    wait_commands();
+    expect_used(1, LEAF4, cap, "partition 1 at its cap");
+    expect_used(2, LEAF4, 12, "partition 2 alongside");
+    sweep('{10, 11, 12, 13, 14, 15});
+
+    // A route into a leaf with room needs no word
+    ins(1, 10, FAM_V4, ip4(10, 10, 7, 0), 24, 20'h10007);
+    wait_commands();
+    expect_used(1, LEAF4, cap, "insert into a leaf with room");
+
+    // Emptying a VRF gives its leaf back once deferred free drains
+    del(1, 11, FAM_V4, ip4(10, 11, 0, 0), 16);
+    wait_commands();
+    drain_deferred(LEAF4);
+    expect_used(1, LEAF4, cap - 1, "after a VRF was emptied");
+    submit(1, new_vrf_insert(13));
+    cmd = new_vrf_insert(14);
+    expect_status(cmd, ST_CAP_EXCEEDED);
+    submit(1, cmd);
+    wait_commands();
+    sweep('{10, 11, 12, 13, 14});
+    expect_used(1, LEAF4, cap, "at the cap again");
+  endtask
+
+  // A split needs a word in the class above the leaves and one more leaf.
+  // With either cap reached the insert that would split is refused whole,
+  // and it succeeds once the cap is raised.
+  task automatic split_at_cap(int unsigned vrf, int unsigned class_id);
+    hem_ref_table table_now;
+    hem_cmd_t cmd;
+    int unsigned used;
+    int unsigned n = 0;
+    route_t route;
+
+    map_vrf(vrf, 1, 1'b1);
+    table_now = model.get_table(vrf, FAM_V4);
+    forever begin
+      route = r4(vrf, ip4(10, vrf % 256, n, 0), 24, 20'(n + 1));
+      if (table_now.tree_entries(1'b1, table_now.key_of(to_addr(FAM_V4, route.prefix), route.len))
+          > CFG.fanout4 - 1) break;
+      insert_route(1, route);
+      wait_commands();
+      n++;
+    end
+    acct_read(1, class_id, REG_ACCT_USED, used);
+    acct_write(1, class_id, REG_ACCT_CAP, used, 1'b0);
+    cmd = gen.make_cmd(OP_INSERT, FAM_V4, vrf, route.prefix, route.len, route.next_hop);
+    expect_status(cmd, ST_CAP_EXCEEDED);
+    submit(1, cmd);
+    wait_commands();
+    expect_used(1, class_id, used, "split refused at the cap");
+    sweep('{vrf});
+    acct_write(1, class_id, REG_ACCT_CAP, used + 4, 1'b0);
+    insert_route(1, route);
+    wait_commands();
+    sweep('{vrf});
+    if (root_of(0, vrf, FAM_V4).stage == CFG.stages - 1) begin
+      fail($sformatf("vrf %0d: the insert past one leaf did not split", vrf));
+    end
+  endtask
+
+  task automatic test_acct_split();
+    start_test();
+    split_at_cap(90, STAGE6_4);
+    split_at_cap(91, LEAF4);
+  endtask
+
+  // Reservation writes at the edge of the words not in use, and a
+  // reservation allocated in full while another partition floods the pool.
+  task automatic test_acct_reservation();
+    int unsigned free_words;
+    int unsigned pool;
+    int unsigned flood_ok = 0;
+    int unsigned reserved = 16;
+    hem_cmd_t cmd;
+    start_test();
+    for (int v = 0; v < reserved; v++) map_vrf(100 + v, 1, 1'b1);
+    for (int v = 0; v < 40; v++) map_vrf(150 + v, 2, 1'b1);
+    acct_read(0, LEAF4, REG_CLASS_FREE, free_words);
+    if (free_words != depth(CFG, FAM_V4, CFG.stages - 1)) begin
+      fail($sformatf("CLASS_FREE of the IPv4 leaves %0d after init, expected %0d", free_words,
+                     depth(CFG, FAM_V4, CFG.stages - 1)));
+    end
+
+    // The sum of unused reservations and the reserve may reach the free words
+    acct_write(3, LEAF4, REG_ACCT_RESERVATION, free_words, 1'b1);
+    acct_write(1, LEAF4, REG_ACCT_RESERVATION, reserved, 1'b0);
+    acct_write(3, LEAF4, REG_ACCT_RESERVATION,
+               free_words - MAINTENANCE_RESERVE - reserved + 1, 1'b1);
+    pool = 24;
+    acct_write(3, LEAF4, REG_ACCT_RESERVATION,
+               free_words - MAINTENANCE_RESERVE - reserved - pool, 1'b0);
+
+    // Partition 2 floods the pool of 24 unreserved words at ten times the
+    // weight of partition 1, which allocates its whole reservation
+    reg_write(REG_MAX_WEIGHT, 10);
+    reg_write(preg(2, P_WEIGHT), 10);
+    for (int v = 0; v < 40; v++) begin
+      cmd = new_vrf_insert(150 + v);
+      if (v >= pool) expect_status(cmd, ST_NO_SPACE);
+      submit(2, cmd);
+    end
+    for (int v = 0; v < reserved; v++) submit(1, new_vrf_insert(100 + v));
+    wait_commands();
+    expect_used(1, LEAF4, reserved, "reservation allocated under flood");
+    expect_used(2, LEAF4, pool, "flood took the pool");
+    acct_write(1, LEAF4, REG_ACCT_RESERVATION, reserved + 1, 1'b1);
+    sweep('{100, 101, 150, 151, 189});
   endtask
 
   /* verilator lint_on WIDTHTRUNC */

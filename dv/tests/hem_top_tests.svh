@@ -1045,7 +1045,10 @@
       "counters_init",
       "counters_error",
       "ecc_lookup_stages",
-      "ecc_command"
+      "ecc_command",
+      "acct_cap",
+      "acct_split",
+      "acct_reservation"
   };
 
   int unsigned test_go = 0;
@@ -1270,6 +1273,33 @@
     forever begin
       wait (test_go == number);
       test_ecc_command();
+      test_go = 0;
+    end
+  end
+
+  initial begin
+    automatic int unsigned number = test_number("acct_cap");
+    forever begin
+      wait (test_go == number);
+      test_acct_cap();
+      test_go = 0;
+    end
+  end
+
+  initial begin
+    automatic int unsigned number = test_number("acct_split");
+    forever begin
+      wait (test_go == number);
+      test_acct_split();
+      test_go = 0;
+    end
+  end
+
+  initial begin
+    automatic int unsigned number = test_number("acct_reservation");
+    forever begin
+      wait (test_go == number);
+      test_acct_reservation();
       test_go = 0;
     end
   end
