@@ -385,7 +385,7 @@
   always @(posedge clk) begin
     #(HALF_PERIOD - 1);
     if (rst_n && special_status.num() != 0) begin
-      mem_event_t kept[$];
+      automatic mem_event_t kept[$];
       while (u_mem.events.size() != 0) begin
         automatic mem_event_t ev = u_mem.events.pop_front();
         automatic int p = cpl_ring_of(ev.addr);
