@@ -24,7 +24,11 @@ missing.
      - serious
      - One-read one-write counter array with a same-VRF bypass. Host reads
        use the read port in the bubble.
-     - Not yet covered. Counters are not built.
+     - Top-level ``counters``: both lanes at full rate on one VRF, then on
+       VRFs in turn and on one VRF in the same cycle, with every snapshot
+       and clear during traffic checked exactly. ``counters_init`` and
+       ``counters_error`` cover the first cycles after init and the error
+       count.
    * - R2
      - A walk chunk limited only by write frames lets one covering insert
        probe thousands of leaves while every other partition waits.
@@ -54,7 +58,10 @@ missing.
      - serious
      - Status partly applied, the VRF marked faulted, interrupt raised.
        Before the first write the status is ECC error.
-     - Not yet covered. SECDED is not built. The status codes are defined.
+     - Top-level ``ecc_command`` covers ECC error before the first write.
+       Partly applied is not reached, because the engine reads every word
+       of a command before it writes and the range walk over several nodes
+       is not built.
    * - R6
      - At the proof size an insert whose boundary and start entry each split
        a leaf is admitted from separate paths, then needs a root split after

@@ -364,3 +364,209 @@ Seeds and simulators
 Every test runs in both simulators with assertions on. The random test runs
 on fixed seeds, and every flop starts from a random value set by the
 simulator's options.
+
+Errors, counters, scrubbing and accounts
+----------------------------------------
+
+These tests live in ``dv/tests/hem_top_ecc_tests.svh`` and run in the same
+testbench. Two unit testbenches sit beside them.
+
+Fault injection
+~~~~~~~~~~~~~~~
+
+Bit flips are planted from the testbench, never through a switch in the
+design. A flip is armed for one RAM wrapper (a level memory of one stage and
+family, the root table or the default table) in one lane, or in both lanes
+at once. At the falling edge before the engine writes the targeted word,
+the wrapper's ``wdata_i`` is forced to the written word with one or two
+bits flipped, and released after that edge. Only that lane's replica stores
+the flips, and the engine's copy of the node is unchanged.
+
+- The word layout is taken from the package: data bits first, then the
+  check bits of each 128-bit granule. The data width is found from the
+  wrapper's port width, and a word that fits no layout fails the test.
+- Two flips always fall in one granule, anywhere among its data and check
+  bits, so the word is uncorrectable. Bit positions are random per seed.
+- The words a lookup reads are found from the testbench copies of the root
+  table and the level memories, by walking the written nodes from the root
+  with the package's rank function.
+
+The reference model knows no error, cap or reservation. A lookup that
+reads a word with two flips in its lane expects the error answer instead of
+the model's. A command whose status the test predicts (cap exceeded, no
+space, ECC error) is listed by cookie, and its completion is taken off the
+host memory's event queue before the common monitor sees it, with the same
+index, phase and order checks.
+
+Codec unit testbench
+~~~~~~~~~~~~~~~~~~~~
+
+``dv/unit/secded`` drives ``hem_secded_enc`` and ``hem_secded_dec`` at
+data widths 8, 21, 26, 64, 90, 125 and 128, with data of all zeros, all
+ones and four random values per width and seed.
+
+- The check width equals ``r + 1`` for the smallest ``r`` with
+  ``2^r >= data + r + 1``, and the check bits equal those of an extended
+  Hamming code written in the testbench (data at the code positions that
+  are not powers of two, even overall parity on top).
+- No flip gives ``ECC_CLEAN`` with syndrome 0. Every single flip among data
+  and check bits gives ``ECC_CORRECTED``, the original data and a nonzero
+  syndrome of its own. Every pair of flips gives ``ECC_UNCORRECTABLE``.
+- The check bits are linear in the data.
+
+Scrubber unit testbench
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``dv/unit/scrub`` runs ``hem_scrub`` against a model of the sequencer, both
+replicas of every scrubbed word and the taps. The model applies every
+wave's operation at its memory's offset and shows reads on the taps one
+cycle later with the replica's SECDED outcome, and pulses
+``scrub_done_i`` when a scrubber wave leaves the last stage. Slot 0 goes to
+the engine model when it offers a wave, except in one frame of four. The
+default geometry has eight stages and 92 words, so three waves are in
+flight; ``+define+TB_CFG_PROOF`` runs the proof size.
+
+.. list-table:: Scrubber unit checks
+   :header-rows: 1
+
+   * - Phase
+     - Stimulus
+     - Checks
+   * - Clean
+     - two passes with nothing planted
+     - no count, no write-back, ``SCRUB_PASS_FRAMES`` within a frame of
+       the frames seen
+   * - Errors, engine idle
+     - 14 words with every combination of clean, corrected and
+       uncorrectable copies, planted while the scrubber is stopped at the
+       start of a pass
+     - counts per copy, lost words and their pulses, ``SCRUB_LOG`` of the
+       first lost word and its ``MORE`` bit, every word with a good copy
+       repaired, no lost word written, lost words counted again next pass
+   * - Errors, engine busy
+     - the same with engine writes and reads of clean words in 70% of the
+       slots
+     - as above, engine taps ignored
+   * - Write-back race
+     - the engine writes a word in the first slot after the scrubber read it
+     - the write-back is dropped and counted when the engine's write was
+       taken first, and a write-back never carries stale contents
+   * - Engine saturated
+     - the engine offers a wave in every slot 0
+     - errors still repaired on the guaranteed frames, a pass of at least
+       four frames per word
+   * - Clear
+     - ``clear_i`` pulse
+     - counts, passes and log read 0, a clean pass counts nothing
+
+Every pass must read every word at least once, a scrubber wave carries one
+operation and no probe, its valid is high only in slot 0, and no more than
+three waves are in flight.
+
+Top-level tests
+~~~~~~~~~~~~~~~
+
+.. list-table:: Errors on the lookup path and in commands
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Checks
+   * - ``ecc_lookup_single``
+     - one flip in the leaf, the root entry or the default entry of a fresh
+       VRF, in each family and each lane (12 cases)
+     - every swept lookup gives the model's answer on both lanes
+   * - ``ecc_lookup_double``
+     - two flips in the same 12 places
+     - lookups of the VRF and family answer error on the flipped lane only,
+       and the other lane answers the model's
+   * - ``ecc_lookup_stages``
+     - VRFs grown by random inserts until their root sits at stage 5
+       (IPv4) or 4 (IPv6), then one or two flips in a word that a split
+       writes at each stage from the root down to the leaves
+     - error exactly on the lookups whose search reads that word, on that
+       lane; single flips corrected
+   * - ``ecc_command``
+     - a leaf and a root entry with two flips in both replicas, commands on
+       them; a leaf with two flips in one replica and an insert into it
+     - lookups answer error on both lanes, ``IRQ_STATUS.ECC`` and
+       ``irq_o``; the commands complete with ECC error (7) and change
+       nothing; the one-replica insert succeeds from the good copy and the
+       leaf reads clean afterwards
+
+A command that meets an uncorrectable word after its first write (status
+8, design review R5) is not reached. The engine reads every word of a
+command in its probe wave before it writes, and the multi-node range walk
+that could meet an error later is not built. The error log, the error
+counts and the faulted-VRF registers are not checked, because the
+specification does not document them yet.
+
+.. list-table:: Lookup counters
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Checks
+   * - ``counters``
+     - both lanes at full rate with lookups that hit, fall to a default and
+       miss, first all on one VRF, then VRFs in turn with the lanes out of
+       step, then both lanes on the same VRF in a cycle, then random;
+       snapshots and clears every 1 to 120 cycles during traffic; snapshots
+       of VRFs 256 and 4095 (design review R1)
+     - every snapshot equals the count of responses that left either lane
+       before its snapshot cycle, found from the write response (4 cycles
+       before ``s_axil_bvalid``) and checked to fall 2 to 11 cycles after
+       the later write channel was accepted, with no response in that
+       cycle; a clear restarts the model's count at the same cycle; exact
+       counts of every VRF after traffic stops
+   * - ``counters_init``
+     - reset in the middle of counted traffic, a snapshot write in the
+       first cycle after reset, snapshots during init, one snapshot write
+       accepted in the first ready cycle after init, requests queued
+       through init
+     - zero counts through init, the first accept in the first ready
+       cycle, exact counts after it
+   * - ``counters_error``
+     - a root entry with two flips in lane 0, traffic on it and a clean VRF
+       in the counter patterns
+     - error counts exact, with hits and misses of the other VRF
+
+.. list-table:: Partition accounts
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Checks
+   * - ``acct_cap``
+     - a cap of three IPv4 leaf words on partition 1, six new VRFs on it
+       while partition 2 fills twelve
+     - the fourth to sixth inserts complete with cap exceeded and write
+       nothing, ``ACCT_USED`` of both partitions, an insert into a leaf with
+       room is free, a VRF emptied returns its word after deferred free
+       drains
+   * - ``acct_split``
+     - a VRF filled to one insert below a leaf split, the cap of the stage-6
+       class (then of the leaves) set to the words in use
+     - the splitting insert completes with cap exceeded and changes
+       nothing, and succeeds after the cap is raised
+   * - ``acct_reservation``
+     - reservation writes at the edge of the free words; a pool of 24
+       unreserved leaf words flooded by partition 2 at ten times the weight
+       of partition 1, which allocates its 16 reserved words
+     - refusals set ``ACCT_STATUS`` bit 0 and ``IRQ_STATUS.RESV_REFUSED``
+       and keep the old value; partition 2 gets exactly the pool and then
+       no space; partition 1 gets its whole reservation
+
+The account registers follow the offsets of the register plan (0x040 to
+0x058), because the specification has no table for them yet.
+
+Not covered yet
+~~~~~~~~~~~~~~~
+
+- Errors in the level memories of stages 0 to 3 (IPv6) and 2 to 4 (IPv4)
+  at the top level, which need trees of more than about 500 routes per VRF.
+  The lane and level stage unit testbenches plant flips in every stage.
+- Top-level scrubbing: a single flip repaired, a one-replica double flip
+  repaired from the other copy, a two-replica double flip logged, and a
+  write-back dropped after an engine write. The scrubber is not yet served
+  by the sequencer.
