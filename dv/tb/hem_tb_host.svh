@@ -40,6 +40,8 @@
   int delete_latency[$];
   int delete_engine[$];
   int unsigned status_count[16];
+  int last_status[PARTS];  // of the latest completion stored
+  hem_cmd_t left_out[$];  // status 9, not in the latency figures
   int unsigned stored_count[PARTS];  // completions stored since the ring was set up
   longint unsigned completions_seen = 0;
   logic [63:0] last_read_error_addr;
@@ -511,9 +513,15 @@
     void'(submitted[p].pop_front());
     record.status = int'(cpl.status);
     record.done_cycle = ev.cycle;
+    last_status[p] = record.status;
+    if (record.status == ST_UNSUPPORTED && record.read_ok) left_out.push_back(record.cmd);
     problem = model.complete(p, record.cmd, record.status);
-    if (problem != "") fail($sformatf("partition %0d: %s: %s", p, cmd_str(record.cmd), problem));
-    else pass();
+    if (problem != "") begin
+      table_dump(int'(record.cmd.vrf), record.cmd.family);
+      fail($sformatf("partition %0d: %s: %s", p, cmd_str(record.cmd), problem));
+    end else begin
+      pass();
+    end
     status_count[record.status&15]++;
     cpl_latency[p].push_back(int'(record.done_cycle - record.doorbell_cycle));
     if (record.read_ok) engine_latency[p].push_back(int'(record.done_cycle - record.data_cycle));
@@ -531,6 +539,18 @@
     completions_seen++;
     hw_cpl_index[p] = (hw_cpl_index[p] + 1) % cpl_size[p];
     if (hw_cpl_index[p] == 0) hw_phase[p] = !hw_phase[p];
+  endfunction
+
+  // Routes of a small table, printed with a failed completion.
+  function automatic void table_dump(int unsigned vrf, logic family);
+    hem_ref_table t;
+    if (!model.tables.exists(model.table_id(vrf, family))) return;
+    t = model.tables[model.table_id(vrf, family)];
+    if (t.size() > 24) return;
+    foreach (t.routes[key]) begin
+      note($sformatf("  table vrf %0d family %0d: %032h/%0d nh 0x%05h", vrf, family, key[127:0],
+                     key[LEN_W+127:128], t.routes[key]));
+    end
   endfunction
 
   // FALLING EDGE CHECKS

@@ -215,7 +215,7 @@
   // stages listed are those of the reduced configuration.
   `define HEM_MIRROR(s, f) dut.g_lane[0].u_lane.g_stage[s].g_used.u_stage.g_family[f].g_mem.u_mem.mirror
 
-  function automatic hem_node_t mirror_node(int unsigned stage, logic family, int unsigned ptr);
+  function automatic hem_node_t written_node(int unsigned stage, logic family, int unsigned ptr);
     case ({family, 3'(stage)})
       {FAM_V4, 3'd2}: return `HEM_MIRROR(2, 0)[ptr];
       {FAM_V4, 3'd3}: return `HEM_MIRROR(3, 0)[ptr];
@@ -272,7 +272,7 @@
     int unsigned at = int'(root.ptr);
     if (!root.valid || req.vrf >= VRFS) return 1'b0;
     for (int unsigned s = root.stage; s < CFG.stages; s++) begin
-      hem_node_t node = mirror_node(s, req.family, at);
+      hem_node_t node = written_node(s, req.family, at);
       if (s == stage) return at == ptr;
       if (s + 1 < CFG.stages) at = int'(node.children[node_rank(node, key, '1)]);
     end
@@ -1131,20 +1131,20 @@
   endtask
 
   // PARTITION ACCOUNTS
-  localparam int unsigned REG_ACCT_SELECT = 'h040;
-  localparam int unsigned REG_ACCT_RESERVATION = 'h044;
-  localparam int unsigned REG_ACCT_CAP = 'h048;
-  localparam int unsigned REG_ACCT_USED = 'h04C;
-  localparam int unsigned REG_CLASS_FREE = 'h050;
-  localparam int unsigned REG_CLASS_DEFERRED = 'h054;
-  localparam int unsigned REG_ACCT_STATUS = 'h058;
+  localparam int unsigned REG_ACCOUNT_SELECT = 'h040;
+  localparam int unsigned REG_ACCOUNT_RESERVATION = 'h044;
+  localparam int unsigned REG_ACCOUNT_CAP = 'h048;
+  localparam int unsigned REG_ACCOUNT_USED = 'h04C;
+  localparam int unsigned REG_FREE_WORDS = 'h050;
+  localparam int unsigned REG_DEFERRED_WORDS = 'h054;
+  localparam int unsigned REG_ACCOUNT_STATUS = 'h058;
   localparam logic [31:0] IRQ_RESV_REFUSED = 32'h10;
   localparam int unsigned LEAF4 = 8 + 7;  // class of the IPv4 leaves
   localparam int unsigned STAGE6_4 = 8 + 6;  // class of the IPv4 nodes above the leaves
   localparam int unsigned MAINTENANCE_RESERVE = 2;
 
   task automatic acct_select(int unsigned partition, int unsigned class_id);
-    reg_write(REG_ACCT_SELECT, {19'd0, 5'(class_id), 4'd0, 4'(partition)});
+    reg_write(REG_ACCOUNT_SELECT, {19'd0, 5'(class_id), 4'd0, 4'(partition)});
   endtask
 
   task automatic acct_read(int unsigned partition, int unsigned class_id, int unsigned offset,
@@ -1163,7 +1163,7 @@
     acct_read(partition, class_id, offset, previous);
     reg_write(REG_IRQ_STATUS, IRQ_RESV_REFUSED);
     reg_write(offset, value);
-    reg_read(REG_ACCT_STATUS, data);
+    reg_read(REG_ACCOUNT_STATUS, data);
     if (data[0] != expect_refused) begin
       fail($sformatf("partition %0d class %0d: write of %0d to 0x%03h %s, ACCT_STATUS 0x%h",
                      partition, class_id, value, offset, expect_refused ? "taken" : "refused",
@@ -1176,7 +1176,7 @@
       fail($sformatf("partition %0d class %0d: 0x%03h reads %0d after writing %0d", partition,
                      class_id, offset, data, value));
     end
-    if (offset == REG_ACCT_RESERVATION) begin
+    if (offset == REG_ACCOUNT_RESERVATION) begin
       reg_read(REG_IRQ_STATUS, data);
       if (data[4] != expect_refused) begin
         fail($sformatf("IRQ_STATUS.RESV_REFUSED %0d after a reservation write %s", data[4],
@@ -1188,7 +1188,7 @@
   task automatic expect_used(int unsigned partition, int unsigned class_id, int unsigned used,
                              string when);
     int unsigned seen;
-    acct_read(partition, class_id, REG_ACCT_USED, seen);
+    acct_read(partition, class_id, REG_ACCOUNT_USED, seen);
     if (seen != used) begin
       fail($sformatf("%s: partition %0d class %0d ACCT_USED %0d, expected %0d", when, partition,
                      class_id, seen, used));
@@ -1202,7 +1202,7 @@
     int unsigned deferred = 1;
     longint unsigned start = cyc;
     while (deferred != 0) begin
-      acct_read(0, class_id, REG_CLASS_DEFERRED, deferred);
+      acct_read(0, class_id, REG_DEFERRED_WORDS, deferred);
       if (cyc - start > 2000) begin
         fail($sformatf("class %0d: %0d words still in deferred free", class_id, deferred));
         return;
@@ -1223,7 +1223,7 @@
     for (int v = 0; v < 8; v++) map_vrf(10 + v, 1, 1'b1);
     for (int v = 0; v < 12; v++) map_vrf(30 + v, 2, 1'b1);
     expect_used(1, LEAF4, 0, "after init");
-    acct_write(1, LEAF4, REG_ACCT_CAP, cap, 1'b0);
+    acct_write(1, LEAF4, REG_ACCOUNT_CAP, cap, 1'b0);
 
     // Each new VRF takes one leaf word. Partition 2 runs alongside.
     for (int v = 0; v < 6; v++) begin
@@ -1276,15 +1276,15 @@
       wait_commands();
       n++;
     end
-    acct_read(1, class_id, REG_ACCT_USED, used);
-    acct_write(1, class_id, REG_ACCT_CAP, used, 1'b0);
+    acct_read(1, class_id, REG_ACCOUNT_USED, used);
+    acct_write(1, class_id, REG_ACCOUNT_CAP, used, 1'b0);
     cmd = gen.make_cmd(OP_INSERT, FAM_V4, vrf, route.prefix, route.len, route.next_hop);
     expect_status(cmd, ST_CAP_EXCEEDED);
     submit(1, cmd);
     wait_commands();
     expect_used(1, class_id, used, "split refused at the cap");
     sweep('{vrf});
-    acct_write(1, class_id, REG_ACCT_CAP, used + 4, 1'b0);
+    acct_write(1, class_id, REG_ACCOUNT_CAP, used + 4, 1'b0);
     insert_route(1, route);
     wait_commands();
     sweep('{vrf});
@@ -1310,19 +1310,19 @@
     start_test();
     for (int v = 0; v < reserved; v++) map_vrf(100 + v, 1, 1'b1);
     for (int v = 0; v < 40; v++) map_vrf(150 + v, 2, 1'b1);
-    acct_read(0, LEAF4, REG_CLASS_FREE, free_words);
+    acct_read(0, LEAF4, REG_FREE_WORDS, free_words);
     if (free_words != depth(CFG, FAM_V4, CFG.stages - 1)) begin
       fail($sformatf("CLASS_FREE of the IPv4 leaves %0d after init, expected %0d", free_words,
                      depth(CFG, FAM_V4, CFG.stages - 1)));
     end
 
     // The sum of unused reservations and the reserve may reach the free words
-    acct_write(3, LEAF4, REG_ACCT_RESERVATION, free_words, 1'b1);
-    acct_write(1, LEAF4, REG_ACCT_RESERVATION, reserved, 1'b0);
-    acct_write(3, LEAF4, REG_ACCT_RESERVATION,
+    acct_write(3, LEAF4, REG_ACCOUNT_RESERVATION, free_words, 1'b1);
+    acct_write(1, LEAF4, REG_ACCOUNT_RESERVATION, reserved, 1'b0);
+    acct_write(3, LEAF4, REG_ACCOUNT_RESERVATION,
                free_words - MAINTENANCE_RESERVE - reserved + 1, 1'b1);
     pool = 24;
-    acct_write(3, LEAF4, REG_ACCT_RESERVATION,
+    acct_write(3, LEAF4, REG_ACCOUNT_RESERVATION,
                free_words - MAINTENANCE_RESERVE - reserved - pool, 1'b0);
 
     // Partition 2 floods the pool of 24 unreserved words at ten times the
@@ -1338,7 +1338,7 @@
     wait_commands();
     expect_used(1, LEAF4, reserved, "reservation allocated under flood");
     expect_used(2, LEAF4, pool, "flood took the pool");
-    acct_write(1, LEAF4, REG_ACCT_RESERVATION, reserved + 1, 1'b1);
+    acct_write(1, LEAF4, REG_ACCOUNT_RESERVATION, reserved + 1, 1'b1);
     sweep('{100, 101, 150, 151, 189});
   endtask
 
