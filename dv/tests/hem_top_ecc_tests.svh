@@ -1130,6 +1130,143 @@
     errors_clear();
   endtask
 
+  // SCRUBBING
+  localparam int unsigned REG_SCRUB_CORRECTED = 'h084;
+  localparam int unsigned REG_SCRUB_UNCORRECTABLE = 'h088;
+  localparam int unsigned REG_SCRUB_LOST = 'h08C;
+  localparam int unsigned REG_SCRUB_DROPPED = 'h090;
+  localparam int unsigned REG_SCRUB_PASSES = 'h094;
+  localparam int unsigned REG_SCRUB_LOG = 'h09C;
+  localparam logic [31:0] IRQ_SCRUB = 32'h20;
+  localparam logic [31:0] SCRUB_ENABLE = 32'h1;
+  localparam longint unsigned SCRUB_WAIT = 400000;
+
+  typedef struct packed {
+    logic [31:0] corrected;
+    logic [31:0] uncorrectable;
+    logic [31:0] lost;
+    logic [31:0] dropped;
+  } scrub_counts_t;
+
+  task automatic scrub_counts(output scrub_counts_t counts);
+    logic [31:0] data;
+    reg_read(REG_SCRUB_CORRECTED, data);
+    counts.corrected = data;
+    reg_read(REG_SCRUB_UNCORRECTABLE, data);
+    counts.uncorrectable = data;
+    reg_read(REG_SCRUB_LOST, data);
+    counts.lost = data;
+    reg_read(REG_SCRUB_DROPPED, data);
+    counts.dropped = data;
+  endtask
+
+  // Polls the counts until they change or the scrubber has had time for
+  // a pass over every word before the planted one.
+  task automatic scrub_wait(scrub_counts_t start_counts, output scrub_counts_t after);
+    longint unsigned start = cyc;
+    forever begin
+      repeat (500) @(posedge clk);
+      kick();
+      scrub_counts(after);
+      if (after != start_counts) return;
+      if (cyc - start > SCRUB_WAIT) begin
+        fail($sformatf("scrubber found nothing in %0d cycles", SCRUB_WAIT));
+        return;
+      end
+    end
+  endtask
+
+  // A two-level IPv4 tree whose root sits at stage 6, early in the walk,
+  // with flips planted in the root when a leaf split rewrites it.
+  task automatic scrub_plant(int unsigned vrf, int unsigned lane, int unsigned flips,
+                             output int unsigned ptr);
+    bit done;
+    hem_root_t root = root_of(0, vrf, FAM_V4);
+    int unsigned grown = 0;
+    ptr = 0;
+    while (!root.valid || root.stage == CFG.stages - 1) begin
+      insert_route(0, grow_route(vrf, FAM_V4));
+      wait_commands();
+      root = root_of(0, vrf, FAM_V4);
+      if (++grown > 100) begin
+        fail($sformatf("vrf %0d never split", vrf));
+        return;
+      end
+    end
+    inject_hits = 0;
+    inject_arm(TARGET_NODE, lane, int'(root.stage), int'(FAM_V4), 1'b0, int'(root.ptr), flips);
+    grow_until(vrf, FAM_V4, 100, done);
+    inject.armed = 1'b0;
+    if (!done) fail($sformatf("vrf %0d: root never rewritten", vrf));
+    ptr = int'(root.ptr);
+  endtask
+
+  // One flip in one copy, two flips in one copy, two flips in both copies
+  task automatic scrub_case(int unsigned vrf, int unsigned lane, int unsigned flips,
+                            scrub_counts_t expected_step);
+    scrub_counts_t previous;
+    scrub_counts_t after;
+    int unsigned ptr;
+    logic [31:0] data;
+    logic [31:0] log_want;
+
+    reg_write(REG_SCRUB_CTRL, 32'h0);
+    scrub_plant(vrf, lane, flips, ptr);
+    scrub_counts(previous);
+    if (flips == 2) begin
+      if (lane == BOTH_LANES) begin
+        error_node[0] = '{valid: 1'b1, vrf: vrf, family: FAM_V4, stage: CFG.stages - 2, ptr: ptr};
+        error_node[1] = error_node[0];
+      end else begin
+        error_expected[lane][model.table_id(vrf, FAM_V4)] = ERR_OR_MODEL;
+      end
+    end
+    gen.traffic_vrfs = '{vrf};
+    traffic_on = 1'b1;
+    reg_write(REG_SCRUB_CTRL, SCRUB_ENABLE);
+    scrub_wait(previous, after);
+    traffic_on = 1'b0;
+    wait_lookups();
+    repeat (LATENCY + 2) @(posedge clk);
+    if (after != previous + expected_step) begin
+      fail($sformatf(
+           "scrub of %0d flips in lane %0d: corrected %0d uncorrectable %0d lost %0d dropped %0d, up from %0d %0d %0d %0d",
+           flips,
+           lane,
+           after.corrected,
+           after.uncorrectable,
+           after.lost,
+           after.dropped,
+           previous.corrected,
+           previous.uncorrectable,
+           previous.lost,
+           previous.dropped
+           ));
+    end else begin
+      pass();
+    end
+
+    // A repaired word reads clean on both lanes, a lost one stays in error
+    if (lane != BOTH_LANES) errors_clear();
+    sweep('{vrf}, 8);
+    if (lane == BOTH_LANES) begin
+      log_want = {1'b1, 1'b0, 4'd0, 2'd0, 1'(FAM_V4), 3'(CFG.stages - 2), 3'd0, 17'(ptr)};
+      reg_read(REG_SCRUB_LOG, data);
+      if (data != log_want) fail($sformatf("SCRUB_LOG 0x%08h, expected 0x%08h", data, log_want));
+      reg_read(REG_IRQ_STATUS, data);
+      if (!data[5]) fail($sformatf("IRQ_STATUS 0x%08h without SCRUB", data));
+      errors_clear();
+    end
+  endtask
+
+  task automatic test_scrub();
+    start_test();
+    reg_write(REG_SCRUB_PERIOD, 1);
+    scrub_case(180, 0, 1, '{corrected: 1, uncorrectable: 0, lost: 0, dropped: 0});
+    scrub_case(181, 1, 2, '{corrected: 0, uncorrectable: 1, lost: 0, dropped: 0});
+    scrub_case(182, BOTH_LANES, 2, '{corrected: 0, uncorrectable: 2, lost: 1, dropped: 0});
+  endtask
+
   // PARTITION ACCOUNTS
   localparam int unsigned REG_ACCOUNT_SELECT = 'h040;
   localparam int unsigned REG_ACCOUNT_RESERVATION = 'h044;

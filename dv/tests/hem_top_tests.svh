@@ -1048,7 +1048,8 @@
       "ecc_command",
       "acct_cap",
       "acct_split",
-      "acct_reservation"
+      "acct_reservation",
+      "scrub"
   };
 
   int unsigned test_go = 0;
@@ -1302,6 +1303,15 @@
     forever begin
       wait (test_go == number);
       test_acct_reservation();
+      test_go = 0;
+    end
+  end
+
+  initial begin
+    automatic int unsigned number = test_number("scrub");
+    forever begin
+      wait (test_go == number);
+      test_scrub();
       test_go = 0;
     end
   end
