@@ -40,9 +40,6 @@
   int unsigned     inject_hits = 0;
   int unsigned     inject_hit_address;
   int unsigned     inject_hit_bits[2];
-  int unsigned     inject_word_w;  // data bits of the word hit
-  int unsigned     inject_granule;
-  longint unsigned inject_hit_cycle;
 
   function automatic void inject_arm(inject_target_e target, int unsigned lane, int unsigned stage,
                                      int unsigned family, bit any_address, int unsigned address,
@@ -103,7 +100,6 @@
     else inject.armed = 1'b0;
     inject_hits++;
     inject_hit_address = address;
-    inject_hit_cycle = cyc;
     if (data_w == 0) begin
       fail($sformatf("fault injection: a %0d-bit word does not fit the SECDED layout", total_w));
       return word;
@@ -112,8 +108,6 @@
     code_w = secded_granule_w(data_w, granule) + secded_check_w(secded_granule_w(data_w, granule));
     first = $urandom_range(code_w - 1);
     second = (first + 1 + $urandom_range(code_w - 2)) % code_w;
-    inject_word_w = data_w;
-    inject_granule = granule;
     inject_hit_bits[0] = granule_bit(data_w, granule, first);
     inject_hit_bits[1] = granule_bit(data_w, granule, second);
     flipped[inject_hit_bits[0]] = !flipped[inject_hit_bits[0]];
@@ -315,7 +309,6 @@
   // write is taken off the host memory's event queue before the common
   // monitor sees it, with the same ring checks.
   int special_status[longint unsigned];
-  int unsigned special_seen = 0;
 
   function automatic void expect_status(hem_cmd_t cmd, int status);
     special_status[cmd.cookie] = status;
@@ -328,7 +321,6 @@
     hem_ref_cmd record;
 
     special_status.delete(cpl.cookie);
-    special_seen++;
     if (index != hw_cpl_index[p]) begin
       fail($sformatf(
            "partition %0d: completion written at index %0d, expected %0d", p, index, hw_cpl_index[p]
