@@ -455,6 +455,18 @@
   endtask
 
   // ECC ON THE LOOKUP PATH
+  localparam logic [31:0] IRQ_ECC = 32'h8;
+
+  task automatic expect_irq_ecc(bit set, string when);
+    logic [31:0] data;
+    reg_read(REG_IRQ_STATUS, data);
+    if (data[3] != set) begin
+      fail($sformatf("%s: IRQ_STATUS 0x%08h, ECC bit expected %0d", when, data, set));
+    end else begin
+      pass();
+    end
+  endtask
+
   function automatic string target_name(inject_target_e target);
     case (target)
       TARGET_NODE: return "leaf";
@@ -568,6 +580,10 @@
                    ));
             end else begin
               pass();
+            end
+            if (flips == 2) begin
+              expect_irq_ecc(1'b1, $sformatf("two flips in the %s", target_name(target)));
+              reg_write(REG_IRQ_STATUS, IRQ_ECC);
             end
             errors_clear();
           end
@@ -703,18 +719,6 @@
   endtask
 
   // COMMANDS ON WORDS WITH ERRORS
-  localparam logic [31:0] IRQ_ECC = 32'h8;
-
-  task automatic expect_irq_ecc(bit set, string when);
-    logic [31:0] data;
-    reg_read(REG_IRQ_STATUS, data);
-    if (data[3] != set) begin
-      fail($sformatf("%s: IRQ_STATUS 0x%08h, ECC bit expected %0d", when, data, set));
-    end else begin
-      pass();
-    end
-  endtask
-
   // A leaf with two flipped bits in both replicas: lookups answer error on
   // both lanes, and a command that reads the leaf before any write
   // completes with ECC error and changes nothing. A flip in one replica
