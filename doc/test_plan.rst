@@ -641,13 +641,29 @@ specification does not document them yet.
 The account registers follow the offsets of the register plan (0x040 to
 0x058), because the specification has no table for them yet.
 
+.. list-table:: Scrubbing
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Checks
+   * - ``scrub``
+     - the root of a two-level IPv4 tree (stage 6, early in the walk) with
+       one flip in one copy, two flips in one copy and two flips in both
+       copies, one VRF each, ``SCRUB_PERIOD`` 1, lookups on the VRF while
+       the scrubber runs
+     - the counts step by exactly one corrected copy, one uncorrectable
+       copy, and two uncorrectable copies with one lost word; lookups on the
+       flipped lane may answer error only until the repair and read clean
+       after it; ``SCRUB_LOG`` names the lost word and
+       ``IRQ_STATUS.SCRUB`` is set
+
 Not covered yet
 ~~~~~~~~~~~~~~~
 
 - Errors in the level memories of stages 0 to 3 (IPv6) and 2 to 4 (IPv4)
   at the top level, which need trees of more than about 500 routes per VRF.
   The lane and level stage unit testbenches plant flips in every stage.
-- Top-level scrubbing: a single flip repaired, a one-replica double flip
-  repaired from the other copy, a two-replica double flip logged, and a
-  write-back dropped after an engine write. The scrubber is not yet served
-  by the sequencer.
+- A write-back dropped after an engine write, at the top level. The unit
+  testbench covers it, because the top level cannot see when the scrubber
+  reads a given word.
