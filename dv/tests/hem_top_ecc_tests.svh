@@ -40,6 +40,7 @@
   int unsigned     inject_hits = 0;
   int unsigned     inject_hit_address;
   int unsigned     inject_hit_bits[2];
+  int unsigned     inject_granule;
 
   function automatic void inject_arm(inject_target_e target, int unsigned lane, int unsigned stage,
                                      int unsigned family, bit any_address, int unsigned address,
@@ -108,6 +109,7 @@
     code_w = secded_granule_w(data_w, granule) + secded_check_w(secded_granule_w(data_w, granule));
     first = $urandom_range(code_w - 1);
     second = (first + 1 + $urandom_range(code_w - 2)) % code_w;
+    inject_granule = granule;
     inject_hit_bits[0] = granule_bit(data_w, granule, first);
     inject_hit_bits[1] = granule_bit(data_w, granule, second);
     flipped[inject_hit_bits[0]] = !flipped[inject_hit_bits[0]];
@@ -411,8 +413,9 @@
   } counted_event_t;
 
   vrf_counts_t    counted      [int];
+  int unsigned    lookups_by_table[LANES][int];  // responses per lane and table id
   counted_event_t recent_events[$];
-  int unsigned response_vrf [LANES][$];
+  int unsigned response_vrf [LANES][$];  // table id of each lookup in flight
 
   function automatic vrf_counts_t counts_of(int unsigned vrf);
     if (!counted.exists(int'(vrf))) return '{hit: 0, miss: 0, error: 0};
@@ -422,13 +425,20 @@
   always @(negedge clk) begin
     if (!rst_n) begin
       counted.delete();
-      for (int l = 0; l < LANES; l++) response_vrf[l].delete();
+      for (int l = 0; l < LANES; l++) begin
+        response_vrf[l].delete();
+        lookups_by_table[l].delete();
+      end
     end else begin
       for (int l = 0; l < LANES; l++) begin
-        if (sample_accept[l]) response_vrf[l].push_back(int'(sample_req[l].vrf));
+        if (sample_accept[l]) begin
+          response_vrf[l].push_back(model.table_id(int'(sample_req[l].vrf), sample_req[l].family));
+        end
         if (sample_rsp[l] && !sample_reset && response_vrf[l].size() != 0) begin
-          automatic int unsigned vrf = response_vrf[l].pop_front();
+          automatic int id = int'(response_vrf[l].pop_front());
+          automatic int unsigned vrf = id / 2;
           automatic vrf_counts_t counts = counts_of(vrf);
+          lookups_by_table[l][id] = lookups_by_table[l].exists(id) ? lookups_by_table[l][id] + 1 : 1;
           if (vrf < VRFS) begin
             case (sample_rsp_data[l].status)
               RSP_HIT, RSP_DEFAULT: counts.hit++;
@@ -462,6 +472,77 @@
     reg_read(REG_IRQ_STATUS, data);
     if (data[3] != set) begin
       fail($sformatf("%s: IRQ_STATUS 0x%08h, ECC bit expected %0d", when, data, set));
+    end else begin
+      pass();
+    end
+  endtask
+
+  localparam int unsigned REG_ECC_LOG_STATUS = 'h060;
+  localparam int unsigned REG_ECC_LOG_WORD = 'h064;
+  localparam int unsigned REG_ECC_LOG_SYNDROME = 'h068;
+  localparam int unsigned REG_ECC_CORRECTED = 'h06C;
+  localparam int unsigned REG_ECC_UNCORRECTABLE = 'h070;
+  localparam int unsigned REG_FAULT_VRF = 'h074;
+  localparam int unsigned REG_FAULT_STATUS = 'h078;
+  localparam int unsigned REG_FAULT_LAST = 'h07C;
+  localparam logic [31:0] IRQ_FAULT = 32'h40;
+  localparam int unsigned SOURCE_ROOT = 17;
+  localparam int unsigned SOURCE_DEFAULT = 18;
+
+  task automatic ecc_clear();
+    reg_write(REG_ECC_LOG_STATUS, 32'h1);
+    reg_write(REG_ECC_CORRECTED, 32'h0);
+    reg_write(REG_ECC_UNCORRECTABLE, 32'h0);
+    reg_write(REG_IRQ_STATUS, IRQ_ECC);
+  endtask
+
+  // Counts of one case: every lookup on the flipped lane reads the word
+  // once, and nothing else read by lookups has an error.
+  task automatic ecc_registers(inject_target_e target, int unsigned lane, logic family,
+                               int unsigned vrf, int unsigned flips, int unsigned reads,
+                               int unsigned stage);
+    logic [31:0] corrected;
+    logic [31:0] uncorrectable;
+    logic [31:0] status;
+    logic [31:0] word;
+    logic [31:0] syndrome;
+    int unsigned source = (target == TARGET_ROOT) ? SOURCE_ROOT :
+        (target == TARGET_DEFAULT) ? SOURCE_DEFAULT : class_of(family, stage);
+    int unsigned address = (target == TARGET_NODE) ? inject_hit_address :
+        int'(family) * VRFS + vrf;
+    string what = $sformatf("%0d flips in the %s of vrf %0d family %0d lane %0d", flips,
+                            target_name(target), vrf, family, lane);
+
+    reg_read(REG_ECC_CORRECTED, corrected);
+    reg_read(REG_ECC_UNCORRECTABLE, uncorrectable);
+    if (corrected != ((flips == 1) ? reads : 0) || uncorrectable != ((flips == 2) ? reads : 0))
+    begin
+      fail($sformatf("%s: ECC_CORRECTED %0d ECC_UNCORRECTABLE %0d, %0d lookups read the word",
+                     what, corrected, uncorrectable, reads));
+    end else begin
+      pass();
+    end
+
+    reg_read(REG_ECC_LOG_STATUS, status);
+    reg_read(REG_ECC_LOG_WORD, word);
+    reg_read(REG_ECC_LOG_SYNDROME, syndrome);
+    if (flips == 1) begin
+      if (status[0]) fail($sformatf("%s: ECC_LOG_STATUS 0x%08h after a single flip", what, status));
+      else pass();
+    end else if (!status[0] || status[1] != (reads > 1) || status[4] != 1'(lane) ||
+                 status[12:8] != 5'(source) || word[16:0] != 17'(address) ||
+                 syndrome[8] != 1'b0 || syndrome[7:0] == '0 ||
+                 syndrome[20:16] != 5'(inject_granule)) begin
+      fail($sformatf(
+           "%s: log status 0x%08h word 0x%08h syndrome 0x%08h, expected source %0d word %0d granule %0d",
+           what,
+           status,
+           word,
+           syndrome,
+           source,
+           address,
+           inject_granule
+           ));
     end else begin
       pass();
     end
@@ -559,6 +640,7 @@
           bit planted;
 
           plant_error(target, lane, family, vrf, flips, planted);
+          ecc_clear();
           if (planted) begin
             if (flips == 2) error_expected[lane][model.table_id(vrf, family)] = ERR_ONLY;
             errors_seen = error_responses;
@@ -581,10 +663,10 @@
             end else begin
               pass();
             end
-            if (flips == 2) begin
-              expect_irq_ecc(1'b1, $sformatf("two flips in the %s", target_name(target)));
-              reg_write(REG_IRQ_STATUS, IRQ_ECC);
-            end
+            expect_irq_ecc(flips == 2, $sformatf("%0d flips in the %s", flips, target_name(target)));
+            ecc_registers(target, lane, family, vrf, flips,
+                          lookups_by_table[lane][model.table_id(vrf, family)],
+                          int'(root_of(lane, vrf, family).stage));
             errors_clear();
           end
           vrf++;
@@ -719,13 +801,48 @@
   endtask
 
   // COMMANDS ON WORDS WITH ERRORS
+  // FAULT_LAST is 0 until a VRF has been marked, given here as a last of -1
+  task automatic expect_fault(int unsigned vrf, bit faulted, int unsigned count, int last,
+                              string when);
+    logic [31:0] data;
+    reg_write(REG_FAULT_VRF, vrf);
+    reg_read(REG_FAULT_STATUS, data);
+    if (data[0] != faulted || data[28:16] != 13'(count)) begin
+      fail($sformatf("%s: FAULT_STATUS 0x%08h for vrf %0d, expected flag %0d and %0d faulted",
+                     when, data, vrf, faulted, count));
+    end else begin
+      pass();
+    end
+    reg_read(REG_FAULT_LAST, data);
+    if (data != ((last < 0) ? 32'h0 : {1'b1, 19'd0, 12'(last)})) begin
+      fail($sformatf("%s: FAULT_LAST 0x%08h, expected vrf %0d", when, data, last));
+    end
+  endtask
+
+  task automatic expect_irq_fault(string when);
+    logic [31:0] data;
+    reg_read(REG_IRQ_STATUS, data);
+    if (!data[6]) fail($sformatf("%s: IRQ_STATUS 0x%08h without FAULT", when, data));
+    else pass();
+    reg_write(REG_IRQ_STATUS, IRQ_FAULT);
+  endtask
+
+  // Expects ECC error and no change from a command
+  function automatic void submit_refused(int unsigned p, hem_opcode_e opcode, logic family,
+                                         int unsigned vrf, logic [KEY_W-1:0] prefix,
+                                         int unsigned len);
+    hem_cmd_t cmd = gen.make_cmd(opcode, family, vrf, prefix, len, 20'(vrf));
+    expect_status(cmd, ST_ECC_ERROR);
+    submit(p, cmd);
+  endfunction
+
   // A leaf with two flipped bits in both replicas: lookups answer error on
-  // both lanes, and a command that reads the leaf before any write
-  // completes with ECC error and changes nothing. A flip in one replica
-  // leaves the other copy good, so a command on that leaf succeeds and
-  // rewrites it. The root table case is the same with the VRF's root entry.
+  // both lanes, the command that reads the leaf completes with ECC error
+  // before any write and the VRF is faulted, so every later command for it
+  // is refused in both families until software clears the flag. The same
+  // follows from a root entry with flips in both replicas, and from a leaf
+  // with flips in one replica, because the engine reads both copies.
   task automatic test_ecc_command();
-    hem_cmd_t cmd;
     bit planted;
     hem_root_t root;
     int unsigned hits_before;
@@ -733,9 +850,11 @@
     ecc_setup();
     reg_write(REG_IRQ_ENABLE, IRQ_ECC);
     expect_irq_ecc(1'b0, "after init");
+    expect_fault(170, 1'b0, 0, -1, "after init");
 
     // Leaf in both replicas
     insert_route(0, first_route(170, FAM_V4));
+    insert_route(0, first_route(171, FAM_V4));
     wait_commands();
     root = root_of(0, 170, FAM_V4);
     hits_before = inject_hits;
@@ -751,18 +870,25 @@
     if (!irq) fail("irq_o low with IRQ_STATUS.ECC enabled and set");
     reg_write(REG_IRQ_STATUS, IRQ_ECC);
     expect_irq_ecc(1'b0, "IRQ_STATUS.ECC written with 1");
+    expect_fault(170, 1'b0, 0, -1, "lookups fault no VRF");
 
-    cmd = gen.make_cmd(OP_INSERT, FAM_V4, 170, ip4(10, 170, 99, 0), 24, 20'h170AA);
-    expect_status(cmd, ST_ECC_ERROR);
-    submit(0, cmd);
-    cmd = gen.make_cmd(OP_DELETE, FAM_V4, 170, first_route(170, FAM_V4).prefix, 16, '0);
-    expect_status(cmd, ST_ECC_ERROR);
-    submit(0, cmd);
-    insert_route(0, first_route(171, FAM_V4));
+    submit_refused(0, OP_INSERT, FAM_V4, 170, ip4(10, 170, 99, 0), 24);
+    wait_commands();
+    expect_fault(170, 1'b1, 1, 170, "insert into an uncorrectable leaf");
+    expect_irq_fault("insert into an uncorrectable leaf");
+    submit_refused(0, OP_DELETE, FAM_V4, 170, first_route(170, FAM_V4).prefix, 16);
+    submit_refused(0, OP_INSERT, FAM_V6, 170, first_route(170, FAM_V6).prefix, 48);
+    insert_route(0, second_route(171, FAM_V4));
     wait_commands();
     sweep('{170, 171}, 4);
-    expect_irq_ecc(1'b1, "commands met an uncorrectable leaf");
-    reg_write(REG_IRQ_STATUS, IRQ_ECC);
+
+    // Software clears the flag, and the other family works again
+    reg_write(REG_FAULT_VRF, 170);
+    reg_write(REG_FAULT_STATUS, 32'h1);
+    expect_fault(170, 1'b0, 0, 170, "flag cleared");
+    insert_route(0, first_route(170, FAM_V6));
+    wait_commands();
+    sweep('{170}, 4);
     errors_clear();
 
     // Root entry in both replicas
@@ -775,22 +901,22 @@
     error_expected[0][model.table_id(172, FAM_V4)] = ERR_ONLY;
     error_expected[1][model.table_id(172, FAM_V4)] = ERR_ONLY;
     sweep('{172}, 4);
-    cmd = gen.make_cmd(OP_INSERT, FAM_V4, 172, ip4(10, 172, 99, 0), 24, 20'h172AA);
-    expect_status(cmd, ST_ECC_ERROR);
-    submit(0, cmd);
+    submit_refused(0, OP_INSERT, FAM_V4, 172, ip4(10, 172, 99, 0), 24);
     wait_commands();
+    expect_fault(172, 1'b1, 1, 172, "insert under an uncorrectable root entry");
     sweep('{172}, 4);
     errors_clear();
 
-    // Leaf in one replica only
-    plant_error(TARGET_NODE, 1, FAM_V4, 171, 2, planted);
+    // Leaf in one replica
+    plant_error(TARGET_NODE, 1, FAM_V4, 173, 2, planted);
     if (planted) begin
-      error_expected[1][model.table_id(171, FAM_V4)] = ERR_ONLY;
-      sweep('{171}, 4);
-      errors_clear();
-      insert_route(0, r4(171, ip4(10, 171, 99, 0), 24, 20'h171AA));
+      error_expected[1][model.table_id(173, FAM_V4)] = ERR_ONLY;
+      sweep('{173}, 4);
+      submit_refused(0, OP_INSERT, FAM_V4, 173, ip4(10, 173, 99, 0), 24);
       wait_commands();
-      sweep('{171}, 4);
+      expect_fault(173, 1'b1, 2, 173, "insert into a leaf uncorrectable in one replica");
+      sweep('{173}, 4);
+      errors_clear();
     end
 
     if (special_status.num() != 0) fail($sformatf("%0d predicted completions never seen",
