@@ -564,11 +564,16 @@ Top-level tests
    * - ``ecc_lookup_single``
      - one flip in the leaf, the root entry or the default entry of a fresh
        VRF, in each family and each lane (12 cases)
-     - every swept lookup gives the model's answer on both lanes
+     - every swept lookup gives the model's answer on both lanes,
+       ``ECC_CORRECTED`` equals the lookups of the VRF and family on the
+       flipped lane, nothing logged, ``IRQ_STATUS.ECC`` clear
    * - ``ecc_lookup_double``
      - two flips in the same 12 places
      - lookups of the VRF and family answer error on the flipped lane only,
-       and the other lane answers the model's
+       and the other lane answers the model's; ``ECC_UNCORRECTABLE`` equals
+       those lookups; the log holds the source, word, replica and granule
+       with a double-bit syndrome, and ``OVERFLOW`` when more than one
+       lookup met the word; ``IRQ_STATUS.ECC`` set
    * - ``ecc_lookup_stages``
      - VRFs grown by random inserts until their root sits at stage 5
        (IPv4) or 4 (IPv6), then one or two flips in a word that a split
@@ -577,18 +582,25 @@ Top-level tests
        lane; single flips corrected
    * - ``ecc_command``
      - a leaf and a root entry with two flips in both replicas, commands on
-       them; a leaf with two flips in one replica and an insert into it
+       them in both families; the faulted flag cleared by software; a leaf
+       with two flips in one replica and an insert into it
      - lookups answer error on both lanes, ``IRQ_STATUS.ECC`` and
-       ``irq_o``; the commands complete with ECC error (7) and change
-       nothing; the one-replica insert succeeds from the good copy and the
-       leaf reads clean afterwards
+       ``irq_o``; the command that meets the word completes with ECC error
+       (7), changes nothing and marks the VRF faulted (``FAULT_STATUS``,
+       ``FAULT_LAST``, ``IRQ_STATUS.FAULT``); later commands for the VRF
+       are refused in both families until the clear, after which the other
+       family takes an insert; the one-replica insert is refused the same
+       way, because the engine reads both copies
 
 A command that meets an uncorrectable word after its first write (status
 8, design review R5) is not reached. The engine reads every word of a
 command in its probe wave before it writes, and the multi-node range walk
-that could meet an error later is not built. The error log, the error
-counts and the faulted-VRF registers are not checked, because the
-specification does not document them yet.
+that could meet an error later is not built.
+
+The command status table of the specification gives ECC error for an
+uncorrectable error in both copies, while its section on faulted VRFs
+gives it for any double-bit error that the engine reads. The test follows
+the section on faulted VRFs.
 
 .. list-table:: Lookup counters
    :header-rows: 1
