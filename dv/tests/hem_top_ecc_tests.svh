@@ -1,5 +1,5 @@
-  // Flipped words are wider than the mask variable's users, so assignments
-  // from it truncate on purpose.
+  // The flip buffer is wider than any stored word, so assignments from it
+  // truncate on purpose.
   /* verilator lint_off WIDTHTRUNC */
 
   // Dispatch number of a test, found by name so that tests appended to the
