@@ -658,8 +658,6 @@ the section on faulted VRFs.
        and keep the old value; partition 2 gets exactly the pool and then
        no space; partition 1 gets its whole reservation
 
-The account registers follow the offsets of the register plan (0x040 to
-0x058), because the specification has no table for them yet.
 
 .. list-table:: Scrubbing
    :header-rows: 1
