@@ -1038,7 +1038,18 @@
       "isolation",
       "many_vrfs",
       "ovf_full",
-      "random"
+      "random",
+      "ecc_lookup_single",
+      "ecc_lookup_double",
+      "counters",
+      "counters_init",
+      "counters_error",
+      "ecc_lookup_stages",
+      "ecc_command",
+      "acct_cap",
+      "acct_split",
+      "acct_reservation",
+      "scrub"
   };
 
   int unsigned test_go = 0;
@@ -1205,6 +1216,105 @@
       test_random();
       test_go = 0;
     end
+
+  initial begin
+    automatic int unsigned number = test_number("ecc_lookup_single");
+    forever begin
+      wait (test_go == number);
+      test_ecc_lookup_single();
+      test_go = 0;
+    end
+  end
+
+  initial begin
+    automatic int unsigned number = test_number("ecc_lookup_double");
+    forever begin
+      wait (test_go == number);
+      test_ecc_lookup_double();
+      test_go = 0;
+    end
+  end
+
+  initial begin
+    automatic int unsigned number = test_number("counters");
+    forever begin
+      wait (test_go == number);
+      test_counters();
+      test_go = 0;
+    end
+  end
+
+  initial begin
+    automatic int unsigned number = test_number("counters_init");
+    forever begin
+      wait (test_go == number);
+      test_counters_init();
+      test_go = 0;
+    end
+  end
+
+  initial begin
+    automatic int unsigned number = test_number("counters_error");
+    forever begin
+      wait (test_go == number);
+      test_counters_error();
+      test_go = 0;
+    end
+  end
+
+  initial begin
+    automatic int unsigned number = test_number("ecc_lookup_stages");
+    forever begin
+      wait (test_go == number);
+      test_ecc_lookup_stages();
+      test_go = 0;
+    end
+  end
+
+  initial begin
+    automatic int unsigned number = test_number("ecc_command");
+    forever begin
+      wait (test_go == number);
+      test_ecc_command();
+      test_go = 0;
+    end
+  end
+
+  initial begin
+    automatic int unsigned number = test_number("acct_cap");
+    forever begin
+      wait (test_go == number);
+      test_acct_cap();
+      test_go = 0;
+    end
+  end
+
+  initial begin
+    automatic int unsigned number = test_number("acct_split");
+    forever begin
+      wait (test_go == number);
+      test_acct_split();
+      test_go = 0;
+    end
+  end
+
+  initial begin
+    automatic int unsigned number = test_number("acct_reservation");
+    forever begin
+      wait (test_go == number);
+      test_acct_reservation();
+      test_go = 0;
+    end
+  end
+
+  initial begin
+    automatic int unsigned number = test_number("scrub");
+    forever begin
+      wait (test_go == number);
+      test_scrub();
+      test_go = 0;
+    end
+  end
 
   // Settings and measurements go back to their defaults before each test.
   function automatic void test_defaults();
