@@ -53,9 +53,49 @@ read_sdc [setting SYNTH_SDC]
 synthesize -effort high -goal speed
 
 # REPORTS
+# Everything after the REPORT line is copied into the short report. Path
+# groups are the ports and the top-level instances, each named by where its
+# paths end.
 write_verilog $out/$top.v
-report_checks -path_delay min_max -path_count 5
+puts "== REPORT $top"
+
+puts "== worst slack per path group"
+puts "group inputs"
+report_checks -from [all_inputs] -format end -path_count 1
+puts "group outputs"
+report_checks -to [all_outputs] -format end -path_count 1
+set groups {}
+set cells [get_cells *]
+foreach cell $cells {
+  set name [get_full_name $cell]
+  set dot [string first . $name]
+  if {$dot > 0} {
+    dict set groups [string range $name 0 [expr {$dot - 1}]] 1
+  }
+}
+foreach group [lsort [dict keys $groups]] {
+  puts "group $group"
+  report_checks -to [get_cells $group.*] -format end -path_count 1
+}
 report_wns
 report_tns
-report_cell_usage
+
+puts "== twenty worst endpoints"
+report_checks -format end -path_count 20
+
+puts "== cell and macro counts"
+set macros [get_cells * -filter "is_macro == true"]
+set macro_count [dict create]
+foreach macro $macros {
+  dict incr macro_count [get_property $macro ref_name]
+}
+puts "cells [llength $cells]"
+puts "macros [llength $macros]"
+dict for {kind count} $macro_count {
+  puts "macro $kind $count"
+}
 report_design_area
+
+puts "== twenty worst paths"
+report_checks -path_count 20
+report_cell_usage

@@ -20,6 +20,13 @@ synth_cmd = SYNTH_TOP='$(1)' SYNTH_PARAMS='$(2)' SYNTH_MACROS='$(3)' SYNTH_LIST=
   SYNTH_DONT_USE='$(SYNTH_DONT_USE)' SYNTH_THREADS='$(JOBS)' \
   gatesyn tools/synth.tcl
 
+# Short report of a synthesis folder: the closing notes on cells and the
+# layout estimate, then the script's reports. A log without them fails.
+synth_report = grep -q '^== REPORT' $(1)/synth.log \
+  || { echo "error: $(1)/synth.log holds no report"; exit 1; }; \
+  { grep -h 'FLOW-04[0-6]' $(1)/synth.log; sed -n '/^== REPORT/,$$p' $(1)/synth.log; } > $(1)/report.txt; \
+  sed -n '/^== worst slack per path group/,/^== twenty worst endpoints/p' $(1)/report.txt
+
 # TOOLS
 TOOLS = poppy gatesyn
 TOOL_VERSIONS = poppy --version; gatesyn --version
