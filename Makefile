@@ -107,6 +107,7 @@ SYNTH_DONT_USE ?= *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 synth: | $(BUILD)/synth
 	$(call synth_cmd,$(TOP),$(addprefix CFG=,$(CFG_$(SYNTH_BUILD))),$(MACROS),$(RTL_LIST),$(BUILD)/synth) \
 	  2>&1 | tee $(BUILD)/synth/synth.log
+	$(call synth_report,$(BUILD)/synth)
 
 # MUTANTS
 mutants:

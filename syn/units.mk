@@ -22,3 +22,4 @@ synth-unit:
 	done
 	$(call synth_cmd,$(UNIT),$(addprefix CFG=,$(CFG_$(UNIT_BUILD))) $(UNIT_PARAMS),$(MACROS),$(UNIT_OUT)/files.f,$(UNIT_OUT)) \
 	  2>&1 | tee $(UNIT_OUT)/synth.log
+	$(call synth_report,$(UNIT_OUT))
