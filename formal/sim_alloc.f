@@ -1,4 +1,5 @@
 rtl/pkg/hem_pkg.sv
+rtl/common/hem_ram_pkg.sv
 rtl/common/hem_ram_sp.sv
 rtl/common/hem_ram_1r1w.sv
 rtl/update/hem_alloc.sv

@@ -1,5 +1,6 @@
 rtl/pkg/hem_pkg.sv
 rtl/common/hem_reset_sync.sv
+rtl/common/hem_ram_pkg.sv
 rtl/common/hem_ram_sp.sv
 rtl/common/hem_fifo.sv
 rtl/common/hem_ram_1r1w.sv

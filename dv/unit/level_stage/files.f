@@ -4,6 +4,7 @@ dv/models/fakeram7_2048x39.sv
 dv/models/fakeram7_256x256.sv
 dv/models/fakeram7_256x34.sv
 dv/models/fakeram7_64x256.sv
+rtl/common/hem_ram_pkg.sv
 rtl/common/hem_ram_sp.sv
 rtl/lookup/hem_level_mem.sv
 rtl/lookup/hem_level_stage.sv
