@@ -21,9 +21,10 @@ module hem_ovf_table
   localparam int unsigned MASK_BITS = KEY_BITS - FIXED_BITS;
 
   // ENTRY STORAGE
-  // The compare reads the key part in a lookup's cycle 1 and the data part
-  // one cycle later. The data part is written one cycle after the key part,
-  // so both reads see the same table even when a write meets a search.
+  // The compare reads the key part in a lookup's first cycle, the length
+  // copy one cycle later and the result copy three cycles later. Each copy is
+  // written that many cycles after the key part, so every read of a search
+  // sees the same table even when a write meets it.
   logic [  ENTRIES-1:0]                entry_valid_q;
   logic [  ENTRIES-1:0][    VRF_W-1:0] entry_vrf_q;
   logic [  ENTRIES-1:0][ KEY_BITS-1:0] entry_prefix_q;
@@ -32,12 +33,19 @@ module hem_ovf_table
   logic [  ENTRIES-1:0][ KEY_BITS-1:0] entry_mask;
   logic [MASK_BITS-1:0]                write_mask;
   logic [  ENTRIES-1:0][    LEN_W-1:0] data_len_q;
-  logic [  ENTRIES-1:0][     NH_W-1:0] data_next_hop_q;
+  logic [  ENTRIES-1:0][    LEN_W-1:0] out_len_q;
+  logic [  ENTRIES-1:0][     NH_W-1:0] out_next_hop_q;
 
-  logic                                data_write_q;
-  logic [OVF_IDX_W-1:0]                data_index_q;
-  logic [    LEN_W-1:0]                data_len_in_q;
-  logic [     NH_W-1:0]                data_next_hop_in_q;
+  localparam int unsigned OUT_DELAY = 3;
+
+  typedef struct packed {
+    logic [OVF_IDX_W-1:0] index;
+    logic [LEN_W-1:0]     len;
+    logic [NH_W-1:0]      next_hop;
+  } late_write_t;
+
+  logic        [OUT_DELAY-1:0] late_write_q;
+  late_write_t [OUT_DELAY-1:0] late_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -56,26 +64,33 @@ module hem_ovf_table
     end
   end
 
+  // LATE COPIES
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      data_write_q <= 1'b0;
+      late_write_q <= '0;
     end else begin
-      data_write_q <= mnt_i.write;
+      late_write_q <= {late_write_q[OUT_DELAY-2:0], mnt_i.write};
     end
   end
 
   always_ff @(posedge clk) begin
     if (mnt_i.write) begin
-      data_index_q <= mnt_i.index;
-      data_len_in_q <= mnt_i.entry.len;
-      data_next_hop_in_q <= mnt_i.entry.next_hop;
+      late_q[0] <= '{index: mnt_i.index, len: mnt_i.entry.len, next_hop: mnt_i.entry.next_hop};
+    end
+    for (int unsigned stage = 1; stage < OUT_DELAY; stage++) begin
+      if (late_write_q[stage-1]) begin
+        late_q[stage] <= late_q[stage-1];
+      end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (data_write_q) begin
-      data_len_q[data_index_q] <= data_len_in_q;
-      data_next_hop_q[data_index_q] <= data_next_hop_in_q;
+    if (late_write_q[0]) begin
+      data_len_q[late_q[0].index] <= late_q[0].len;
+    end
+    if (late_write_q[OUT_DELAY-1]) begin
+      out_len_q[late_q[OUT_DELAY-1].index] <= late_q[OUT_DELAY-1].len;
+      out_next_hop_q[late_q[OUT_DELAY-1].index] <= late_q[OUT_DELAY-1].next_hop;
     end
   end
 
@@ -112,20 +127,21 @@ module hem_ovf_table
     hem_ovf_match #(
         .CFG(CFG)
     ) u_match (
-        .clk            (clk),
-        .rst_n          (rst_n),
-        .entry_valid_i  (entry_valid_q),
-        .entry_vrf_i    (entry_vrf_q),
-        .entry_prefix_i (entry_prefix_q),
-        .entry_mask_i   (entry_mask),
-        .entry_len_i    (entry_len_q),
-        .data_len_i     (data_len_q),
-        .data_next_hop_i(data_next_hop_q),
-        .query_i        (port_query[lane]),
-        .exact_i        (port_exact[lane]),
-        .exact_len_i    (probe_i.len),
-        .result_o       (port_result[lane]),
-        .index_o        (port_index[lane])
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .entry_valid_i (entry_valid_q),
+        .entry_vrf_i   (entry_vrf_q),
+        .entry_prefix_i(entry_prefix_q),
+        .entry_mask_i  (entry_mask),
+        .entry_len_i   (entry_len_q),
+        .data_len_i    (data_len_q),
+        .out_len_i     (out_len_q),
+        .out_next_hop_i(out_next_hop_q),
+        .query_i       (port_query[lane]),
+        .exact_i       (port_exact[lane]),
+        .exact_len_i   (probe_i.len),
+        .result_o      (port_result[lane]),
+        .index_o       (port_index[lane])
     );
   end
 
