@@ -131,11 +131,15 @@ module hem_sched
   endfunction
 
   // REGISTERED INPUTS
+  // The free completion places are registered before the compare because the
+  // ring engine derives them through several adders. They then lag by the
+  // same cycle as the started count, which drops one cycle after cpl_valid_i.
   weight_t [P-1:0] weight_q;
   weight_t max_weight_q;
   logic weight_change;
   logic cpl_valid_q;
   idx_t cpl_partition_q;
+  places_t [P-1:0] cpl_free_q;
 
   weight_t [P-1:0] weight_in;
 
@@ -154,11 +158,13 @@ module hem_sched
       max_weight_q    <= '0;
       cpl_valid_q     <= 1'b0;
       cpl_partition_q <= '0;
+      cpl_free_q      <= '0;
     end else begin
       weight_q        <= weight_in;
       max_weight_q    <= max_weight_i;
       cpl_valid_q     <= cpl_valid_i;
       cpl_partition_q <= idx_t'(cpl_partition_i);
+      cpl_free_q      <= cpl_free_i;
     end
   end
 
@@ -195,7 +201,7 @@ module hem_sched
 
   always_comb begin
     for (int unsigned p = 0; p < P; p++) begin
-      elig_d[p] = susp_q[p] || (queue_valid_i[p] && !active_q[p] && cpl_free_i[p] > started_q[p]);
+      elig_d[p] = susp_q[p] || (queue_valid_i[p] && !active_q[p] && cpl_free_q[p] > started_q[p]);
       charge_pending[p] = (charge_frames_valid_q && charge_frames_partition_q == idx_t'(p))
           || (charge_amount_valid_q && charge_amount_partition_q == idx_t'(p));
       idle[p] = !queue_valid_i[p] && !active_q[p] && !charge_pending[p];
@@ -222,6 +228,7 @@ module hem_sched
   deficit_t [P-1:0] one_round;
   need_t [P-1:0] need;
   shift_t [P-1:0] shift;
+  logic [NEED_W:0] shift_at_most;
   shift_t shift_min;
   logic shift_min_valid;
   deficit_t [P-1:0] advanced;
@@ -249,12 +256,21 @@ module hem_sched
     end
 
     // stage 3
+    // A thermometer of the smallest shift, so that the partitions are
+    // compared with constants side by side rather than in a chain of minima.
+    for (int unsigned v = 0; v <= NEED_W; v++) begin
+      shift_at_most[v] = 1'b0;
+      for (int unsigned p = 0; p < P; p++) begin
+        if (elig_q[p] && shift_valid_q[p] && shift_q[p] <= shift_t'(v)) begin
+          shift_at_most[v] = 1'b1;
+        end
+      end
+    end
+    shift_min_valid = shift_at_most[NEED_W];
     shift_min = shift_t'(NEED_W);
-    shift_min_valid = 1'b0;
-    for (int unsigned p = 0; p < P; p++) begin
-      if (elig_q[p] && shift_valid_q[p] && shift_q[p] <= shift_min) begin
-        shift_min = shift_q[p];
-        shift_min_valid = 1'b1;
+    for (int unsigned i = 1; i <= NEED_W; i++) begin
+      if (shift_at_most[NEED_W-i]) begin
+        shift_min = shift_t'(NEED_W - i);
       end
     end
   end
@@ -346,6 +362,7 @@ module hem_sched
       .DEPTH(P)
   ) u_ctx_ram (
       .clk    (clk),
+      .rst_n  (rst_n),
       .en_i   (ctx_en),
       .write_i(ctx_write),
       .addr_i (ctx_write ? grant_idx : pick_idx),
