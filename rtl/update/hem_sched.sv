@@ -131,15 +131,11 @@ module hem_sched
   endfunction
 
   // REGISTERED INPUTS
-  // The free completion places are registered before the compare because the
-  // ring engine derives them through several adders. They then lag by the
-  // same cycle as the started count, which drops one cycle after cpl_valid_i.
   weight_t [P-1:0] weight_q;
   weight_t max_weight_q;
   logic weight_change;
   logic cpl_valid_q;
   idx_t cpl_partition_q;
-  places_t [P-1:0] cpl_free_q;
 
   weight_t [P-1:0] weight_in;
 
@@ -158,13 +154,11 @@ module hem_sched
       max_weight_q    <= '0;
       cpl_valid_q     <= 1'b0;
       cpl_partition_q <= '0;
-      cpl_free_q      <= '0;
     end else begin
       weight_q        <= weight_in;
       max_weight_q    <= max_weight_i;
       cpl_valid_q     <= cpl_valid_i;
       cpl_partition_q <= idx_t'(cpl_partition_i);
-      cpl_free_q      <= cpl_free_i;
     end
   end
 
@@ -201,7 +195,7 @@ module hem_sched
 
   always_comb begin
     for (int unsigned p = 0; p < P; p++) begin
-      elig_d[p] = susp_q[p] || (queue_valid_i[p] && !active_q[p] && cpl_free_q[p] > started_q[p]);
+      elig_d[p] = susp_q[p] || (queue_valid_i[p] && !active_q[p] && cpl_free_i[p] > started_q[p]);
       charge_pending[p] = (charge_frames_valid_q && charge_frames_partition_q == idx_t'(p))
           || (charge_amount_valid_q && charge_amount_partition_q == idx_t'(p));
       idle[p] = !queue_valid_i[p] && !active_q[p] && !charge_pending[p];
