@@ -222,6 +222,7 @@ module hem_sched
   deficit_t [P-1:0] one_round;
   need_t [P-1:0] need;
   shift_t [P-1:0] shift;
+  logic [NEED_W:0] shift_at_most;
   shift_t shift_min;
   logic shift_min_valid;
   deficit_t [P-1:0] advanced;
@@ -249,12 +250,21 @@ module hem_sched
     end
 
     // stage 3
+    // A thermometer of the smallest shift, so that the partitions are
+    // compared with constants side by side rather than in a chain of minima.
+    for (int unsigned v = 0; v <= NEED_W; v++) begin
+      shift_at_most[v] = 1'b0;
+      for (int unsigned p = 0; p < P; p++) begin
+        if (elig_q[p] && shift_valid_q[p] && shift_q[p] <= shift_t'(v)) begin
+          shift_at_most[v] = 1'b1;
+        end
+      end
+    end
+    shift_min_valid = shift_at_most[NEED_W];
     shift_min = shift_t'(NEED_W);
-    shift_min_valid = 1'b0;
-    for (int unsigned p = 0; p < P; p++) begin
-      if (elig_q[p] && shift_valid_q[p] && shift_q[p] <= shift_min) begin
-        shift_min = shift_q[p];
-        shift_min_valid = 1'b1;
+    for (int unsigned i = 1; i <= NEED_W; i++) begin
+      if (shift_at_most[NEED_W-i]) begin
+        shift_min = shift_t'(NEED_W - i);
       end
     end
   end
@@ -346,6 +356,7 @@ module hem_sched
       .DEPTH(P)
   ) u_ctx_ram (
       .clk    (clk),
+      .rst_n  (rst_n),
       .en_i   (ctx_en),
       .write_i(ctx_write),
       .addr_i (ctx_write ? grant_idx : pick_idx),
