@@ -509,10 +509,6 @@ module hem_top
       .class_deferred_o(class_deferred)
   );
 
-  // The engine hands over frees without waiting for ready.
-  logic unused_free_ok;
-  assign unused_free_ok = free_ready;
-
   // VRF MAP
   hem_map_req_t     part_query;
   hem_map_rsp_t     part_answer;
@@ -575,11 +571,14 @@ module hem_top
       .pop_done_i     (pop_done),
       .pop_ptr_i      (pop_ptr),
       .free_valid_o   (free_valid),
+      .free_ready_i   (free_ready),
       .free_o         (free),
       .wave_valid_o   (wave_valid),
       .wave_ready_i   (wave_ready),
       .wave_o         (wave),
+      .wave_id_i      (wave_id),
       .wave_done_i    (wave_done),
+      .wave_done_id_i (wave_done_id),
       .tap_root_i     (tap_root),
       .tap_default_i  (tap_default),
       .tap_node_i     (tap_node),
@@ -621,11 +620,6 @@ module hem_top
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  // The engine hands over one free per command and does not wait for ready
-  // yet, so a free refused here would be lost.
-  assert property (@(posedge clk) disable iff (!rst_sync_n) free_valid |-> free_ready)
-  else $error("free handed over while the allocator was not ready");
-
   for (genvar lane = 0; lane < 2; lane++) begin : g_lane_assert
     assert property (@(posedge clk) disable iff (!rst_sync_n) !init_done |-> !req_ready_o[lane])
     else $error("lane %0d ready before init done", lane);
