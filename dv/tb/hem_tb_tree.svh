@@ -24,47 +24,36 @@
     int unsigned ptrs[MAX_STAGES][$];
   } tree_shape_t;
 
-  `define HEM_TB_MIRROR(l, s, f) \
-      dut.g_lane[l].u_lane.g_stage[s].g_used.u_stage.g_family[f].g_mem.u_mem.mirror[ptr]
+  // Every node write of every level memory is copied here as the memory
+  // takes it, so the walk reads testbench arrays instead of reaching into
+  // the hierarchy at each call.
+  hem_node_t tree_copy[2][2][MAX_STAGES][int];
+
+  for (genvar l = 0; l < 2; l++) begin : g_copy_lane
+    for (genvar s = 0; s < MAX_STAGES; s++) begin : g_copy_stage
+      for (genvar f = 0; f < 2; f++) begin : g_copy_family
+        if (s < CFG.stages && has_memory(CFG, 1'(f), s)) begin : g_copy
+          always @(posedge clk) begin
+            if (dut.g_lane[l].u_lane.g_stage[s].g_used.u_stage.g_family[f].g_mem.u_mem.en_i &&
+                dut.g_lane[l].u_lane.g_stage[s].g_used.u_stage.g_family[f].g_mem.u_mem.write_i) begin
+              tree_copy[l][f][s][int'(
+                  dut.g_lane[l].u_lane.g_stage[s].g_used.u_stage.g_family[f].g_mem.u_mem.addr_i)] =
+                  dut.g_lane[l].u_lane.g_stage[s].g_used.u_stage.g_family[f].g_mem.u_mem.node_i;
+            end
+          end
+        end
+      end
+    end
+  end
 
   function automatic hem_node_t mirror_node(int unsigned lane, logic family, int unsigned stage,
                                             int unsigned ptr);
-    case ({
-      lane[0], family, stage[2:0]
-    })
-      {1'b0, FAM_V6, 3'd0} : return `HEM_TB_MIRROR(0, 0, 1);
-      {1'b0, FAM_V6, 3'd1} : return `HEM_TB_MIRROR(0, 1, 1);
-      {1'b0, FAM_V6, 3'd2} : return `HEM_TB_MIRROR(0, 2, 1);
-      {1'b0, FAM_V6, 3'd3} : return `HEM_TB_MIRROR(0, 3, 1);
-      {1'b0, FAM_V6, 3'd4} : return `HEM_TB_MIRROR(0, 4, 1);
-      {1'b0, FAM_V6, 3'd5} : return `HEM_TB_MIRROR(0, 5, 1);
-      {1'b0, FAM_V6, 3'd6} : return `HEM_TB_MIRROR(0, 6, 1);
-      {1'b0, FAM_V6, 3'd7} : return `HEM_TB_MIRROR(0, 7, 1);
-      {1'b1, FAM_V6, 3'd0} : return `HEM_TB_MIRROR(1, 0, 1);
-      {1'b1, FAM_V6, 3'd1} : return `HEM_TB_MIRROR(1, 1, 1);
-      {1'b1, FAM_V6, 3'd2} : return `HEM_TB_MIRROR(1, 2, 1);
-      {1'b1, FAM_V6, 3'd3} : return `HEM_TB_MIRROR(1, 3, 1);
-      {1'b1, FAM_V6, 3'd4} : return `HEM_TB_MIRROR(1, 4, 1);
-      {1'b1, FAM_V6, 3'd5} : return `HEM_TB_MIRROR(1, 5, 1);
-      {1'b1, FAM_V6, 3'd6} : return `HEM_TB_MIRROR(1, 6, 1);
-      {1'b1, FAM_V6, 3'd7} : return `HEM_TB_MIRROR(1, 7, 1);
-      {1'b0, FAM_V4, 3'd2} : return `HEM_TB_MIRROR(0, 2, 0);
-      {1'b0, FAM_V4, 3'd3} : return `HEM_TB_MIRROR(0, 3, 0);
-      {1'b0, FAM_V4, 3'd4} : return `HEM_TB_MIRROR(0, 4, 0);
-      {1'b0, FAM_V4, 3'd5} : return `HEM_TB_MIRROR(0, 5, 0);
-      {1'b0, FAM_V4, 3'd6} : return `HEM_TB_MIRROR(0, 6, 0);
-      {1'b0, FAM_V4, 3'd7} : return `HEM_TB_MIRROR(0, 7, 0);
-      {1'b1, FAM_V4, 3'd2} : return `HEM_TB_MIRROR(1, 2, 0);
-      {1'b1, FAM_V4, 3'd3} : return `HEM_TB_MIRROR(1, 3, 0);
-      {1'b1, FAM_V4, 3'd4} : return `HEM_TB_MIRROR(1, 4, 0);
-      {1'b1, FAM_V4, 3'd5} : return `HEM_TB_MIRROR(1, 5, 0);
-      {1'b1, FAM_V4, 3'd6} : return `HEM_TB_MIRROR(1, 6, 0);
-      {1'b1, FAM_V4, 3'd7} : return `HEM_TB_MIRROR(1, 7, 0);
-      default: return 'x;
-    endcase
+    if (lane > 1 || stage >= MAX_STAGES || !tree_copy[lane][family][stage].exists(int'(ptr))) begin
+      return 'x;
+    end
+    return tree_copy[lane][family][stage][int'(ptr)];
   endfunction
 
-  `undef HEM_TB_MIRROR
 
   // The root table copy is indexed by {family, vrf}, at the width of the
   // configured VRFs or of the full VRF field.
