@@ -626,10 +626,8 @@ The software view is ``include/hem_regs.h``.
      - RW1C
      - 0
      - bit 0 ``CPL`` (a completion was written), bit 1 ``RING_ERROR``, bit 2
-       ``MAP_REFUSED``, bit 3 ``ECC``, bit 4 ``RESV_REFUSED``, bit 6
-       ``FAULT``
        ``MAP_REFUSED``, bit 3 ``ECC``, bit 4 ``RESV_REFUSED``, bit 5
-       ``SCRUB``
+       ``SCRUB``, bit 6 ``FAULT``
    * - 0x014
      - ``IRQ_ENABLE``
      - RW

@@ -82,14 +82,13 @@ Units
      - partition and route count per VRF, faulted flags
    * - Tree update engine
      - ``hem_tree_engine``
-     - probes, node edits, completions
+     - probes, node edits, splits, merges, completions
    * - Scrubber
      - ``hem_scrub``
      - background read of every stored word, write-back and repair
    * - VRF counters
      - ``hem_vrf_counters``
      - hit, miss and error counts per VRF, one instance per lane
-     - probes, node edits, splits, merges, completions
 
 Lane timing
 -----------

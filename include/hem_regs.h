@@ -26,10 +26,9 @@
 #define HEM_IRQ_MAP_REFUSED        (1u << 2)
 #define HEM_IRQ_ECC                (1u << 3)
 #define HEM_IRQ_RESV_REFUSED       (1u << 4)
-#define HEM_IRQ_FAULT              (1u << 6)
-#define HEM_IRQ_ALL                0x5Fu
 #define HEM_IRQ_SCRUB              (1u << 5)
-#define HEM_IRQ_ALL                0x3Fu
+#define HEM_IRQ_FAULT              (1u << 6)
+#define HEM_IRQ_ALL                0x7Fu
 
 #define HEM_MAX_WEIGHT_MASK        0xFFu
 #define HEM_SCRUB_PERIOD_MASK      0xFFu
