@@ -1,4 +1,7 @@
 // Unit testbench of the per-VRF lookup counters against a count model.
+// The model arrays have one place per configured VRF and are indexed with
+// the full VRF field, whose upper bits are always zero here.
+/* verilator lint_off WIDTHTRUNC */
 module tb
   import hem_pkg::*;
 ;
