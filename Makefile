@@ -38,7 +38,7 @@ DEFINE_synth := SYNTHESIS
 VLT_WAIVERS_sim := lint/verilator_sim.vlt
 VLT_WAIVERS_synth :=
 
-.PHONY: all lint test elab synth mutants check-tools clean $(LINT_RUNS)
+.PHONY: all lint test test-long elab synth mutants check-tools clean $(LINT_RUNS)
 
 all: lint test elab
 
@@ -84,6 +84,15 @@ $(BUILD)/test:
 	mkdir -p $@
 test: | $(BUILD)/test
 
+# Tests of many million cycles, run by hand and not by CI.
+test-long: | $(BUILD)/test-long
+	python3 dv/run_tests.py --list dv/tests_long.list --known dv/known_issues.list \
+	  --out $(BUILD)/test-long --jobs $(JOBS) --results $(BUILD)/test-long/results.tsv \
+	  $(addprefix --only ,$(TESTS)) 2>&1 | tee $(BUILD)/test-long/summary.log
+
+$(BUILD)/test-long:
+	mkdir -p $@
+
 # ELABORATION
 ELAB_RUNS := $(addprefix elab-,$(BUILDS))
 .PHONY: $(ELAB_RUNS)
@@ -115,4 +124,4 @@ mutants:
 	  $(addprefix --only ,$(MUTANTS))
 
 clean:
-	rm -rf $(BUILD)/lint $(BUILD)/test $(BUILD)/elab $(BUILD)/synth $(BUILD)/mutants
+	rm -rf $(BUILD)/lint $(BUILD)/test $(BUILD)/test-long $(BUILD)/elab $(BUILD)/synth $(BUILD)/mutants
