@@ -17,7 +17,7 @@ import time
 SIMULATORS = ("sim", "verilator")
 VERDICT = re.compile(r"^\s*(\d+) passed, (\d+) failed\s*$")
 RUN_TIMEOUT = 600
-BUILD_TIMEOUT = 900
+BUILD_TIMEOUT = 1800
 
 VERILATOR_BUILD = [
     "verilator", "--binary", "--timing", "--assert", "-O3",
