@@ -29,9 +29,17 @@ package tb_tree_engine_env_pkg;
   string case_label = "setup";
   longint cycle;
 
+  // A run stops at its tenth failure, because a faulty design can fill the
+  // model memories with unknown words that slow the simulator to a halt.
+  localparam int unsigned FAIL_LIMIT = 10;
+
   function automatic void fail(string text);
     checks_failed++;
     $display("ERROR @%0d [%s] %s", cycle, case_label, text);
+    if (checks_failed >= FAIL_LIMIT) begin
+      $display("%0d passed, %0d failed", checks_passed, checks_failed);
+      $fatal(1, "tree engine testbench: too many failures");
+    end
   endfunction
 
   function automatic void pass();
