@@ -526,7 +526,7 @@ package hem_pkg;
 
   typedef struct packed {
     logic               valid;
-    hem_mnt_op_e        op;  // MNT_READ is allowed for TGT_NODE only
+    hem_mnt_op_e        op;  // MNT_READ for nodes, root and default table
     hem_target_e        target;
     logic               family;
     logic [STAGE_W-1:0] stage;
