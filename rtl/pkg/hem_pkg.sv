@@ -592,7 +592,33 @@ package hem_pkg;
     logic              valid;
     logic [ADDR_W-1:0] next_key;
     logic [7:0]        phase;  // engine-defined step of the command
+    hem_value_t        value;  // value the walk writes
   } hem_ctx_t;
+
+  // RANGE WALK
+  // A walk visits every node holding an entry with its address in [from, to].
+  // A value whose length is below len (below set) or equal to len (below
+  // clear) takes the new value. So does the covering value of a start entry
+  // with its code above len. Rewrites are idempotent, so a node may be
+  // visited again after a resume.
+  typedef struct packed {
+    logic [VRF_W-1:0]    vrf;
+    logic                family;
+    logic [ADDR_W-1:0]   from;
+    logic [ADDR_W-1:0]   to;  // inclusive
+    logic                below;
+    logic [CODE_W-1:0]   len;
+    hem_value_t          value;
+    logic [FRAMES_W-1:0] frames;  // frames the step has already held the engine
+  } hem_walk_req_t;
+
+  typedef struct packed {
+    logic                finished;  // every node of the range visited
+    logic                wrote;  // at least one word written in this step
+    logic                error;  // uncorrectable in both replicas, walk stopped
+    logic [ADDR_W-1:0]   next_key;  // first address not yet visited
+    logic [FRAMES_W-1:0] frames;  // frames of the step, those passed in included
+  } hem_walk_rsp_t;
 
   typedef struct packed {
     logic [PART_W-1:0] partition;
