@@ -1,15 +1,18 @@
-# Synthesis of one build. The Makefile passes its settings in the environment.
-proc setting {name} {
-  if {![info exists ::env($name)]} {
-    error "$name is not set"
+# Synthesis of one unit, or of the top with the units as black boxes.
+proc setting {name {default ""}} {
+  if {[info exists ::env($name)]} {
+    return $::env($name)
   }
-  return $::env($name)
+  if {$default ne ""} {
+    return $default
+  }
+  error "$name is not set"
 }
 
 set top [setting SYNTH_TOP]
 set out [setting SYNTH_OUT]
 file mkdir $out
-set_thread_count [setting SYNTH_THREADS]
+set_thread_count [setting SYNTH_THREADS 2]
 
 # LIBRARIES
 # The standard cells come first because the first library sets the units.
@@ -37,12 +40,21 @@ foreach line [split [read $handle] "\n"] {
 }
 close $handle
 
+# Units left to their own runs are black boxes named by their parameters, so
+# that each place can be matched with the netlist of its run.
 set options [list -top $top]
-foreach parameter [setting SYNTH_PARAMS] {
+foreach parameter [setting SYNTH_PARAMS " "] {
   lappend options -parameter $parameter
 }
 foreach macro [setting SYNTH_MACROS] {
   lappend options -blackbox $macro
+}
+set boxes [setting SYNTH_BOXES " "]
+foreach box $boxes {
+  lappend options -blackbox $box
+}
+if {[llength $boxes] > 0} {
+  lappend options -boxes_by_parameters
 }
 read_rtl {*}$options {*}$sources
 
@@ -52,44 +64,38 @@ link_design $top
 read_sdc [setting SYNTH_SDC]
 synthesize -effort high -goal speed
 
+write_verilog $out/netlist.v
+
 # REPORTS
-# Everything after the REPORT line is copied into the short report. Path
-# groups are the ports and the top-level instances, each named by where its
-# paths end.
-write_verilog $out/$top.v
-puts "== REPORT $top"
+# Everything after the REPORT line is copied into the short report.
+puts "== REPORT $top [setting SYNTH_PARAMS " "]"
 
 puts "== worst slack per path group"
 puts "group inputs"
-report_checks -from [all_inputs] -format end -path_count 1
+report_checks -from [all_inputs -no_clocks] -format end -path_count 1
 puts "group outputs"
 report_checks -to [all_outputs] -format end -path_count 1
-set groups {}
-set cells [get_cells *]
-foreach cell $cells {
-  set name [get_full_name $cell]
-  set dot [string first . $name]
-  if {$dot > 0} {
-    dict set groups [string range $name 0 [expr {$dot - 1}]] 1
-  }
+puts "group registers"
+report_checks -to [all_registers -data_pins] -format end -path_count 1
+set macros [get_cells * -filter "is_macro == true"]
+if {[llength $macros] > 0} {
+  puts "group macros"
+  report_checks -to $macros -format end -path_count 1
 }
-foreach group [lsort [dict keys $groups]] {
-  puts "group $group"
-  report_checks -to [get_cells $group.*] -format end -path_count 1
-}
-report_wns
+report_worst_slack -max
 report_tns
 
 puts "== twenty worst endpoints"
 report_checks -format end -path_count 20
 
 puts "== cell and macro counts"
-set macros [get_cells * -filter "is_macro == true"]
+set cells [get_cells *]
 set macro_count [dict create]
 foreach macro $macros {
   dict incr macro_count [get_property $macro ref_name]
 }
 puts "cells [llength $cells]"
+puts "registers [llength [all_registers -cells]]"
 puts "macros [llength $macros]"
 dict for {kind count} $macro_count {
   puts "macro $kind $count"
@@ -98,4 +104,3 @@ report_design_area
 
 puts "== twenty worst paths"
 report_checks -path_count 20
-report_cell_usage

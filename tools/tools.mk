@@ -14,18 +14,39 @@ elab_cmd = gatesyn lint --top $(1) --rules chip --no-latches \
   $(addprefix -G ,$(2)) $(addprefix --blackbox ,$(3)) $(4)
 
 # SYNTHESIS
-# Arguments: top, parameter overrides, macro modules, file list, output folder.
+# Parsed Liberty files are kept between the runs of one build folder.
+export GATESYN_CACHE = $(abspath $(BUILD))/synth/liberty
+
+# Arguments: top, parameter overrides, macro modules, file list, output folder,
+# and the units kept as black boxes.
 synth_cmd = SYNTH_TOP='$(1)' SYNTH_PARAMS='$(2)' SYNTH_MACROS='$(3)' SYNTH_LIST='$(4)' \
-  SYNTH_OUT='$(5)' SYNTH_LIBS='$(SYNTH_LIBS)' SYNTH_SDC='$(SYNTH_SDC)' \
-  SYNTH_DONT_USE='$(SYNTH_DONT_USE)' SYNTH_THREADS='$(JOBS)' \
+  SYNTH_OUT='$(5)' SYNTH_BOXES='$(6)' SYNTH_LIBS='$(SYNTH_LIBS)' SYNTH_SDC='$(SYNTH_SDC)' \
+  SYNTH_DONT_USE='$(SYNTH_DONT_USE)' SYNTH_THREADS='$(SYNTH_THREADS)' \
   gatesyn tools/synth.tcl
+
+# Timing of the assembled netlists. Arguments: top, top netlist, log of the top
+# run, unit triples (module, overrides joined by commas or -, netlist), unit
+# modules, output folder.
+time_cmd = SYNTH_TOP='$(1)' SYNTH_TOP_NETLIST='$(2)' SYNTH_TOP_LOG='$(3)' \
+  SYNTH_UNIT_NETLISTS='$(4)' SYNTH_UNIT_MODULES='$(5)' SYNTH_OUT='$(6)' \
+  SYNTH_LIBS='$(SYNTH_LIBS)' SYNTH_SDC='$(SYNTH_SDC)' SYNTH_THREADS='$(SYNTH_THREADS)' \
+  gatesyn tools/time.tcl
 
 # Short report of a synthesis folder: the closing notes on cells and the
 # layout estimate, then the script's reports. A log without them fails.
 synth_report = grep -q '^== REPORT' $(1)/synth.log \
   || { echo "error: $(1)/synth.log holds no report"; exit 1; }; \
   { grep -h 'FLOW-04[0-6]' $(1)/synth.log; sed -n '/^== REPORT/,$$p' $(1)/synth.log; } > $(1)/report.txt; \
-  sed -n '/^== worst slack per path group/,/^== twenty worst endpoints/p' $(1)/report.txt
+  for section in 'worst slack per path group' 'twenty worst endpoints' 'cell and macro counts' \
+    'twenty worst paths'; do \
+    grep -q "^== $$section" $(1)/report.txt || { echo "error: $(1)/report.txt has no $$section"; exit 1; }; \
+  done; \
+  grep -q '^worst slack' $(1)/report.txt || { echo "error: $(1)/report.txt has no worst slack"; exit 1; }
+
+# One line per report: its worst slack and total negative slack.
+synth_slack = printf '%-40s %s %s\n' '$(2)' \
+  "$$(sed -n 's/^worst slack \(.*\)/\1/p' $(1)/report.txt | head -1)" \
+  "$$(sed -n 's/^tns \(.*\)/tns \1/p' $(1)/report.txt | head -1)"
 
 # TOOLS
 TOOLS = poppy gatesyn
