@@ -113,10 +113,8 @@ SYNTH_LIBS ?= $(wildcard $(PLATFORM_DIR)/lib/NLDM/asap7sc7p5t_*_RVT_SS_nldm_2*.l
   $(foreach macro,$(MACROS),$(wildcard $(PLATFORM_DIR)/lib/NLDM/$(macro).lib))
 SYNTH_DONT_USE ?= *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
+# The units, the top and the timing of the whole are in syn/units.mk.
 synth: | $(BUILD)/synth
-	$(call synth_cmd,$(TOP),$(addprefix CFG=,$(CFG_$(SYNTH_BUILD))),$(MACROS),$(RTL_LIST),$(BUILD)/synth) \
-	  2>&1 | tee $(BUILD)/synth/synth.log
-	$(call synth_report,$(BUILD)/synth)
 
 # MUTANTS
 mutants:
