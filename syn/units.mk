@@ -23,9 +23,8 @@ synth_limited = ( ulimit -v $$(( $(SYNTH_MEM_GB) * 1024 * 1024 )); \
 # the module without its prefix for the rest. The top keeps them as black
 # boxes and builds the glue logic of hem_top and hem_lane.
 SYNTH_STAGES := 0 1 2 3 4 5 6 7
-SYNTH_UNITS := ecc_log cmd_queue vrf_map sched ring_engine host_regs alloc scrub maint_seq \
-  tree_engine lane_ingress lane_result vrf_counters ovf_table \
-  $(addprefix level_stage_,$(SYNTH_STAGES))
+SYNTH_UNITS := $(addprefix level_stage_,$(SYNTH_STAGES)) lane_ingress lane_result vrf_counters \
+  ecc_log cmd_queue vrf_map sched ring_engine host_regs alloc scrub maint_seq tree_engine ovf_table
 unit_module = $(if $(filter level_stage_%,$(1)),hem_level_stage,hem_$(1))
 unit_params = $(if $(filter level_stage_%,$(1)),STAGE=$(patsubst level_stage_%,%,$(1)))
 SYNTH_UNIT_MODULES = $(sort $(foreach unit,$(SYNTH_UNITS),$(call unit_module,$(unit))))
