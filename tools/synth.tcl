@@ -60,6 +60,10 @@ read_rtl {*}$options {*}$sources
 
 # Registers keep their polarity so that equivalence checking can pair them.
 set_design_rules -same_polarity
+
+# Buffer trees on nets to many register and macro pins are built and kept
+# here, not left to layout, so that the netlist timing counts them.
+set_layout_estimate -figures {pin_trees 4 hand_over 0}
 link_design $top
 read_sdc [setting SYNTH_SDC]
 synthesize -effort high -goal speed
@@ -75,11 +79,13 @@ puts "group inputs"
 report_checks -from [all_inputs -no_clocks] -format end -path_count 1
 puts "group outputs"
 report_checks -to [all_outputs] -format end -path_count 1
-puts "group registers"
-report_checks -to [all_registers -data_pins] -format end -path_count 1
+puts "group internal"
+report_checks -from [all_registers -clock_pins] -to [all_registers -data_pins] -format end -path_count 1
 set macros [get_cells * -filter "is_macro == true"]
 if {[llength $macros] > 0} {
-  puts "group macros"
+  puts "group from macros"
+  report_checks -from $macros -format end -path_count 1
+  puts "group to macros"
   report_checks -to $macros -format end -path_count 1
 }
 report_worst_slack -max
