@@ -17,6 +17,10 @@ set_output_delay -min $port_min -clock clk [all_outputs]
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 2.0 [all_outputs]
 
+# DESIGN RULES
+set_max_fanout 16 [current_design]
+set_max_transition 250 [current_design]
+
 # RESET
 # rst_n is asynchronous to clk. It clears the flops at once and is released
 # through the reset synchronizer, whose own flops retime the release, so no

@@ -21,6 +21,10 @@ set_output_delay -min $hold_min -clock clk [all_outputs]
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 2.0 [all_outputs]
 
+# DESIGN RULES
+set_max_fanout 16 [current_design]
+set_max_transition 250 [current_design]
+
 # RESET
 # rst_n is released through the reset synchronizer of the top, whose flops
 # retime the release, so no path from the pin is timed.
