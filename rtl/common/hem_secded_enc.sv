@@ -23,7 +23,21 @@ module hem_secded_enc
   end
 
   // OVERALL PARITY
-  assign check_o = {^{data_i, hamming}, hamming};
+  // Taken straight from the data bits whose code position has an even weight,
+  // which equals the parity over data and Hamming bits. This keeps it one XOR
+  // tree deep instead of two on the slot write path.
+  function automatic logic [SECDED_GRANULE_W-1:0] parity_mask();
+    logic [SECDED_GRANULE_W-1:0] mask;
+    mask = '0;
+    for (int unsigned i = 0; i < DATA_W; i++) begin
+      mask[i] = !(^secded_data_pos(i));
+    end
+    return mask;
+  endfunction
+
+  localparam logic [SECDED_GRANULE_W-1:0] PARITY_MASK = parity_mask();
+
+  assign check_o = {^(data_wide & PARITY_MASK), hamming};
 
   // ASSERTIONS
 `ifndef SYNTHESIS
