@@ -66,7 +66,7 @@ set_design_rules -same_polarity
 set_layout_estimate -figures {pin_trees 4 hand_over 0}
 link_design $top
 read_sdc [setting SYNTH_SDC]
-synthesize -effort high -goal speed
+synthesize -effort [setting SYNTH_EFFORT medium] -goal speed
 
 write_verilog $out/netlist.v
 

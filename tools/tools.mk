@@ -21,7 +21,7 @@ export GATESYN_CACHE = $(abspath $(BUILD))/synth/liberty
 # and the units kept as black boxes.
 synth_cmd = SYNTH_TOP='$(1)' SYNTH_PARAMS='$(2)' SYNTH_MACROS='$(3)' SYNTH_LIST='$(4)' \
   SYNTH_OUT='$(5)' SYNTH_BOXES='$(6)' SYNTH_LIBS='$(SYNTH_LIBS)' SYNTH_SDC='$(SYNTH_SDC)' \
-  SYNTH_DONT_USE='$(SYNTH_DONT_USE)' SYNTH_THREADS='$(SYNTH_THREADS)' \
+  SYNTH_DONT_USE='$(SYNTH_DONT_USE)' SYNTH_THREADS='$(SYNTH_THREADS)' SYNTH_EFFORT='$(SYNTH_EFFORT)' \
   gatesyn tools/synth.tcl
 
 # Timing of the assembled netlists. Arguments: top, top netlist, log of the top
