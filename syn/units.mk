@@ -8,6 +8,7 @@ BUILD ?= build
 RTL_LIST ?= rtl/hem.f
 SYNTH_DIR = $(BUILD)/synth
 SYNTH_THREADS ?= 2
+SYNTH_EFFORT ?= medium
 
 # RUN LIMITS
 # One synthesis at a time, at low priority. A run that passes the memory
