@@ -102,9 +102,9 @@ puts "== REPORT $top"
 
 set places {}
 foreach line [split [read_text [setting SYNTH_TOP_NETLIST]] "\n"] {
-  if {[regexp {^\s+([A-Za-z0-9_]+) (\\?[^ ]+) \($} $line -> module place]} {
+  if {[regexp {^\s+([A-Za-z0-9_]+) \\?([^ ]+) +\($} $line -> module place]} {
     if {[dict exists $boxes $module] || [lsearch -exact [setting SYNTH_UNIT_MODULES] $module] >= 0} {
-      lappend places [string trimleft $place "\\"]
+      lappend places $place
     }
   }
 }
