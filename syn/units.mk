@@ -22,9 +22,11 @@ synth_limited = ( ulimit -v $$(( $(SYNTH_MEM_GB) * 1024 * 1024 )); \
 # Each unit is synthesized alone at the full configuration with the budget of
 # syn/unit.sdc. Names are level_stage_N for the level stage of stage N and
 # the module without its prefix for the rest. The top keeps them as black
-# boxes and builds the glue logic of hem_top and hem_lane.
+# boxes and builds the glue logic of hem_top and hem_lane. Lane ingress and
+# result take the request and response types as parameters, which a black
+# box in a netlist cannot carry, so the top run builds them too.
 SYNTH_STAGES := 0 1 2 3 4 5 6 7
-SYNTH_UNITS := $(addprefix level_stage_,$(SYNTH_STAGES)) lane_ingress lane_result vrf_counters \
+SYNTH_UNITS := $(addprefix level_stage_,$(SYNTH_STAGES)) vrf_counters \
   ecc_log cmd_queue vrf_map sched ring_engine host_regs alloc scrub maint_seq tree_engine ovf_table
 unit_module = $(if $(filter level_stage_%,$(1)),hem_level_stage,hem_$(1))
 unit_params = $(if $(filter level_stage_%,$(1)),STAGE=$(patsubst level_stage_%,%,$(1)))
