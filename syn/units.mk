@@ -48,7 +48,10 @@ $(foreach unit,$(SYNTH_UNITS),$(eval $(call synth_unit_rule,$(unit))))
 SYNTH_UNIT_NETLISTS = $(foreach unit,$(SYNTH_UNITS),$(SYNTH_DIR)/units/$(unit)/netlist.v)
 
 # TOP
-$(SYNTH_DIR)/top/netlist.v: $(SYNTH_INPUTS) syn/hem.sdc
+# The top and the joined block read syn/synth.sdc, which is syn/hem.sdc with
+# the reset tree left to layout.
+$(SYNTH_DIR)/top/netlist.v $(SYNTH_DIR)/block/synth.log: SYNTH_SDC = syn/synth.sdc
+$(SYNTH_DIR)/top/netlist.v: $(SYNTH_INPUTS) syn/hem.sdc syn/synth.sdc
 	mkdir -p $(@D) $(SYNTH_DIR)/liberty
 	$(call synth_limited,$(call synth_cmd,$(TOP),$(addprefix CFG=,$(CFG_$(SYNTH_BUILD))),$(MACROS),$(RTL_LIST),$(@D),$(SYNTH_UNIT_MODULES)) 2>&1 | tee $(@D)/synth.log) \
 	  || { rm -f $@; exit 1; }
@@ -63,7 +66,8 @@ synth_triples = $(foreach unit,$(SYNTH_UNITS),$(call unit_module,$(unit)) \
 space := $(subst ,, )
 comma := ,
 
-$(SYNTH_DIR)/block/synth.log: $(SYNTH_UNIT_NETLISTS) $(SYNTH_DIR)/top/netlist.v tools/time.tcl
+$(SYNTH_DIR)/block/synth.log: $(SYNTH_UNIT_NETLISTS) $(SYNTH_DIR)/top/netlist.v tools/time.tcl \
+  syn/hem.sdc syn/synth.sdc
 	mkdir -p $(@D)
 	$(call synth_limited,$(call time_cmd,$(TOP),$(SYNTH_DIR)/top/netlist.v,$(SYNTH_DIR)/top/synth.log,$(synth_triples),$(SYNTH_UNIT_MODULES),$(@D)) 2>&1 | tee $@.part) \
 	  && mv $@.part $@
