@@ -86,28 +86,47 @@ module hem_maint_seq
   assign init_done_o = init_done_q;
 
   // SOURCE ARBITRATION
-  // The engine has slot 0 unless this is the scrubber's guaranteed frame and
-  // the scrubber offers a wave. The scrubber otherwise fills idle frames.
+  // The engine has slot 0 unless the scrubber goes first: in its guaranteed
+  // frame, or with a write-back. The scrubber otherwise fills idle frames.
+  // Neither ready depends on its own valid, and the scrubber's ready looks
+  // at its wave only, so an offer held over several frames is taken in the
+  // first slot 0 in which its source is served.
   logic [7:0] scrub_frame_q;
+  logic [7:0] scrub_frame_base;
   logic       guaranteed;
+  logic       scrub_writes;
+  logic       scrub_first;
   logic       take_slot;
   logic       accept_wave;
   logic       accept_scrub;
   logic       accept;
 
+  always_comb begin
+    scrub_writes = 1'b0;
+    for (int unsigned i = 0; i < OPS; i++) begin
+      scrub_writes |= scrub_wave_i.ops[i].valid && scrub_wave_i.ops[i].op == MNT_WRITE;
+    end
+  end
+
   assign take_slot = init_done_q && slot_i == '0;
   assign guaranteed = scrub_period_i != '0 && scrub_frame_q == '0;
-  assign wave_ready_o = take_slot && !(guaranteed && scrub_valid_i);
-  assign scrub_ready_o = take_slot && (guaranteed || !wave_valid_i);
+  assign scrub_first = guaranteed || scrub_writes;
+  assign wave_ready_o = take_slot && !(scrub_first && scrub_valid_i);
+  assign scrub_ready_o = take_slot && (scrub_first || !wave_valid_i);
   assign accept_wave = wave_valid_i && wave_ready_o;
   assign accept_scrub = scrub_valid_i && scrub_ready_o;
   assign accept = accept_wave || accept_scrub;
+
+  // A write-back counts as the scrubber's own frame, so the next guaranteed
+  // frame is a whole period after it.
+  assign scrub_frame_base = (accept_scrub && scrub_writes) ? '0 : scrub_frame_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       scrub_frame_q <= '0;
     end else if (take_slot) begin
-      scrub_frame_q <= ({1'b0, scrub_frame_q} + 9'd1 >= {1'b0, scrub_period_i}) ? '0 : scrub_frame_q + 1'b1;
+      scrub_frame_q <= ({1'b0, scrub_frame_base} + 9'd1 >= {1'b0, scrub_period_i}) ? '0
+          : scrub_frame_base + 1'b1;
     end
   end
 

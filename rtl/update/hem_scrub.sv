@@ -230,42 +230,65 @@ module hem_scrub
   endfunction
 
   // OFFER
-  // A wave is offered only when the sequencer will take it at once, and is
-  // decided afresh at every slot 0. A write-back made dirty while it waits is
-  // therefore never held on the port, where it could no longer be withdrawn.
-  // The sequencer's ready does not depend on this valid.
-  logic any_entry;
-  logic writeback_offer;
-  logic read_offer;
-  logic take;
-  logic read_take;
-  logic writeback_take;
-  logic writeback_drop;
+  // An offer is registered and stays on the port, unchanged, until the
+  // sequencer takes it. The sequencer serves a write-back ahead of the
+  // engine, so no engine wave can be taken while one waits and a write-back
+  // that is clean when offered is still clean when taken. A write-back is
+  // not raised in a slot-0 cycle, whose engine take is seen one cycle later.
+  logic      offer_q;
+  logic      offer_write_q;
+  position_t offer_position_q;
+  logic      any_entry;
+  logic      writeback_clean;
+  logic      raise_writeback;
+  logic      raise_read;
+  logic      take;
+  logic      read_take;
+  logic      writeback_take;
+  logic      writeback_drop;
 
   assign any_entry = |entry_valid_q;
-  assign writeback_offer = writeback_q && !writeback_dirty_q;
-  assign read_offer = enable_i && !writeback_q && !capture_q
+  assign writeback_clean = !writeback_dirty_q && !written(writeback_addr_q);
+  assign raise_writeback = init_done_i && !offer_q && writeback_q && writeback_clean
+      && slot_i != '0;
+  assign raise_read = init_done_i && !offer_q && enable_i && !writeback_q && !capture_q
       && (cursor_q.mem == active_mem_q || !any_entry);
 
-  assign scrub_valid_o = init_done_i && slot_i == '0 && scrub_ready_i
-      && (writeback_offer || read_offer);
-  assign take = scrub_valid_o;
-  assign writeback_take = take && writeback_offer;
-  assign read_take = take && !writeback_offer;
-  assign writeback_drop = writeback_q && writeback_dirty_q;
+  assign scrub_valid_o = offer_q;
+  assign take = offer_q && scrub_ready_i;
+  assign writeback_take = take && offer_write_q;
+  assign read_take = take && !offer_write_q;
+  assign writeback_drop = writeback_q && !offer_q && !writeback_clean;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      offer_q          <= 1'b0;
+      offer_write_q    <= 1'b0;
+      offer_position_q <= '{mem: MEM_FIRST, addr: '0};
+    end else if (take) begin
+      offer_q <= 1'b0;
+    end else if (raise_writeback) begin
+      offer_q          <= 1'b1;
+      offer_write_q    <= 1'b1;
+      offer_position_q <= '{mem: active_mem_q, addr: writeback_addr_q};
+    end else if (raise_read) begin
+      offer_q          <= 1'b1;
+      offer_write_q    <= 1'b0;
+      offer_position_q <= cursor_q;
+    end
+  end
 
   always_comb begin
-    position_t writeback_position;
-    writeback_position = '{mem: active_mem_q, addr: writeback_addr_q};
     scrub_wave_o = '0;
-    if (writeback_offer) begin
-      scrub_wave_o.ops[0] = make_op(writeback_position, MNT_WRITE);
+    if (offer_write_q) begin
+      scrub_wave_o.ops[0] = make_op(offer_position_q, MNT_WRITE);
       scrub_wave_o.ops[0].node = word_node_q;
       scrub_wave_o.ops[0].root = word_root_q;
       scrub_wave_o.ops[0].dflt = word_default_q;
     end else begin
-      scrub_wave_o.ops[0] = make_op(cursor_q, MNT_READ);
+      scrub_wave_o.ops[0] = make_op(offer_position_q, MNT_READ);
     end
+    scrub_wave_o.ops[0].valid = offer_q;
   end
 
   // TAP SELECT
@@ -357,15 +380,20 @@ module hem_scrub
         entry_live_q[done_id_i]  <= 1'b0;
       end
 
+      if (raise_read) begin
+        cursor_q <= next_position(cursor_q);
+      end
+
+      // A read taken while a write-back waits is stale, because the walk
+      // goes back to the word after the one being written.
       if (read_take) begin
         entry_valid_q[wave_id_i] <= 1'b1;
-        entry_live_q[wave_id_i] <= 1'b1;
+        entry_live_q[wave_id_i]  <= !writeback_q;
         entry_dirty_q[wave_id_i] <= 1'b0;
-        entry_addr_q[wave_id_i] <= cursor_q.addr;
-        entry_last_q[wave_id_i]  <= MEM_NEXT[cursor_q.mem] == MEM_FIRST
-            && cursor_q.addr == MEM_LAST[cursor_q.mem];
-        active_mem_q <= cursor_q.mem;
-        cursor_q <= next_position(cursor_q);
+        entry_addr_q[wave_id_i]  <= offer_position_q.addr;
+        entry_last_q[wave_id_i]  <= MEM_NEXT[offer_position_q.mem] == MEM_FIRST
+            && offer_position_q.addr == MEM_LAST[offer_position_q.mem];
+        active_mem_q             <= offer_position_q.mem;
       end
 
       if (tap_hit) begin
@@ -433,8 +461,10 @@ module hem_scrub
   logic [STAT_W-1:0] log_q;
   logic [STAT_W-1:0] log_word;
   logic              pass_end;
+  logic              frame_start;
 
   assign pass_end = capture_q && capture_last_q;
+  assign frame_start = init_done_i && slot_i == '0;
 
   // Log format: valid, more, target, family, stage, address.
   always_comb begin
@@ -477,10 +507,11 @@ module hem_scrub
         log_q <= '0;
       end
 
+      // A pass ending in a slot-0 cycle counts that frame as its last.
       if (pass_end) begin
-        pass_frames_q <= frame_count_q;
+        pass_frames_q <= saturate_add(frame_count_q, {1'b0, frame_start});
         frame_count_q <= '0;
-      end else if (init_done_i && slot_i == '0) begin
+      end else if (frame_start) begin
         frame_count_q <= saturate_add(frame_count_q, 2'd1);
       end
     end
@@ -507,8 +538,15 @@ module hem_scrub
     else $error("hem_scrub: more waves in flight than wave ids");
   end
 
-  assert property (@(posedge clk) disable iff (!rst_n) scrub_valid_o |-> slot_i == '0)
-  else $error("hem_scrub: wave offered outside slot 0");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      scrub_valid_o && !scrub_ready_i |=> scrub_valid_o && $stable(
+      scrub_wave_o
+  ))
+  else $error("hem_scrub: offer withdrawn or changed before it was taken");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      scrub_valid_o && offer_write_q |-> writeback_q && writeback_clean)
+  else $error("hem_scrub: write-back offered after an engine write of its word");
 
   assert property (@(posedge clk) disable iff (!rst_n) read_take |-> !entry_valid_q[wave_id_i])
   else $error("hem_scrub: wave id %0d reused while its read is in flight", wave_id_i);
@@ -525,7 +563,7 @@ module hem_scrub
   else $error("hem_scrub: dirty write-back taken");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      read_take && cursor_q.mem != active_mem_q |-> !any_entry)
+      read_take && offer_position_q.mem != active_mem_q |-> !any_entry)
   else $error("hem_scrub: memory changed with reads in flight");
 
   assert property (@(posedge clk) disable iff (!rst_n)

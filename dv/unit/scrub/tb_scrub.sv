@@ -13,6 +13,8 @@ module tb;
   // up to three waves are in flight and a pass stays short.
 `ifdef TB_CFG_PROOF
   localparam hem_cfg_t CFG = HEM_CFG_PROOF;
+`elsif TB_CFG_REDUCED
+  localparam hem_cfg_t CFG = HEM_CFG_REDUCED;
 `else
   localparam hem_cfg_t CFG = '{
       key_w4: 32,
@@ -38,7 +40,11 @@ module tb;
   localparam int unsigned WAVE_CYCLES = off_stage(CFG.stages);
   localparam int unsigned PERIOD = 4;  // guaranteed scrubber frame, one in this many
   localparam int unsigned ERRORS = 14;  // words with injected errors per phase
+`ifdef TB_CFG_REDUCED
+  localparam longint unsigned WATCHDOG = 1200000;  // init and two passes
+`else
   localparam longint unsigned WATCHDOG = 400000;
+`endif
 
   logic clk = 1'b0;
   logic rst_n = 1'b1;
@@ -163,6 +169,18 @@ module tb;
     words.push_back(word);
   endfunction
 
+  // Memories of the walk: node memories with words, the root table and the
+  // default table.
+  function automatic int unsigned walk_memories();
+    int unsigned count = 2;
+    for (int f = 0; f < 2; f++) begin
+      for (int unsigned s = 0; s < CFG.stages; s++) begin
+        if (has_memory(CFG, 1'(f), s) && depth(CFG, 1'(f), s) != 0) count++;
+      end
+    end
+    return count;
+  endfunction
+
   function automatic void build_words();
     for (int f = 0; f < 2; f++) begin
       logic family = (f == 0) ? FAM_V4 : FAM_V6;
@@ -273,12 +291,23 @@ module tb;
     engine_wave  <= pending_wave;
   end
 
+  // The scrubber goes first in its guaranteed frame and with a write-back,
+  // and a write-back restarts the count to the next guaranteed frame.
+  int unsigned scrub_frame = 0;
+  logic        scrub_first;
+
   always_comb begin
-    guaranteed_frame = (frame_count % PERIOD) == 0;
+    guaranteed_frame = scrub_frame == 0;
+    scrub_first = guaranteed_frame || (scrub_wave.ops[0].valid &&
+                                       scrub_wave.ops[0].op == MNT_WRITE);
     scrub_ready = rst_n && init_done && slot == '0 && scrub_valid &&
-        (!engine_valid || guaranteed_frame);
+        (!engine_valid || scrub_first);
     engine_ready = rst_n && init_done && slot == '0 && !scrub_ready;
   end
+
+  // An offer stays on the port, unchanged, until it is taken
+  bit        offer_held = 1'b0;
+  hem_wave_t offer_wave;
 
   // Taken waves, memory accesses at their offsets, taps one cycle later
   always @(posedge clk) begin
@@ -395,10 +424,19 @@ module tb;
         end
         check(flights.size() <= 3, "more than three waves in flight");
         wave_id <= wave_id + 1'b1;
+        begin
+          automatic int unsigned base = (scrub_valid && scrub_ready && scrub_first &&
+                                         !guaranteed_frame) ? 0 : scrub_frame;
+          scrub_frame = (base + 1 >= PERIOD) ? 0 : base + 1;
+        end
         frame_count++;
         frames_since_pass++;
       end
-      if (scrub_valid) check(slot == '0, "scrub_valid_o outside slot 0");
+      if (offer_held) begin
+        check(scrub_valid && scrub_wave == offer_wave, "scrubber offer withdrawn or changed");
+      end
+      offer_held = scrub_valid && !scrub_ready;
+      offer_wave = scrub_wave;
     end
     tap_root <= next_root;
     tap_default <= next_default;
@@ -633,16 +671,21 @@ module tb;
     init_done = 1'b1;
     $display("%0d words per pass, %0d cycles per wave", words.size(), WAVE_CYCLES);
 
-    // Clean memories: nothing counted, nothing written
+    // Clean memories: nothing counted, nothing written. With the engine idle
+    // a pass takes a frame per word and at most two more per memory.
     wait_pass();
     wait_pass();
     check_counts("clean passes");
     check(scrub_writes == 0, $sformatf("%0d write-backs of clean words", scrub_writes));
-    check(pass_frames >= words.size() && pass_frames <= 3 * words.size() &&
+    check(pass_frames >= words.size() && pass_frames <= words.size() + 2 * walk_memories() &&
               (pass_frames == pass_frames_expected || pass_frames + 1 == pass_frames_expected ||
                pass_frames == pass_frames_expected + 1),
-          $sformatf("SCRUB_PASS_FRAMES %0d, %0d frames seen for %0d words", pass_frames,
-                    pass_frames_expected, words.size()));
+          $sformatf("SCRUB_PASS_FRAMES %0d, %0d frames seen for %0d words in %0d memories",
+                    pass_frames, pass_frames_expected, words.size(), walk_memories()));
+    $display("idle pass: %0d frames, %0d cycles, for %0d words in %0d memories", pass_frames,
+             pass_frames * CFG.frame_len, words.size(), walk_memories());
+
+`ifndef TB_CFG_REDUCED
 
     // Engine idle, then lost words found again in the next pass
     errors_pass(ERRORS, 1'b0, "errors, engine idle");
@@ -684,6 +727,7 @@ module tb;
     enable = 1'b1;
     wait_pass();
     check_counts("after clear");
+`endif
 
     $display("%0d scrubber reads, %0d write-backs, %0d races", scrub_reads, scrub_writes, races);
     $display("%0d passed, %0d failed", passed, failed);
