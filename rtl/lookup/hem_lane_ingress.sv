@@ -127,6 +127,7 @@ module hem_lane_ingress
       .DEPTH(2 * CFG.vrfs)
   ) u_root_table (
       .clk    (clk),
+      .rst_n  (rst_n),
       .en_i   (root_read || root_mnt),
       .write_i(root_mnt_write),
       .addr_i (root_addr),

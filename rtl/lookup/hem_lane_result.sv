@@ -69,6 +69,7 @@ module hem_lane_result
       .DEPTH(2 * CFG.vrfs)
   ) u_default_table (
       .clk    (clk),
+      .rst_n  (rst_n),
       .en_i   (dflt_read || dflt_mnt),
       .write_i(dflt_mnt_write),
       .addr_i (dflt_addr),

@@ -77,6 +77,7 @@ module hem_level_mem
       .DEPTH(DEPTH)
   ) u_ram (
       .clk    (clk),
+      .rst_n  (rst_n),
       .en_i   (en_i),
       .write_i(write_i),
       .addr_i (addr_i[RAM_ADDR_W-1:0]),

@@ -145,6 +145,7 @@ module hem_vrf_counters
       .DEPTH(CFG.vrfs)
   ) u_counts (
       .clk      (clk),
+      .rst_n    (rst_n),
       .rd_en_i  (op_a.valid),
       .rd_addr_i(op_a.vrf),
       .rd_data_o(read_word),

@@ -594,6 +594,7 @@ module hem_alloc
       .DEPTH(DEFERRED_DEPTH)
   ) u_deferred_ram (
       .clk      (clk),
+      .rst_n    (rst_n),
       .rd_en_i  (deferred_read),
       .rd_addr_i(rd_ptr_q),
       .rd_data_o(deferred_rdata),
@@ -693,6 +694,7 @@ module hem_alloc
           .DEPTH(DEPTH)
       ) u_stack (
           .clk    (clk),
+          .rst_n  (rst_n),
           .en_i   (en),
           .write_i(write),
           .addr_i (addr),

@@ -300,6 +300,7 @@ module hem_vrf_map
       .DEPTH(V)
   ) u_map_ram (
       .clk    (clk),
+      .rst_n  (rst_n),
       .en_i   (ram_en),
       .write_i(ram_write),
       .addr_i (ram_addr),
