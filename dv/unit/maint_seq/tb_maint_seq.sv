@@ -12,9 +12,10 @@ module tb;
   localparam int SLOT_W = $clog2(CFG.frame_len);
   localparam int DONE = off_stage(CFG.stages);
   localparam int WAVES = 160;
+  localparam int WATCHDOG = 200000;  // cycles, about four times a full run
 
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;
 
   always #5 clk = ~clk;
 
@@ -76,17 +77,21 @@ module tb;
   );
 
   // CHECK COUNTS
+  // The message of a check is formatted only when it fails, because most
+  // checks run every cycle.
   int passed = 0;
   int failed = 0;
 
-  function automatic void check(bit ok, string what);
-    if (ok) begin
-      passed++;
-    end else begin
-      failed++;
-      $display("FAIL at %0t: %s", $time, what);
-    end
+  function automatic void fail(string what);
+    failed++;
+    if (failed <= 40) $display("FAIL at %0t: %s", $time, what);
   endfunction
+
+`define CHECK(ok, what) \
+  begin \
+    if (ok) passed++; \
+    else fail(what); \
+  end
 
   // MEMORY MAP
   // Memories are numbered 0..15 for {family, stage}, 16 root, 17 default, 18 overflow.
@@ -135,12 +140,12 @@ module tb;
   endtask
 
   function automatic void init_mark(int mem, int address, bit zero_data);
-    check(exists(mem) && mem != MEM_OVF, $sformatf("init write to missing memory %0d", mem));
-    check(zero_data, $sformatf("init word of memory %0d address %0d not zero", mem, address));
+    `CHECK(exists(mem) && mem != MEM_OVF, $sformatf("init write to missing memory %0d", mem));
+    `CHECK(zero_data, $sformatf("init word of memory %0d address %0d not zero", mem, address));
     if (address >= words(mem)) begin
-      check(1'b0, $sformatf("init address %0d beyond memory %0d", address, mem));
+      `CHECK(1'b0, $sformatf("init address %0d beyond memory %0d", address, mem));
     end else begin
-      check(!init_seen[mem][address], $sformatf(
+      `CHECK(!init_seen[mem][address], $sformatf(
             "init wrote memory %0d address %0d twice", mem, address));
       init_seen[mem][address] = 1'b1;
     end
@@ -151,25 +156,25 @@ module tb;
     for (int family = 0; family < 2; family++) begin
       for (int stage = 0; stage < MAX_STAGES; stage++) begin
         if (mnt_node[family][stage].op != MNT_NONE) begin
-          check(mnt_node[family][stage].op == MNT_WRITE, "init node operation not a write");
+          `CHECK(mnt_node[family][stage].op == MNT_WRITE, "init node operation not a write");
           init_mark(family * MAX_STAGES + stage, int'(mnt_node[family][stage].addr),
                     mnt_node[family][stage].node == '0);
         end
       end
     end
     if (mnt_root.op != MNT_NONE) begin
-      check(mnt_root.op == MNT_WRITE, "init root operation not a write");
+      `CHECK(mnt_root.op == MNT_WRITE, "init root operation not a write");
       init_mark(MEM_ROOT, int'(mnt_root.vrf) + (mnt_root.family ? CFG.vrfs : 0),
                 mnt_root.root == '0);
     end
     if (mnt_default.op != MNT_NONE) begin
-      check(mnt_default.op == MNT_WRITE, "init default operation not a write");
+      `CHECK(mnt_default.op == MNT_WRITE, "init default operation not a write");
       init_mark(MEM_DEFAULT, int'(mnt_default.vrf) + (mnt_default.family ? CFG.vrfs : 0),
                 mnt_default.dflt == '0);
     end
-    check(!mnt_ovf.write, "overflow write during init");
-    check(!ovf_probe.valid && !probe[0].valid && !probe[1].valid, "probe during init");
-    check(!wave_ready && !wave_done && !scrub_ready && !scrub_done, "wave handshake during init");
+    `CHECK(!mnt_ovf.write, "overflow write during init");
+    `CHECK(!ovf_probe.valid && !probe[0].valid && !probe[1].valid, "probe during init");
+    `CHECK(!wave_ready && !wave_done && !scrub_ready && !scrub_done, "wave handshake during init");
   endtask
 
   task automatic init_verify();
@@ -180,7 +185,7 @@ module tb;
         for (int address = 0; address < words(mem); address++) begin
           missing += int'(!init_seen[mem][address]);
         end
-        check(missing == 0, $sformatf("init left %0d words of memory %0d", missing, mem));
+        `CHECK(missing == 0, $sformatf("init left %0d words of memory %0d", missing, mem));
       end
     end
     $display("init took %0d cycles", init_cycles);
@@ -258,11 +263,35 @@ module tb;
     return w;
   endfunction
 
+  // Half of the scrubber's waves only read, so that both of its
+  // arbitration rules are met.
+  function automatic hem_wave_t random_scrub_wave();
+    hem_wave_t w;
+    w = random_wave();
+    if ($urandom_range(1) == 0) begin
+      for (int i = 0; i < WAVE_WRITES; i++) begin
+        if (w.ops[i].target == TGT_OVF) begin
+          w.ops[i].valid = 1'b0;
+        end
+        w.ops[i].op = MNT_READ;
+      end
+    end
+    return w;
+  endfunction
+
   // REFERENCE COUNTERS
   // Every slot-0 bubble takes the next wave id from reset on. Frames for the
-  // scrubber's guarantee are counted from init done.
+  // scrubber's guarantee are counted from init done, and a scrubber wave
+  // that writes restarts the count.
   logic [WAVE_ID_W-1:0] model_id;
   int                   model_frame;
+
+  function automatic bit writes(hem_wave_t w);
+    for (int i = 0; i < WAVE_WRITES; i++) begin
+      if (w.ops[i].valid && w.ops[i].op == MNT_WRITE) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -271,7 +300,8 @@ module tb;
     end else if (slot == '0) begin
       model_id <= model_id + 1'b1;
       if (init_done) begin
-        model_frame <= (model_frame + 1 >= int'(scrub_period)) ? 0 : model_frame + 1;
+        automatic int base = (scrub_valid && scrub_ready && writes(scrub_wave)) ? 0 : model_frame;
+        model_frame <= (base + 1 >= int'(scrub_period)) ? 0 : base + 1;
       end
     end
   end
@@ -295,6 +325,7 @@ module tb;
   int        accepted = 0;
   int        scrub_accepted = 0;
   int        scrub_won = 0;  // scrubber taken while the engine offered
+  int        write_won = 0;  // of those, outside the guaranteed frame
 
   function automatic int op_mem(hem_wave_op_t op);
     case (op.target)
@@ -319,7 +350,7 @@ module tb;
         end
       end
     end
-    check(found <= 1, $sformatf("%0d operations due on memory %0d", found, mem));
+    `CHECK(found <= 1, $sformatf("%0d operations due on memory %0d", found, mem));
     if (found != 0) begin
       ops_seen++;
       reads_seen += int'(op.op == MNT_READ);
@@ -336,10 +367,10 @@ module tb;
     for (int family = 0; family < 2; family++) begin
       for (int stage = 0; stage < MAX_STAGES; stage++) begin
         if (!due_op(family * MAX_STAGES + stage, op)) begin
-          check(mnt_node[family][stage].op == MNT_NONE, $sformatf(
+          `CHECK(mnt_node[family][stage].op == MNT_NONE, $sformatf(
                 "node port %0d/%0d busy outside its slot", family, stage));
         end else begin
-          check(mnt_node[family][stage].op == op.op && mnt_node[family][stage].addr == op.addr,
+          `CHECK(mnt_node[family][stage].op == op.op && mnt_node[family][stage].addr == op.addr,
                 $sformatf(
                 "node port %0d/%0d op %0d addr %0d, expected %0d %0d",
                 family,
@@ -350,7 +381,7 @@ module tb;
                 op.addr
                 ));
           if (op.op == MNT_WRITE) begin
-            check(mnt_node[family][stage].node == op.node, $sformatf(
+            `CHECK(mnt_node[family][stage].node == op.node, $sformatf(
                   "node port %0d/%0d write data", family, stage));
           end
         end
@@ -358,29 +389,29 @@ module tb;
     end
 
     if (!due_op(MEM_ROOT, op)) begin
-      check(mnt_root.op == MNT_NONE, "root port busy outside its slot");
+      `CHECK(mnt_root.op == MNT_NONE, "root port busy outside its slot");
     end else if (op.op == MNT_READ) begin
-      check(mnt_root.op == MNT_READ && mnt_root.family == op.family
+      `CHECK(mnt_root.op == MNT_READ && mnt_root.family == op.family
             && mnt_root.vrf == VRF_W'(op.addr), "root port read");
     end else begin
-      check(mnt_root == '{op: op.op, family: op.family, vrf: VRF_W'(op.addr), root: op.root},
+      `CHECK(mnt_root == hem_mnt_root_t'{op: op.op, family: op.family, vrf: VRF_W'(op.addr), root: op.root},
             "root port write");
     end
 
     if (!due_op(MEM_DEFAULT, op)) begin
-      check(mnt_default.op == MNT_NONE, "default port busy outside its slot");
+      `CHECK(mnt_default.op == MNT_NONE, "default port busy outside its slot");
     end else if (op.op == MNT_READ) begin
-      check(mnt_default.op == MNT_READ && mnt_default.family == op.family
+      `CHECK(mnt_default.op == MNT_READ && mnt_default.family == op.family
             && mnt_default.vrf == VRF_W'(op.addr), "default port read");
     end else begin
-      check(mnt_default == '{op: op.op, family: op.family, vrf: VRF_W'(op.addr), dflt: op.dflt},
+      `CHECK(mnt_default == hem_mnt_default_t'{op: op.op, family: op.family, vrf: VRF_W'(op.addr), dflt: op.dflt},
             "default port write");
     end
 
     if (!due_op(MEM_OVF, op)) begin
-      check(!mnt_ovf.write, "overflow port busy outside its slot");
+      `CHECK(!mnt_ovf.write, "overflow port busy outside its slot");
     end else begin
-      check(mnt_ovf == '{write: 1'b1, index: OVF_IDX_W'(op.addr), entry: op.ovf},
+      `CHECK(mnt_ovf == hem_mnt_ovf_t'{write: 1'b1, index: OVF_IDX_W'(op.addr), entry: op.ovf},
             "overflow port operation");
     end
 
@@ -397,9 +428,9 @@ module tb;
         end
       end
       if (probe_due) begin
-        check(ovf_probe == expect_ovf, "overflow probe");
+        `CHECK(ovf_probe == expect_ovf, "overflow probe");
       end else begin
-        check(!ovf_probe.valid, "overflow probe outside its slot");
+        `CHECK(!ovf_probe.valid, "overflow probe outside its slot");
       end
     end
 
@@ -413,40 +444,41 @@ module tb;
         expect_scrub = flights[f].scrub;
       end
     end
-    check(wave_done == expect_done && scrub_done == (expect_done && expect_scrub), $sformatf(
+    `CHECK(wave_done == expect_done && scrub_done == (expect_done && expect_scrub), $sformatf(
           "wave done %0b scrub done %0b, expected %0b %0b", wave_done, scrub_done, expect_done,
           expect_done && expect_scrub));
     if (expect_done) begin
-      check(wave_done_id == expect_id, $sformatf(
+      `CHECK(wave_done_id == expect_id, $sformatf(
             "wave done id %0d, expected %0d", wave_done_id, expect_id));
     end
     waves_done += int'(wave_done);
     scrub_done_count += int'(scrub_done);
   endtask
 
-  // Readies follow the arbitration rules and never a later offer.
+  // Readies follow the arbitration rules and never a later offer. The
+  // scrubber goes first in its guaranteed frame and with a wave that writes.
   task automatic handshake_sample();
     bit take;
-    bit guaranteed;
+    bit first;
     take = init_done && slot == '0;
-    guaranteed = scrub_period != '0 && model_frame == 0;
-    check(wave_ready == (take && !(guaranteed && scrub_valid)), $sformatf(
+    first = (scrub_period != '0 && model_frame == 0) || writes(scrub_wave);
+    `CHECK(wave_ready == (take && !(first && scrub_valid)), $sformatf(
           "wave ready %0b (slot %0d, frame %0d, scrub offer %0b)", wave_ready, slot, model_frame,
           scrub_valid));
-    check(scrub_ready == (take && (guaranteed || !wave_valid)), $sformatf(
+    `CHECK(scrub_ready == (take && (first || !wave_valid)), $sformatf(
           "scrub ready %0b (slot %0d, frame %0d, engine offer %0b)", scrub_ready, slot,
           model_frame, wave_valid));
     if (slot == '0) begin
-      check(wave_id == model_id, $sformatf("wave id %0d, expected %0d", wave_id, model_id));
+      `CHECK(wave_id == model_id, $sformatf("wave id %0d, expected %0d", wave_id, model_id));
     end
     for (int lane = 0; lane < 2; lane++) begin
       if (wave_valid && wave_ready) begin
         hem_probe_t expect_probe;
         expect_probe = wave.probe[lane];
         expect_probe.wave = model_id;
-        check(probe[lane] == expect_probe, $sformatf("lane %0d probe at accept", lane));
+        `CHECK(probe[lane] == expect_probe, $sformatf("lane %0d probe at accept", lane));
       end else begin
-        check(!probe[lane].valid, $sformatf("lane %0d probe outside an engine wave", lane));
+        `CHECK(!probe[lane].valid, $sformatf("lane %0d probe outside an engine wave", lane));
       end
     end
   endtask
@@ -486,6 +518,7 @@ module tb;
       flights.push_back('{start: cycle, w: scrub_wave, id: model_id, scrub: 1'b1});
       scrub_accepted++;
       scrub_won += int'(wave_valid);
+      write_won += int'(wave_valid && (scrub_period == '0 || model_frame != 0));
     end
     tick();
     for (int f = flights.size() - 1; f >= 0; f--) begin
@@ -504,101 +537,133 @@ module tb;
     end
   endtask
 
-  // Offer engine and scrubber waves. A gap of zero offers the next wave right
-  // after an accept, which keeps every frame busy.
+  // Offer engine and scrubber waves until count of them have been taken,
+  // then let every offer and wave in flight finish. A gap of zero offers the
+  // next wave right after an accept, which keeps every frame busy. A
+  // scrubber that goes first in every frame holds the engine off, so the
+  // count covers both sources.
   task automatic run_waves(int count, int engine_gap, int scrub_gap);
-    for (int offered = 0; offered < count;) begin
-      if (!wave_valid && (engine_gap == 0
+    int  start;
+    bit  offering;
+    start = accepted + scrub_accepted;
+    offering = 1'b1;
+    while (offering || wave_valid || scrub_valid || flights.size() != 0) begin
+      if (offering && !wave_valid && (engine_gap == 0
           || $urandom_range(int'($urandom_range(engine_gap * CFG.frame_len))) == 0)) begin
         wave = random_wave();
         wave_valid = 1'b1;
-        offered++;
         late_offers += int'(slot != '0);
       end
-      if (!scrub_valid && scrub_gap >= 0 && (scrub_gap == 0
+      if (offering && !scrub_valid && (scrub_gap == 0
           || $urandom_range(int'($urandom_range(scrub_gap * CFG.frame_len))) == 0)) begin
-        scrub_wave = random_wave();
+        scrub_wave = random_scrub_wave();
         scrub_valid = 1'b1;
       end
       wave_cycle();
-    end
-    scrub_gap = -1;
-    while (wave_valid || scrub_valid || flights.size() != 0) begin
-      wave_cycle();
+      offering = accepted + scrub_accepted - start < count;
     end
   endtask
 
-  initial begin
-    if ($value$plusargs("seed=%d", seed)) begin
-      void'($urandom(seed));
-    end
-    init_clear();
-    repeat (3) @(posedge clk);
-    #1;
-    // An offer in the first cycle after reset must wait for init.
-    wave = random_wave();
-    wave_valid = 1'b1;
-    scrub_wave = random_wave();
-    scrub_valid = 1'b1;
-    rst_n = 1'b1;
-    wait_init();
-    check(wave_valid && scrub_valid, "offer lost during init");
-
-    // Random gaps, then both sources flat out at several scrubber periods.
-    $display("-- random gaps");
-    run_waves(WAVES, 3, 20);
-    $display("-- flat out, scrubber period 16");
-    run_waves(WAVES / 4, 0, 0);
-    $display("-- flat out, scrubber period 1");
-    scrub_period = 8'd1;
-    run_waves(WAVES / 4, 0, 0);
-    $display("-- flat out, scrubber period 3");
-    scrub_period = 8'd3;
-    run_waves(WAVES / 4, 0, 0);
-    $display("-- flat out, no scrubber frame");
-    scrub_period = 8'd0;
-    run_waves(WAVES / 4, 0, 0);
-    $display("-- engine gaps, no scrubber frame");
-    run_waves(WAVES / 4, 2, 0);
-    scrub_period = 8'd16;
-    $display("-- reset with waves in flight");
-
-    // Reset with three waves in flight restarts init.
-    wave = random_wave();
-    wave_valid = 1'b1;
-    for (int taken = 0; taken < 3;) begin
-      if (wave_valid && wave_ready) begin
-        taken++;
-        tick();
+  // Three engine waves taken back to back, then a reset while they are in
+  // flight.
+  task automatic reset_in_flight();
+    int  taken;
+    bit  take;
+    taken = 0;
+    while (taken < 3) begin
+      if (!wave_valid) begin
         wave = random_wave();
-      end else begin
-        tick();
+        wave_valid = 1'b1;
+      end
+      take = wave_valid && wave_ready;
+      tick();
+      if (take) begin
+        taken++;
+        wave_valid = 1'b0;
       end
     end
-    wave_valid = 1'b0;
     repeat (5) tick();
-    check(max_flights >= 3 || CFG.stages < 3, $sformatf("at most %0d waves in flight", max_flights));
     rst_n = 1'b0;
     flights.delete();
     repeat (2) tick();
-    // An offer in the first cycle after this reset must wait for init too.
-    wave = random_wave();
-    wave_valid = 1'b1;
-    rst_n = 1'b1;
-    #1;
-    check(!init_done && !wave_ready && !scrub_ready, "init done or ready right after reset");
-    wait_init();
-    run_waves(WAVES / 4, 1, 5);
+  endtask
 
-    check(waves_done == accepted + scrub_accepted, $sformatf(
+  // WATCHDOG
+  initial begin
+    repeat (WATCHDOG) @(posedge clk);
+    fail($sformatf("watchdog: no verdict after %0d cycles", WATCHDOG));
+    $display("%0d passed, %0d failed", passed, failed);
+    $fatal(1, "tb_maint_seq watchdog");
+  end
+
+  // PHASES
+  // Each phase is one call of run_waves, so that the simulator that compiles
+  // to C++ builds the wave checks once.
+  typedef struct {
+    string name;
+    int    count;
+    int    engine_gap;
+    int    scrub_gap;
+    int    period;
+    bit    reset;  // reset and init before the phase
+  } phase_t;
+
+  localparam int PHASES = 8;
+
+  phase_t phases[PHASES];
+
+  initial begin
+    phases = '{
+        '{"random gaps", WAVES, 3, 20, 16, 1'b1},
+        '{"flat out, scrubber period 16", WAVES / 4, 0, 0, 16, 1'b0},
+        '{"flat out, scrubber period 1", WAVES / 4, 0, 0, 1, 1'b0},
+        '{"flat out, scrubber period 3", WAVES / 4, 0, 0, 3, 1'b0},
+        '{"flat out, no scrubber frame", WAVES / 4, 0, 0, 0, 1'b0},
+        '{"engine gaps, no scrubber frame", WAVES / 4, 2, 0, 0, 1'b0},
+        '{"scrubber gaps, no scrubber frame", WAVES / 4, 0, 2, 0, 1'b0},
+        '{"after a reset with waves in flight", WAVES / 4, 1, 5, 16, 1'b1}
+    };
+    if ($value$plusargs("seed=%d", seed)) begin
+      void'($urandom(seed));
+    end
+    #1 rst_n = 1'b0;
+    repeat (3) tick();
+
+    for (int p = 0; p < PHASES; p++) begin
+      if (phases[p].reset) begin
+        if (p != 0) begin
+          `CHECK(max_flights >= 3 || CFG.stages < 3, $sformatf(
+                "at most %0d waves in flight", max_flights));
+          reset_in_flight();
+        end
+        // An offer in the first cycle after reset must wait for init.
+        wave = random_wave();
+        wave_valid = 1'b1;
+        scrub_wave = wave;
+        scrub_valid = 1'b1;
+        scrub_period = 8'(phases[p].period);
+        rst_n = 1'b1;
+        #1;
+        `CHECK(!init_done && !wave_ready && !scrub_ready, "init done or ready right after reset");
+        wait_init();
+        `CHECK(wave_valid && scrub_valid, "offer lost during init");
+      end
+      $display("-- %s", phases[p].name);
+      scrub_period = 8'(phases[p].period);
+      run_waves(phases[p].count, phases[p].engine_gap, phases[p].scrub_gap);
+    end
+
+    `CHECK(waves_done == accepted + scrub_accepted, $sformatf(
           "%0d waves done of %0d accepted", waves_done, accepted + scrub_accepted));
-    check(scrub_done_count == scrub_accepted, $sformatf(
+    `CHECK(scrub_done_count == scrub_accepted, $sformatf(
           "%0d scrubber waves done of %0d accepted", scrub_done_count, scrub_accepted));
-    check(scrub_won > WAVES / 50, $sformatf("scrubber won its frame %0d times", scrub_won));
-    check(late_offers > WAVES / 8, $sformatf("only %0d offers outside slot 0", late_offers));
-    check(reads_seen > 0, "no maintenance read seen");
-    $display("waves %0d (scrubber %0d, %0d won against the engine), operations %0d",
-             waves_done, scrub_accepted, scrub_won, ops_seen);
+    `CHECK(scrub_won > WAVES / 50, $sformatf("scrubber won its frame %0d times", scrub_won));
+    `CHECK(write_won > 0, "no scrubber write went ahead of the engine outside its frame");
+    `CHECK(late_offers > WAVES / 8, $sformatf("only %0d offers outside slot 0", late_offers));
+    `CHECK(reads_seen > 0, "no maintenance read seen");
+    $display("waves %0d (scrubber %0d, %0d won against the engine, %0d by a write), operations %0d",
+             waves_done, scrub_accepted, scrub_won, write_won, ops_seen);
+    $display("%0d cycles", cycle);
     $display("most waves in flight %0d, late offers %0d", max_flights, late_offers);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
