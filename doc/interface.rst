@@ -454,9 +454,9 @@ Once enabled, a scrubber reads every word of every node memory, the root
 table and the default table, in both copies, and repairs what it can. It
 uses the reserved slots that the update engine leaves idle, one word per
 frame, and goes ahead of the engine in one frame of every ``SCRUB_PERIOD``
-frames. ``SCRUB_PERIOD`` = 0 gives it no frame of its own. A word is read
-from both copies in the same slot, and the scrubber then acts on the SECDED
-outcome of each copy.
+frames. ``SCRUB_PERIOD`` = 0 gives it no frame of its own for reads. A word
+is read from both copies in the same slot, and the scrubber then acts on
+the SECDED outcome of each copy.
 
 .. list-table:: Scrubber action per word
    :header-rows: 1
@@ -490,10 +490,14 @@ outcome of each copy.
      - ``SCRUB_UNCORRECTABLE`` twice, ``SCRUB_LOST`` once
 
 A write-back writes the word's own contents again, so lookups see no
-change. It is dropped when the update engine has written the same word
-after the scrubber read it. The engine's later write then stands, and the
-drop is counted in ``SCRUB_DROPPED``. A word whose write-back was dropped is
-read again in the next pass.
+change. It goes ahead of the engine in the first reserved slot after the
+decision, whatever ``SCRUB_PERIOD`` is, and the scrubber's next frame of its
+own then comes ``SCRUB_PERIOD`` frames after the write-back. A write-back is
+dropped when the update engine has written the same word after the
+scrubber read it. The engine's later write then stands, and the drop is
+counted in ``SCRUB_DROPPED``. A word whose write-back was dropped is read
+again in the next pass. Engine writes include those of a range walk, which
+reach the memories through the same slots.
 
 The words are visited in a fixed order: the IPv4 node memories of stages 0
 to 7, then the IPv6 node memories of stages 0 to 7 (stages without a memory
@@ -503,12 +507,12 @@ the words go up from 0. A pass ends when the last default table word has
 been checked, and the walk starts again at the first word. The overflow
 table is not scrubbed.
 
-With the engine idle a pass takes about one frame per word, plus two
-frames at each change of memory and about three frames per write-back.
+With the engine idle a pass takes one frame per word, plus two frames at
+each of the 16 changes of memory and about three frames per write-back.
 When the engine offers a wave in every frame, the scrubber has only its own
 frames and a pass takes ``SCRUB_PERIOD`` frames per word.
 
-.. list-table:: Words and pass time
+.. list-table:: Words and pass time without write-backs
    :header-rows: 1
 
    * - Size
@@ -517,17 +521,17 @@ frames and a pass takes ``SCRUB_PERIOD`` frames per word.
      - Engine saturated, ``SCRUB_PERIOD`` = 16
    * - Full
      - 213,340
-     - about 2.13 M cycles (6.4 ms at 333 MHz)
+     - 213,372 frames, 2.13 M cycles (6.4 ms at 333 MHz)
      - about 34.1 M cycles (102 ms)
    * - Reduced
      - 42,780
-     - about 428 K cycles
-     - about 6.85 M cycles
+     - 42,812 frames, 428 K cycles
+     - about 6.84 M cycles
 
 The scrubber is off after reset and starts when software sets
-``SCRUB_CTRL.ENABLE``. Clearing ``ENABLE`` stops new reads. A write-back that is
-already waiting is still made. Setting it again resumes the walk where it
-stopped.
+``SCRUB_CTRL.ENABLE``. Clearing ``ENABLE`` stops new reads. A read that has
+already been offered and a write-back that is already waiting are still
+made. Setting it again resumes the walk where it stopped.
 
 Lookup counters
 ---------------
@@ -643,7 +647,8 @@ The software view is ``include/hem_regs.h``.
      - RW
      - 16
      - bits 7:0, the scrubber is served first in one frame of every this
-       many. 0 gives the scrubber only the frames the engine leaves idle
+       many. 0 gives the scrubber only the frames the engine leaves idle.
+       A scrubber write-back is always served first
    * - 0x020
      - ``MAP_VRF``
      - RW

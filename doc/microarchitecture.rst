@@ -166,7 +166,7 @@ node memories, and the lanes show the word on the table's tap.
    * - ``wave_valid_i``, ``wave_ready_o``, ``wave_i``
      - in, out, in
      - engine wave. Ready is high in every slot-0 cycle after init, except
-       in the scrubber's frame while the scrubber offers a wave
+       while the scrubber offers a wave that goes first
    * - ``wave_id_o``
      - out
      - id of the bubble in this slot-0 cycle
@@ -187,8 +187,18 @@ The engine has slot 0 whenever it offers a wave, and the scrubber takes the
 frames the engine leaves idle. Frames are counted from init done. In the
 first frame and then one frame of every ``scrub_period_i`` the scrubber goes
 first if it offers a wave, which bounds its wait under full update load. A
-period of 0 leaves the scrubber the idle frames only. A scrubber wave is
-numbered and finished like an engine wave.
+period of 0 leaves the scrubber's reads the idle frames only. A scrubber
+wave that writes (a write-back) goes first in any frame and restarts the
+frame count, so the next guaranteed frame is a whole period later. A
+scrubber wave is numbered and finished like an engine wave.
+
+The sequencer expects the same handshake on both ports. A source raises
+its valid without looking at its ready, and holds it with the wave
+unchanged until the wave is taken, which assertions check. Neither ready
+depends on its own valid. The engine's
+ready depends on the scrubber's valid and wave, and the scrubber's ready on
+the engine's valid and the scrubber's wave, so there is no combinational
+path from a valid back to itself.
 
 Update path
 -----------
@@ -541,12 +551,14 @@ After the last default word the walk starts again at the first memory, and
 the pass counter is advanced when the decision for that last word is made.
 The overflow table is held in flops and is not scrubbed.
 
-The scrubber offers a read in every slot-0 cycle in which it has nothing
-else to send, so up to three of its reads can be in flight. Every read in
-flight is for the same memory. The walk moves to the next memory only once
-every scrubber wave has finished, so the taps of its reads reach it in
-distinct cycles and the tap mux is selected by a register that changes only
-between memories.
+The scrubber holds at most one offer, in registers: a read of the next word
+of the walk or a write-back. It raises the offer on its own, keeps it on the
+port unchanged until the sequencer takes it, and raises the next one in the
+cycle after. With the engine idle a read is therefore taken in every frame,
+and up to three reads are in flight. Every read in flight is for the same
+memory. A read of the next memory is raised only once every scrubber wave
+has finished, so the taps of its reads reach it in distinct cycles and the
+tap mux is selected by a register that changes only between memories.
 
 Decision
 ~~~~~~~~
@@ -578,9 +590,10 @@ arrive.
 
 When a word needs a write-back, every other scrubber read in flight is
 discarded and the walk is set back to the word after the one being written
-back. No read is offered until the write-back is taken or dropped. The
-scrubber therefore holds at most one word for writing, and a discarded read
-is simply made again.
+back. A read that was already offered is still taken, because an offer is
+never withdrawn, and is discarded like the others. The write-back is
+offered after it. The scrubber therefore holds at most one word for
+writing, and a discarded read is simply made again.
 
 Write-back race
 ~~~~~~~~~~~~~~~
@@ -590,20 +603,20 @@ offset in the wave, so an engine write to the word can be taken after the
 scrubber's read and still be applied before the scrubber's write-back.
 Because both waves meet the memory at the same offset, they are applied in
 the order the sequencer took them. The scrubber therefore watches the
-engine's handshake (``wave_valid``, ``wave_ready`` and ``wave`` at the top
-level) instead of the memory ports.
+handshake of the sequencer's engine port (``wave_valid``, ``wave_ready``
+and ``wave`` at the top level, behind the range walk's mux, so walk writes
+are seen too) instead of the memory ports.
 
 - Every engine wave taken after the scrubber's read wave is compared, op by
   op, with the word: target, family, stage (node words only) and address.
   A matching ``MNT_WRITE`` marks the word dirty.
-- A dirty write-back is dropped and counted in ``SCRUB_DROPPED``. The word
-  is read again on the next pass.
-- The write-back is offered only while it is clean, and only in a slot-0
-  cycle in which ``scrub_ready_i`` is high, so every offer is taken at once.
-  A wave is never left waiting on the port, where the sequencer requires it
-  to stay unchanged, because an engine wave taken in the meantime may make
-  it dirty. Reads are offered the same way. This relies on the sequencer's
-  ``scrub_ready_o`` not depending on ``scrub_valid_i``.
+- A write-back that is dirty before it is offered is dropped and counted in
+  ``SCRUB_DROPPED``. The word is read again on the next pass.
+- A write-back is offered only while it is clean, and never in a slot-0
+  cycle, because an engine wave taken in that cycle is compared only in the
+  next one. The sequencer takes a scrubber wave that writes ahead of the
+  engine at the next slot 0, so no engine wave is taken between the offer
+  and the write-back, and a write-back on the port never turns dirty.
 
 The engine's ops are registered in the cycle after they are taken and
 compared in the cycle after that, which is always before the next slot 0.
@@ -612,28 +625,38 @@ Pass time
 ~~~~~~~~~
 
 A pass reads every word once. With the engine leaving slot 0 idle, the
-scrubber reads one word per frame, plus up to two frames at each change of
-memory and about three frames for each write-back. With the engine taking
-every slot 0 it still gets one frame in ``SCRUB_PERIOD``.
+scrubber reads one word per frame. A change of memory costs two more frames
+in the shipped builds (the last read's wave ends 27 cycles after it was
+taken, and the first read of the next memory waits for it), one at the
+proof size, and each write-back costs about three. With the engine taking
+every slot 0 the scrubber still reads one word in ``SCRUB_PERIOD`` frames.
+The full-size figures below are computed from the depths. The reduced
+figure for an idle engine is measured by the test ``scrub_reduced``, which
+runs the scrubber unit testbench at the reduced size and reports 42,812
+frames per pass.
 
 .. list-table::
    :header-rows: 1
 
    * - Configuration
      - Words per pass
+     - Memories
      - Engine idle
      - Engine saturated, period 16
    * - Full size
      - 213,340
-     - about 2.13 M cycles (6.4 ms)
+     - 16
+     - 213,372 frames, 2,133,720 cycles (6.4 ms)
      - about 34.1 M cycles (102 ms)
    * - Reduced
      - 42,780
-     - about 428 K cycles
-     - about 6.85 M cycles
+     - 16
+     - 42,812 frames, 428,120 cycles
+     - about 6.84 M cycles
    * - Proof
      - 52
-     - about 640 cycles
+     - 6
+     - 58 frames, 580 cycles
      - about 8.3 K cycles
 
 Ports
@@ -656,17 +679,19 @@ Ports
      - no wave is offered before init is done
    * - ``enable_i``
      - in
-     - ``SCRUB_CTRL.ENABLE``. When low no new read is offered, and a
-       pending write-back is still offered
+     - ``SCRUB_CTRL.ENABLE``. When low no new read is raised. An offer
+       already on the port and a pending write-back are still made
    * - ``clear_i``
      - in
      - one-cycle pulse, clears the counts, the log and the pass count
    * - ``scrub_valid_o``
      - out
-     - a wave is offered, only in a slot-0 cycle with ``scrub_ready_i`` high
+     - a wave is offered. Raised from registers, never from
+       ``scrub_ready_i``, and held with the wave unchanged until taken
    * - ``scrub_ready_i``
      - in
-     - the sequencer takes the scrubber's wave in this cycle
+     - the sequencer takes the scrubber's wave in this cycle if it is
+       offered
    * - ``scrub_wave_o``
      - out
      - ``hem_wave_t`` with ``ops[0]`` only, no probes

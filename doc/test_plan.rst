@@ -514,9 +514,12 @@ replicas of every scrubbed word and the taps. The model applies every
 wave's operation at its memory's offset and shows reads on the taps one
 cycle later with the replica's SECDED outcome, and pulses
 ``scrub_done_i`` when a scrubber wave leaves the last stage. Slot 0 goes to
-the engine model when it offers a wave, except in one frame of four. The
-default geometry has eight stages and 92 words, so three waves are in
-flight; ``+define+TB_CFG_PROOF`` runs the proof size.
+the engine model when it offers a wave, except in one frame of four and
+when the scrubber offers a write-back, which restarts the count of four.
+The default geometry has eight stages and 92 words, so three waves are in
+flight. ``+define+TB_CFG_PROOF`` runs the proof size, and
+``+define+TB_CFG_REDUCED`` (test ``scrub_reduced``) runs only the clean
+passes at the reduced size and prints the pass time.
 
 .. list-table:: Scrubber unit checks
    :header-rows: 1
@@ -527,7 +530,7 @@ flight; ``+define+TB_CFG_PROOF`` runs the proof size.
    * - Clean
      - two passes with nothing planted
      - no count, no write-back, ``SCRUB_PASS_FRAMES`` within a frame of
-       the frames seen
+       the frames seen and at most one frame per word plus two per memory
    * - Errors, engine idle
      - 14 words with every combination of clean, corrected and
        uncorrectable copies, planted while the scrubber is stopped at the
@@ -552,8 +555,8 @@ flight; ``+define+TB_CFG_PROOF`` runs the proof size.
      - counts, passes and log read 0, a clean pass counts nothing
 
 Every pass must read every word at least once, a scrubber wave carries one
-operation and no probe, its valid is high only in slot 0, and no more than
-three waves are in flight.
+operation and no probe, an offer stays on the port unchanged until it is
+taken, and no more than three waves are in flight.
 
 Top-level tests
 ~~~~~~~~~~~~~~~
