@@ -220,11 +220,13 @@ module hem_scrub
     end
   end
 
-  function automatic logic written(logic [PTR_W-1:0] addr);
+  // The snooped writes are an argument, so that a continuous assignment
+  // follows them.
+  function automatic logic written(snoop_t [WAVE_WRITES-1:0] snoop, logic [PTR_W-1:0] addr);
     logic hit;
     hit = 1'b0;
     for (int unsigned i = 0; i < WAVE_WRITES; i++) begin
-      hit |= snoop_q[i].valid && snoop_q[i].addr == addr;
+      hit |= snoop[i].valid && snoop[i].addr == addr;
     end
     return hit;
   endfunction
@@ -248,7 +250,7 @@ module hem_scrub
   logic      writeback_drop;
 
   assign any_entry = |entry_valid_q;
-  assign writeback_clean = !writeback_dirty_q && !written(writeback_addr_q);
+  assign writeback_clean = !writeback_dirty_q && !written(snoop_q, writeback_addr_q);
   assign raise_writeback = init_done_i && !offer_q && writeback_q && writeback_clean
       && slot_i != '0;
   assign raise_read = init_done_i && !offer_q && enable_i && !writeback_q && !capture_q
@@ -370,7 +372,7 @@ module hem_scrub
       entry_addr_q  <= '0;
     end else begin
       for (int unsigned i = 0; i < IDS; i++) begin
-        if (entry_valid_q[i] && written(entry_addr_q[i])) begin
+        if (entry_valid_q[i] && written(snoop_q, entry_addr_q[i])) begin
           entry_dirty_q[i] <= 1'b1;
         end
       end
@@ -425,17 +427,17 @@ module hem_scrub
       if (tap_hit) begin
         capture_ecc_q   <= tap_ecc;
         capture_addr_q  <= entry_addr_q[tap_id];
-        capture_dirty_q <= entry_dirty_q[tap_id] || written(entry_addr_q[tap_id]);
+        capture_dirty_q <= entry_dirty_q[tap_id] || written(snoop_q, entry_addr_q[tap_id]);
         capture_last_q  <= entry_last_q[tap_id];
       end
 
       if (decide_writeback) begin
         writeback_q       <= 1'b1;
-        writeback_dirty_q <= capture_dirty_q || written(capture_addr_q);
+        writeback_dirty_q <= capture_dirty_q || written(snoop_q, capture_addr_q);
         writeback_addr_q  <= capture_addr_q;
       end else if (writeback_take || writeback_drop) begin
         writeback_q <= 1'b0;
-      end else if (writeback_q && written(writeback_addr_q)) begin
+      end else if (writeback_q && written(snoop_q, writeback_addr_q)) begin
         writeback_dirty_q <= 1'b1;
       end
     end
