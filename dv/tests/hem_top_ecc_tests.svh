@@ -1261,7 +1261,20 @@
   localparam int unsigned REG_SCRUB_LOG = 'h09C;
   localparam logic [31:0] IRQ_SCRUB = 32'h20;
   localparam logic [31:0] SCRUB_ENABLE = 32'h1;
-  localparam longint unsigned SCRUB_WAIT = 400000;
+  localparam longint unsigned SCRUB_MARGIN = 50000;  // write-backs, polling and register reads
+
+  // A word planted behind the walk is found only after the walk wraps, so
+  // the wait covers a whole pass with the engine idle: a frame per word and
+  // two per change of memory.
+  function automatic longint unsigned scrub_pass_cycles();
+    longint unsigned frames = 4 * CFG.vrfs + 2 * 2;
+    for (int f = 0; f < 2; f++) begin
+      for (int unsigned s = 0; s < CFG.stages; s++) begin
+        if (has_memory(CFG, 1'(f), s)) frames += depth(CFG, 1'(f), s) + 2;
+      end
+    end
+    return frames * CFG.frame_len;
+  endfunction
 
   typedef struct packed {
     logic [31:0] corrected;
@@ -1283,7 +1296,7 @@
   endtask
 
   // Polls the counts until they change or the scrubber has had time for
-  // a pass over every word before the planted one.
+  // a whole pass.
   task automatic scrub_wait(scrub_counts_t start_counts, output scrub_counts_t after);
     longint unsigned start = cyc;
     forever begin
@@ -1291,8 +1304,8 @@
       kick();
       scrub_counts(after);
       if (after != start_counts) return;
-      if (cyc - start > SCRUB_WAIT) begin
-        fail($sformatf("scrubber found nothing in %0d cycles", SCRUB_WAIT));
+      if (cyc - start > scrub_pass_cycles() + SCRUB_MARGIN) begin
+        fail($sformatf("scrubber found nothing in %0d cycles", scrub_pass_cycles() + SCRUB_MARGIN));
         return;
       end
     end
