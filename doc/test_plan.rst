@@ -538,6 +538,11 @@ passes at the reduced size and prints the pass time.
      - counts per copy, lost words and their pulses, ``SCRUB_LOG`` of the
        first lost word and its ``MORE`` bit, every word with a good copy
        repaired, no lost word written, lost words counted again next pass
+   * - ``ENABLE`` cleared
+     - ``enable_i`` cleared right after the read of a word with one
+       corrected copy was taken
+     - the write-back is still made, at most the one read already offered
+       is taken while stopped, and the counts hold after the next pass
    * - Errors, engine busy
      - the same with engine writes and reads of clean words in 70% of the
        slots

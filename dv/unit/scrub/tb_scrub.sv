@@ -251,6 +251,8 @@ module tb;
   longint unsigned pass_frames_expected = 0;
   int unsigned     lost_events = 0;
   int unsigned     expect_dropped = 0;
+  int              watch_word = -1;  // word whose read is awaited
+  bit              watch_read = 1'b0;
   bit              pending_valid = 1'b0;  // the engine holds its offer until it is taken
   bit              pending_race = 1'b0;
   hem_wave_t       pending_wave;
@@ -396,6 +398,7 @@ module tb;
                 "scrubber wave carries probes or more than one op");
           if (op.op == MNT_READ && index_of.exists(id)) begin
             scrub_reads++;
+            if (index_of[id] == watch_word) watch_read = 1'b1;
             read_seen[index_of[id]] = 1'b1;
             if (race_armed && (words[index_of[id]].state[0] != ECC_CLEAN ||
                                words[index_of[id]].state[1] != ECC_CLEAN) &&
@@ -694,6 +697,35 @@ module tb;
     repeat (WAVE_CYCLES + 2 * CFG.frame_len) @(posedge clk);
     check_counts("lost words counted again");
     heal_lost();
+
+    // ENABLE is cleared right after the read of a word with one corrected
+    // copy is taken. The write-back is still made, and at most the one read
+    // already offered is taken while the scrubber is stopped.
+    begin
+      automatic int unsigned reads_before;
+      pause_at_pass_end();
+      watch_word = $urandom_range(words.size() - 1,
+                                  depth(CFG, FAM_V4, first_stage(CFG, FAM_V4)));
+      set_state(watch_word, ECC_CORRECTED, ECC_CLEAN);
+      expect_corrected++;
+      watch_read = 1'b0;
+      enable = 1'b1;
+      wait (watch_read);
+      @(negedge clk);
+      enable = 1'b0;
+      reads_before = scrub_reads;
+      repeat (WAVE_CYCLES + 6 * CFG.frame_len) @(posedge clk);
+      check(words[watch_word].state[0] == ECC_CLEAN && words[watch_word].state[1] == ECC_CLEAN,
+            $sformatf("write-back of %s not made after ENABLE was cleared",
+                      word_str(words[watch_word].id)));
+      check(scrub_reads <= reads_before + 1, $sformatf(
+            "%0d reads taken after ENABLE was cleared", scrub_reads - reads_before));
+      watch_word = -1;
+      enable = 1'b1;
+      wait_pass();
+      repeat (WAVE_CYCLES + 2 * CFG.frame_len) @(posedge clk);
+      check_counts("write-back after ENABLE cleared");
+    end
 
     // Engine writes and reads clean words while the scrubber runs
     engine_pct = 70;
