@@ -490,9 +490,11 @@ the SECDED outcome of each copy.
      - ``SCRUB_UNCORRECTABLE`` twice, ``SCRUB_LOST`` once
 
 A write-back writes the word's own contents again, so lookups see no
-change. It goes ahead of the engine in the first reserved slot after the
-decision, whatever ``SCRUB_PERIOD`` is, and the scrubber's next frame of its
-own then comes ``SCRUB_PERIOD`` frames after the write-back. A write-back is
+change. It is served ahead of the engine in the first reserved slot in
+which it is offered, whatever ``SCRUB_PERIOD`` is, and the scrubber's next
+frame of its own then comes ``SCRUB_PERIOD`` frames after the write-back. A
+read that the scrubber offered before the decision is taken first, and its
+word is read again later. A write-back is
 dropped when the update engine has written the same word after the
 scrubber read it. The engine's later write then stands, and the drop is
 counted in ``SCRUB_DROPPED``. A word whose write-back was dropped is read
