@@ -6,7 +6,16 @@
   localparam int unsigned V4_ENTRY_FIGURE = 561735;  // per-VRF guarantee, full size
   localparam int unsigned V6_ENTRY_FIGURE = 152950;
 
-  string tree_tests[$] = '{"tree_grow_shrink", "tree_random", "tree_many_vrfs", "tree_capacity"};
+  string tree_tests[$] = '{
+      "tree_grow_shrink",
+      "tree_random",
+      "tree_many_vrfs",
+      "tree_capacity",
+      "tree_two_leaf",
+      "tree_shared_parent",
+      "tree_internal",
+      "tree_ecc_partial"
+  };
 
   // STRUCTURE EVENTS
   // Counted per family and stage from the change of the tree shape across
@@ -724,3 +733,5 @@
       test_tree_capacity();
       test_go = 0;
     end
+
+  `include "hem_top_tree_cases_tests.svh"
