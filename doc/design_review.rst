@@ -59,9 +59,14 @@ missing.
      - Status partly applied, the VRF marked faulted, interrupt raised.
        Before the first write the status is ECC error.
      - Top-level ``ecc_command`` covers ECC error before the first write.
-       Partly applied is not reached, because the engine reads every word
-       of a command before it writes and the range walk over several nodes
-       is not built.
+       ``tree_ecc_partial`` plants two flipped bits in both replicas of a
+       leaf in the middle of a covering route's range, per family. A delete
+       searched into that leaf must end with ECC error and nothing written.
+       A delete and an insert of the covering route, whose range walk meets
+       the leaf after the first write, must end partly applied. Each case
+       checks the faulted flag, ``FAULT_LAST``, the interrupt and the
+       lookups (error through the leaf, the answer from before or after the
+       command elsewhere).
    * - R6
      - At the proof size an insert whose boundary and start entry each split
        a leaf is admitted from separate paths, then needs a root split after
@@ -69,12 +74,17 @@ missing.
      - serious
      - Admission applies both insertions in order to the captured paths and
        decides tree full before any write.
-     - Update-engine unit test. At the top level ``tree_random`` and
-       ``tree_grow_shrink`` judge every command against the specification's
-       unsupported cases on the tree before it, compare every completion
-       with the model and check the tree's structure and entry count, so a
-       stale boundary or a refusal after a write fails them. No top-level
-       test builds the exact tree of the case.
+     - Update-engine unit test at the proof size. At the top level
+       ``tree_shared_parent`` builds the analogue at the reduced size: two
+       full leaves under a parent one entry short of full, once as the root
+       of a two-level tree and once as a parent in a three-level tree, and
+       an insert whose start entry and boundary fall on either side of the
+       separator between them. The root is not in the family's top stage,
+       so the command must complete whole, with both leaves and the parent
+       split. The tree checks after the command find a stale boundary or a
+       partial split. A refusal as tree full needs a root in the top stage,
+       which no top-level test reaches at the reduced size.
+       ``tree_two_leaf`` runs the same insert with room in the parent.
    * - R7
      - A quantum of one frame per weight unit gives a flooding partition
        four steps per turn, so a victim waits more than twice its unloaded
@@ -113,10 +123,12 @@ missing.
      - Allocator unit test checks free plus deferred plus allocated equals
        the class depth. A bounded proof at depth 30 (``make formal``) covers
        admission and pops but not a return from deferred free. The
-       top-level tree tests (``tree_grow_shrink``, ``tree_random``) check
+       top-level tree tests (``tree_grow_shrink``, ``tree_random``,
+       ``tree_two_leaf``, ``tree_shared_parent``, ``tree_internal``) check
        that the words of all trees plus ``CLASS_FREE`` plus
-       ``CLASS_DEFERRED`` equal each class depth, and that the free lists
-       are back at their init counts once every route is deleted.
+       ``CLASS_DEFERRED`` equal each class depth, and ``tree_grow_shrink``
+       and ``tree_random`` that the free lists are back at their init
+       counts once every route is deleted.
    * - R11
      - A walk costs about three frames per leaf, not two.
      - minor

@@ -379,10 +379,68 @@ node, so none of these commands may complete with status 9.
        R9)
 
 The tree tests need splits, merges and borrows, and the registers
-``CLASS_FREE`` and ``CLASS_DEFERRED``. The full-size analogue of the
-design review case R6 is not built as a directed tree. Two insertions on
-one path are met in ``tree_random``, where the model and the tree checks
-find a stale boundary or a refusal after a write.
+``CLASS_FREE`` and ``CLASS_DEFERRED``.
+
+Commands over two leaves and internal entries
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These tests grow a tree in address order, which leaves every node but the
+rightmost of each stage at its minimum, then read the tree through the
+memories' testbench copies to aim each command at the entries under test.
+Every command they send is one the specification carries out, so a
+completion with status 9 fails them. The tree is checked after every
+command and the VRF is swept after each group of cases.
+
+.. list-table:: Two-leaf and internal-entry commands
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Checks and cover points
+   * - ``tree_two_leaf``
+     - an IPv4 tree of three levels and an IPv6 tree of four
+       (``+LEVELS_V4``, ``+LEVELS_V6``); for a separator in each stage from
+       the root down to the leaves' parents, the leaves on either side are
+       filled to 15 or 7 entries with routes inside them, then the shortest
+       route whose start entry and boundary fall on either side of the
+       separator is inserted
+     - success, two more leaves after the command, one such insert per
+       stage and family
+   * - ``tree_shared_parent``
+     - the same insert under a parent one entry short of full, per family,
+       with the parent as the root of a two-level tree and as the rightmost
+       parent of a three-level tree (design review R6)
+     - success, the root or the parent split in the same command, tree
+       entries equal to the model's (no stale boundary)
+   * - ``tree_internal``
+     - per family a grouped table: every 16 units (a /24, or a /48 holding
+       a /56) a covering route over the first eight, routes at units 2, 4,
+       6, 10 and 12, and a longer route sharing the start of unit 2 in odd
+       groups, grown to three (IPv4) or four (IPv6) levels and four groups
+       more; then, twice, one command of each case below aimed at entries
+       found in internal nodes, the second time with a leaf next to the
+       two-leaf delete given entries to spare
+     - success and a cover point per case and family: a replace whose
+       start entry is internal, an insert sharing an internal boundary, a
+       delete of an internal start entry holding the value at its address,
+       one under a longer route, a delete of an internal boundary that ends
+       no other route, one that lowers its count, and a delete from two
+       leaves at their minimum repaired by a merge and by a borrow; a delete
+       with both entries internal is counted when met. A delete that must
+       move a leaf entry into an internal node from an empty leaf needs a
+       leaf minimum of one entry, so it is left to the update-engine test at
+       the proof size
+   * - ``tree_ecc_partial``
+     - per family, two flipped bits planted in both replicas of a middle
+       leaf under a covering route; a delete searched into the leaf, an
+       insert into the faulted VRF, then (flag cleared) a delete of the
+       covering route; in a second VRF without the covering route, its
+       insert (design review R5)
+     - ECC error (7) for the first two and partly applied (8) for the walks;
+       ``FAULT_STATUS``, ``FAULT_LAST``, ``IRQ_STATUS.FAULT`` and ``irq_o``
+       when a VRF is newly marked; lookups through the leaf answer error and
+       every other key of the VRF gives its answer from before or after the
+       command
 
 The latency and isolation figures are measurements. They are printed with
 "met" or "MISSED" against the targets and do not fail a test, except the
@@ -412,11 +470,10 @@ Design review cases
    * - R4 map refusal
      - ``map``
    * - R5 uncorrectable error after the first write
-     - Planned. No port can inject a memory error. The test needs an
-       error-injection hook on the RAM wrapper, bound from the testbench.
+     - ``tree_ecc_partial``, and ``ecc_command`` before the first write
    * - R6 two insertions on one path
-     - ``tree_random`` and ``tree_grow_shrink`` (tree checks after each
-       command). No directed tree builds the exact case.
+     - ``tree_shared_parent`` and ``tree_two_leaf``, and the tree checks of
+       ``tree_random`` and ``tree_grow_shrink``
    * - R7 isolation
      - ``isolation`` (measurement)
    * - R8 grant bound at extreme weights
