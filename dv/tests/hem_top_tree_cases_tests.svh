@@ -328,7 +328,7 @@
     for (int f = 0; f < 2; f++) begin
       for (int unsigned s = LAST_STAGE + 1 - levels[f]; s <= LAST_PARENT; s++) begin
         expect_cover($sformatf("%s two-leaf insert over a separator in stage %0d",
-                               f ? "IPv6" : "IPv4", s), two_leaf_inserts[f][s]);
+                               (f != 0) ? "IPv6" : "IPv4", s), two_leaf_inserts[f][s]);
       end
     end
     check_words("after the two-leaf inserts");
@@ -383,9 +383,9 @@
     traffic_on = 1'b0;
     wait_lookups();
     for (int f = 0; f < 2; f++) begin
-      expect_cover($sformatf("%s root split by two leaf splits", f ? "IPv6" : "IPv4"),
+      expect_cover($sformatf("%s root split by two leaf splits", (f != 0) ? "IPv6" : "IPv4"),
                    full_root_splits[f]);
-      expect_cover($sformatf("%s parent split by two leaf splits", f ? "IPv6" : "IPv4"),
+      expect_cover($sformatf("%s parent split by two leaf splits", (f != 0) ? "IPv6" : "IPv4"),
                    shared_parent_splits[f]);
     end
     check_words("after the shared-parent inserts");
@@ -460,7 +460,7 @@
     end
     foreach (GROUP_UNITS[i]) begin
       strict_command(route_cmd(OP_INSERT, family, vrf, unit_addr(family, base + GROUP_UNITS[i]),
-                               len, hop + 4 + i), shape);
+                               len, 20'(hop + 4 + i)), shape);
     end
   endtask
 
@@ -675,7 +675,7 @@
     traffic_on = 1'b0;
     wait_lookups();
     for (int f = 0; f < 2; f++) begin
-      string name = f ? "IPv6" : "IPv4";
+      string name = (f != 0) ? "IPv6" : "IPv4";
       for (int c = 0; c < IC_COUNT; c++) begin
         $display("CASES %s %s: %0d", name, internal_case_name(internal_case_e'(c)),
                  internal_cases[f][c]);
