@@ -95,7 +95,7 @@
   // and, when a count is given, the rightmost node above the leaves holds
   // that many entries.
   task automatic grow_to(logic family, int unsigned vrf, int unsigned root_stage,
-                         int parent_count, ref tree_shape_t shape);
+                         int parent_count, bit grouped, ref tree_shape_t shape);
     int unsigned steps = 0;
     check_tree(vrf, family, shape);
     forever begin
@@ -109,7 +109,8 @@
         return;
       end
       if (root_ok && count_ok) return;
-      grow_step(family, vrf, shape);
+      if (grouped) grouped_step(family, vrf, shape);
+      else grow_step(family, vrf, shape);
       steps++;
       if (steps > 3000) begin
         fail($sformatf("vrf %0d family %0d: tree shape not reached in 3,000 inserts", vrf, family));
@@ -228,7 +229,7 @@
   // leaves on either side of one separator, both filled first so that both
   // split in the one command. Returns the shapes before and after it.
   task automatic two_leaf_insert(logic family, int unsigned vrf, int unsigned stage,
-                                 int node_index, int entry_index, output bit done,
+                                 int node_index, int entry_index, bit want_start, output bit done,
                                  ref tree_shape_t shape, output tree_shape_t prior);
     int unsigned ptr;
     hem_node_t   node;
@@ -254,14 +255,31 @@
     ptr  = shape.ptrs[stage][node_index];
     node = mirror_node(0, family, stage, ptr);
     if (entry_index < 0 || entry_index >= int'(node.count)) entry_index = int'(node.count) / 2;
-    separator = entry_key(node, entry_index);
-    left = leaf_node(family, edge_leaf(family, stage + 1, node.children[entry_index], 1'b1));
-    right = leaf_node(family, edge_leaf(family, stage + 1, node.children[entry_index+1], 1'b0));
-    if (!span_route(vrf, family, separator, entry_key(left, 0), entry_key(right, right.count - 1),
-                    start, len)) begin
-      fail($sformatf("%s: no route spans separator %s of stage %0d", name, key_text(
-                     family, separator), stage));
-      return;
+
+    // Separators nearest the one asked for, a start entry when wanted
+    begin
+      bit found = 1'b0;
+      for (int distance = 0; distance < int'(node.count) && !found; distance++) begin
+        for (int side = 0; side < 2 && !found; side++) begin
+          int index = side ? entry_index + distance : entry_index - distance;
+          if (index < 0 || index >= int'(node.count)) continue;
+          separator = entry_key(node, index);
+          if (want_start && key_code(separator) == 0) continue;
+          left = leaf_node(family, edge_leaf(family, stage + 1, node.children[index], 1'b1));
+          right = leaf_node(family, edge_leaf(family, stage + 1, node.children[index+1], 1'b0));
+          if (!span_route(vrf, family, separator, entry_key(left, 0),
+                          entry_key(right, right.count - 1), start, len)) begin
+            continue;
+          end
+          if (want_start && start != key_addr(separator)) continue;
+          found = 1'b1;
+        end
+      end
+      if (!found) begin
+        fail($sformatf("%s: no route spans a separator of stage %0d%s", name, stage,
+                       want_start ? " from the address of a start entry" : ""));
+        return;
+      end
     end
     start_key = {start, CODE_W'(len)};
     end_key   = {start + block_size(family, len), CODE_W'(0)};
@@ -306,9 +324,9 @@
     tree_shape_t shape;
     tree_shape_t prior;
     bit done;
-    grow_to(family, vrf, LAST_STAGE + 1 - levels, -1, shape);
+    grow_to(family, vrf, LAST_STAGE + 1 - levels, -1, 1'b0, shape);
     for (int unsigned stage = LAST_STAGE + 1 - levels; stage <= LAST_PARENT; stage++) begin
-      two_leaf_insert(family, vrf, stage, 0, -1, done, shape, prior);
+      two_leaf_insert(family, vrf, stage, 0, -1, 1'b0, done, shape, prior);
     end
     quiet_sweep('{vrf}, 8);
   endtask
@@ -346,12 +364,16 @@
     bit done;
     int unsigned full = max_entries(CFG, family);
     string name = $sformatf("vrf %0d %s", vrf, family ? "IPv6" : "IPv4");
-    grow_to(family, vrf, at_root ? LAST_PARENT : LAST_PARENT - 1, full - 1, shape);
+
+    // The grouped table moves start entries up as well as boundaries, so
+    // the insert can start at a separator's own address with a shorter
+    // length, as in the case at the proof size.
+    grow_to(family, vrf, at_root ? LAST_PARENT : LAST_PARENT - 1, full - 1, 1'b1, shape);
     if (at_root && shape.root_stage != int'(LAST_PARENT)) begin
       fail($sformatf("%s: root in stage %0d, planned %0d", name, shape.root_stage, LAST_PARENT));
       return;
     end
-    two_leaf_insert(family, vrf, LAST_PARENT, -1, int'(full) - 3, done, shape, prior);
+    two_leaf_insert(family, vrf, LAST_PARENT, -1, int'(full) - 3, 1'b1, done, shape, prior);
     if (!done) return;
     if (at_root) begin
       if (shape.root_stage != prior.root_stage - 1) begin
@@ -392,10 +414,10 @@
   endtask
 
   // INTERNAL ENTRIES
-  // The grouped table: group k covers 16 units and
-  // holds a covering route over its first eight units, routes at units 2,
-  // 4, 6, 10 and 12, and in odd groups a longer route sharing the start of
-  // unit 2. Grown in address order, its entries land in every stage, and
+  // The grouped table: group k covers 16 units and holds a covering route
+  // over its first eight units, routes at units 2, 4, 6, 10 and 12, and in
+  // odd groups a longer route sharing the start of unit 2 (unit 14 in even
+  // groups). Grown in address order, its entries land in every stage, and
   // the commands below are aimed at those found above the leaves.
   typedef enum int unsigned {
     IC_REPLACE,           // replace of a route whose start entry is internal
@@ -442,43 +464,48 @@
     return family ? 56 : 24;
   endfunction
 
+  // Route n of the grouped table, seven per group in address order except
+  // the route at unit 14 of even groups.
   localparam int unsigned GROUP_UNITS[4] = '{4, 6, 10, 12};
+  localparam int unsigned GROUP_ROUTES = 7;
+  int unsigned grouped_next[int];
 
-  task automatic grouped_group(logic family, int unsigned vrf, int unsigned group,
-                               ref tree_shape_t shape);
+  function automatic hem_cmd_t grouped_cmd(logic family, int unsigned vrf, int unsigned n);
+    int unsigned group = n / GROUP_ROUTES;
+    int unsigned position = n % GROUP_ROUTES;
     int unsigned base = 16 * group;
     int unsigned len = route_len(family);
-    int unsigned block = block_len(family);
-    logic [NH_W-1:0] hop = 20'(group * 16);
-    strict_command(route_cmd(OP_INSERT, family, vrf, unit_addr(family, base), block - 3, hop),
-                   shape);
-    strict_command(route_cmd(OP_INSERT, family, vrf, unit_addr(family, base + 2), len, hop + 2),
-                   shape);
-    if (group % 2 == 1) begin
-      strict_command(route_cmd(OP_INSERT, family, vrf, unit_addr(family, base + 2), len + 1,
-                               hop + 3), shape);
-    end
-    foreach (GROUP_UNITS[i]) begin
-      strict_command(route_cmd(OP_INSERT, family, vrf, unit_addr(family, base + GROUP_UNITS[i]),
-                               len, 20'(hop + 4 + i)), shape);
-    end
+    logic [NH_W-1:0] hop = 20'(n + 1);
+    case (position)
+      0: return route_cmd(OP_INSERT, family, vrf, unit_addr(family, base), block_len(family) - 3,
+                          hop);
+      1: return route_cmd(OP_INSERT, family, vrf, unit_addr(family, base + 2), len, hop);
+      2: begin
+        if (group % 2 == 1) begin
+          return route_cmd(OP_INSERT, family, vrf, unit_addr(family, base + 2), len + 1, hop);
+        end
+        return route_cmd(OP_INSERT, family, vrf, unit_addr(family, base + 14), len, hop);
+      end
+      default:
+      return route_cmd(OP_INSERT, family, vrf, unit_addr(family, base + GROUP_UNITS[position-3]),
+                       len, hop);
+    endcase
+  endfunction
+
+  task automatic grouped_step(logic family, int unsigned vrf, ref tree_shape_t shape);
+    int id = model.table_id(vrf, family);
+    if (!grouped_next.exists(id)) grouped_next[id] = 0;
+    strict_command(grouped_cmd(family, vrf, grouped_next[id]), shape);
+    grouped_next[id]++;
   endtask
 
   task automatic grouped_build(logic family, int unsigned vrf, int unsigned levels,
                                int unsigned extra_groups, ref tree_shape_t shape);
-    int unsigned group = 0;
-    check_tree(vrf, family, shape);
-    while (shape.root_stage < 0 || shape.root_stage > int'(LAST_STAGE + 1 - levels)) begin
-      grouped_group(family, vrf, group, shape);
-      group++;
-      if (group > 400) begin
-        fail($sformatf("grouped table: %0d levels not reached in 400 groups", levels));
-        return;
-      end
-    end
-    for (int unsigned k = 0; k < extra_groups; k++) grouped_group(family, vrf, group + k, shape);
-    note($sformatf("grouped table vrf %0d %s: %0d groups, root in stage %0d", vrf,
-                   family ? "IPv6" : "IPv4", group + extra_groups, shape.root_stage));
+    grow_to(family, vrf, LAST_STAGE + 1 - levels, -1, 1'b1, shape);
+    for (int unsigned k = 0; k < extra_groups * GROUP_ROUTES; k++) grouped_step(family, vrf, shape);
+    note($sformatf("grouped table vrf %0d %s: %0d routes, root in stage %0d", vrf,
+                   family ? "IPv6" : "IPv4", grouped_next[model.table_id(vrf, family)],
+                   shape.root_stage));
   endtask
 
   // Where a route's entries sit.
