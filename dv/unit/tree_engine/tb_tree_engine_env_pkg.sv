@@ -2217,6 +2217,10 @@ package tb_tree_engine_env_pkg;
       offer_held = wave;
 
       if (slot == 0) begin
+        if (wave_id != bubble_id) fail($sformatf("bubble %0d driven as %0d", bubble_id, wave_id));
+        foreach (flights[i]) begin
+          if (flights[i].id == bubble_id) fail($sformatf("wave id %0d still in flight", bubble_id));
+        end
         if (accepted) wave_accept(wave, wave_id, engine_vrf);
         else if (!wave_ready || random_below(100) < scrub_idle_pct) scrub_accept(wave_id);
         bubble_id++;
