@@ -23,9 +23,9 @@ module hem_cmd_outcome
     input logic default_present_i,  // default route already set
     input logic [1:0] leaf_seen_i,
     input logic [1:0][PTR_W-1:0] leaf_ptr_i,
-    input logic inner_touch_i,  // internal entry in [s, e+1] other than {s, L}
     input logic inner_match_i,
     input logic inner_left_i,  // an entry at s left of {s, L}, off the path, may need a rewrite
+    input logic walked_i,  // the range walk of a delete has run
     input logic bound_inner_i,  // delete whose boundary sits in an internal node on both paths
     input logic bound_last_i,  // that boundary ends no other route
     input logic [1:0] rsp_seen_i,
@@ -48,6 +48,7 @@ module hem_cmd_outcome
     output hem_status_e status_o,
     output logic alloc_o,  // needs one word of class_o
     output logic [CLASS_W-1:0] class_o,
+    output logic replace_o,  // route present, so the insert is a range walk only
     output logic write_node_o,  // new tree, leaf and root in one wave
     output logic edit_tree_o,  // leaf rewrite, with the splits it needs
     output logic write_root_o,
@@ -119,6 +120,7 @@ module hem_cmd_outcome
     status_o        = ST_SUCCESS;
     alloc_o         = 1'b0;
     class_o         = leaf_class;
+    replace_o       = 1'b0;
     write_node_o    = 1'b0;
     edit_tree_o     = 1'b0;
     write_root_o    = 1'b0;
@@ -176,14 +178,15 @@ module hem_cmd_outcome
           root_valid_o = 1'b1;
           delta_o      = 1'b1;
         end
-      end else if (!leaf_seen_i[0] || (inner_match_i && !remove_i)) begin
+      end else if (!leaf_seen_i[0]) begin
         status_o = ST_UNSUPPORTED;
+      end else if (!remove_i && (edit_found_i || inner_match_i)) begin
+        replace_o = 1'b1;
       end else if (remove_i && !edit_found_i && !inner_match_i) begin
         status_o = ST_NOT_FOUND;
-      end else if (!remove_i && !edit_found_i && tree_full_i) begin
+      end else if (!remove_i && tree_full_i) begin
         status_o = ST_TREE_FULL;
-      end else if ((!leaf_shared && !(remove_i && bound_inner_i && !inner_match_i)) ||
-                   inner_touch_i) begin
+      end else if (!leaf_shared && !(remove_i && bound_inner_i && !inner_match_i)) begin
         status_o = ST_UNSUPPORTED;
       end else if (!remove_i) begin
         edit_tree_o = 1'b1;
@@ -191,7 +194,7 @@ module hem_cmd_outcome
       end else if (bound_valid_i && !edit_bound_found_i && !bound_inner_i) begin
         // A route without its boundary: leave the damaged leaf alone.
         status_o = ST_UNSUPPORTED;
-      end else if ((inner_match_i && (edit_count_i == '0 || inner_left_i)) ||
+      end else if ((inner_match_i && (edit_count_i == '0 || (inner_left_i && walked_i))) ||
                    (bound_inner_i && bound_last_i && edit_count_i == '0)) begin
         // No successor left in the leaf to take the internal entry's place.
         status_o = ST_UNSUPPORTED;
@@ -237,6 +240,9 @@ module hem_cmd_outcome
   assert property (@(posedge clk) disable iff (!rst_n)
       write_root_o && root_valid_o |-> write_node_o && alloc_o)
   else $error("hem_cmd_outcome: new root without a new leaf");
+
+  assert property (@(posedge clk) disable iff (!rst_n) replace_o |-> !any_write)
+  else $error("hem_cmd_outcome: replace decided with writes of its own");
 
   assert property (@(posedge clk) disable iff (!rst_n) status_o == ST_NOT_FOUND |-> remove_i)
   else $error("hem_cmd_outcome: insert completed as not found");

@@ -14,6 +14,7 @@ module hem_cmd_range
     output logic                  overflow_o,     // IPv6 beyond the tree key
     output logic     [ADDR_W-1:0] start_o,
     output logic     [ADDR_W-1:0] bound_o,        // e+1
+    output logic     [ADDR_W-1:0] end_o,          // e
     output logic                  bound_valid_o,  // e is not all ones
     output logic     [ KEY_W-1:0] ovf_prefix_o
 );
@@ -76,6 +77,7 @@ module hem_cmd_range
   always_ff @(posedge clk) begin
     if (prep_i) begin
       bound_o       <= end_addr + 1'b1;
+      end_o         <= end_addr;
       bound_valid_o <= end_addr != (cmd_i.family ? V6_ADDR_MASK : V4_ADDR_MASK);
     end
   end

@@ -22,6 +22,7 @@ module hem_leaf_edit
     output logic                         longer_found_o,
     output hem_value_t                   longer_value_o,
     output hem_value_t                   longer_under_o,
+    output hem_value_t                   own_under_o,         // covering route of {s, L}
     output logic                         bound_addr_found_o,
     output hem_value_t                   bound_value_o,
     output logic       [      COUNT_W:0] new_count_o,
@@ -196,6 +197,7 @@ module hem_leaf_edit
       longer_found_o     <= |longer_at_start_q;
       longer_value_o     <= longer_value;
       longer_under_o     <= longer_under;
+      own_under_o        <= own_under;
       bound_addr_found_o <= |at_bound_q;
       bound_value_o      <= bound_value;
     end

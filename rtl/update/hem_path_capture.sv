@@ -40,7 +40,12 @@ module hem_path_capture
     output logic inner_match_o,  // internal entry {s, L}
     output logic inner_other_o,  // inner_touch_o by an entry other than {s, L} and {e+1, 0}
     output logic rsp_seen_o,
-    output hem_probe_rsp_t rsp_o
+    output hem_probe_rsp_t rsp_o,
+    output logic longer_o,  // internal {s, l} with l above L
+    output hem_value_t longer_value_o,  // value and covering route of the lowest such entry
+    output hem_value_t longer_under_o,
+    output logic bound_addr_o,  // internal entry at e+1
+    output hem_value_t bound_value_o
 );
 
   localparam int unsigned LEAF_STAGE = CFG.stages - 1;
@@ -188,6 +193,57 @@ module hem_path_capture
   end
 
   assign busy_o = rank_valid_q;
+
+  // INTERNAL ENTRIES AT s AND e+1
+  // Entries that share the address of a new start entry or boundary carry
+  // the value the new entry takes. A deeper node lies left of the entries
+  // above it, so its entry at s is the lower one and replaces theirs.
+  logic [MAX_ENTRIES-1:0] longer_hit;
+  logic [MAX_ENTRIES-1:0] longer_pick;
+  logic [MAX_ENTRIES-1:0] at_bound;
+  hem_entry_t             longer_entry;
+  hem_value_t             at_bound_value;
+  logic                   inner_rank;
+
+  assign inner_rank = rank_valid_q && 32'(rank_stage_q) != LEAF_STAGE;
+
+  always_comb begin
+    for (int unsigned i = 0; i < MAX_ENTRIES; i++) begin
+      longer_hit[i] = used[i] && rank_entries_q[i].addr == start_addr_i &&
+          rank_entries_q[i].code > len_i;
+      at_bound[i] = used[i] && bound_valid_i && rank_entries_q[i].addr == bound_addr_i;
+    end
+    longer_pick    = longer_hit & ~(longer_hit - 1'b1);
+    longer_entry   = '0;
+    at_bound_value = '0;
+    for (int unsigned i = 0; i < MAX_ENTRIES; i++) begin
+      longer_entry |= longer_pick[i] ? rank_entries_q[i] : '0;
+      at_bound_value |= at_bound[i] ? rank_entries_q[i].value : '0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      longer_o     <= 1'b0;
+      bound_addr_o <= 1'b0;
+    end else if (clear_i) begin
+      longer_o     <= 1'b0;
+      bound_addr_o <= 1'b0;
+    end else if (inner_rank) begin
+      longer_o     <= longer_o || |longer_hit;
+      bound_addr_o <= bound_addr_o || |at_bound;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (inner_rank && |longer_hit) begin
+      longer_value_o <= longer_entry.value;
+      longer_under_o <= longer_entry.aux;
+    end
+    if (inner_rank && |at_bound) begin
+      bound_value_o <= at_bound_value;
+    end
+  end
 
   // INTERNAL NODE CHECKS
   if (RANGE_CHECKS) begin : g_checks

@@ -42,7 +42,13 @@ module hem_tree_engine
     input  hem_tap_default_t   [          1:0]                    tap_default_i,
     input  hem_tap_node_t      [          1:0][1:0][MAX_STAGES-1:0] tap_node_i,
     input  hem_probe_rsp_t     [          1:0]                    probe_rsp_i,
-    input  hem_ovf_probe_rsp_t                                    ovf_probe_rsp_i
+    input  hem_ovf_probe_rsp_t                                    ovf_probe_rsp_i,
+    output logic                                                  walk_valid_o,
+    input  logic                                                  walk_ready_i,
+    output hem_walk_req_t                                         walk_o,
+    input  logic                                                  walk_done_i,
+    input  hem_walk_rsp_t                                         walk_rsp_i,
+    output hem_vrf_use_t                                          fault_o
 );
 
   localparam int unsigned LEAF_STAGE = CFG.stages - 1;
@@ -67,8 +73,15 @@ module hem_tree_engine
     S_DRAIN      = 5'd14,
     S_FREE       = 5'd15,
     S_CPL        = 5'd16,
-    S_STEP       = 5'd17
+    S_STEP       = 5'd17,
+    S_WALK       = 5'd18
   } state_e;
+
+  // Step of a command that a resume grant returns to.
+  localparam int unsigned PHASE_W = 2;
+  localparam logic [PHASE_W-1:0] WALK_INSERT = 2'd1;  // structure done, walk [s, e]
+  localparam logic [PHASE_W-1:0] WALK_REPLACE = 2'd2;  // walk only
+  localparam logic [PHASE_W-1:0] WALK_DELETE = 2'd3;  // walk, then remove the entries
 
   typedef enum logic [1:0] {
     KIND_TREE    = 2'd0,
@@ -78,6 +91,15 @@ module hem_tree_engine
 
   state_e                state_q;
   state_e                state_next;
+  state_e                state_last_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_last_q <= S_IDLE;
+    end else begin
+      state_last_q <= state_q;
+    end
+  end
 
   // COMMAND
   logic     [PART_W-1:0] part_q;
@@ -95,9 +117,8 @@ module hem_tree_engine
     end
   end
 
-  // Every command of this release finishes in one step, so no context resumes.
   logic unused_cmd;
-  assign unused_cmd = ^{grant_i.ctx, cmd_q.rsvd0, cmd_q.rsvd1, cmd_q.rsvd2};
+  assign unused_cmd = ^{cmd_q.rsvd0, cmd_q.rsvd1, cmd_q.rsvd2};
 
   // COMMAND CHECKS AND RANGE
   logic               bad_q;
@@ -106,6 +127,7 @@ module hem_tree_engine
   kind_e              kind;
   logic  [ADDR_W-1:0] start_q;
   logic  [ADDR_W-1:0] bound_q;
+  logic  [ADDR_W-1:0] end_q;
   logic               bound_valid_q;
   logic  [ KEY_W-1:0] ovf_prefix_q;
 
@@ -122,6 +144,7 @@ module hem_tree_engine
       .overflow_o   (overflow_q),
       .start_o      (start_q),
       .bound_o      (bound_q),
+      .end_o        (end_q),
       .bound_valid_o(bound_valid_q),
       .ovf_prefix_o (ovf_prefix_q)
   );
@@ -240,6 +263,11 @@ module hem_tree_engine
   logic           [1:0]                                store;
   logic           [1:0][STAGE_W-1:0]                   store_stage;
   hem_node_t      [1:0]                                store_node;
+  logic           [1:0]                                inner_longer;
+  hem_value_t     [1:0]                                inner_longer_value;
+  hem_value_t     [1:0]                                inner_longer_under;
+  logic           [1:0]                                inner_bound_addr;
+  hem_value_t     [1:0]                                inner_bound_value;
 
   assign probe_key[0]  = start_q;
   assign probe_code[0] = len_q;
@@ -249,8 +277,9 @@ module hem_tree_engine
   // Lane 1 serves the plan and the boundary value only.
   logic unused_lane1;
   assign unused_lane1 = ^{root_seen[1], root[1], default_seen[1], dflt[1], leaf_tap[1],
-                          leaf_tap_node[1], inner_touch, inner_match[1], inner_other[1],
-                          path_index[1]};
+                          leaf_tap_node[1], inner_touch[1], inner_match[1], inner_other,
+                          path_index[1], inner_longer[1], inner_longer_value[1],
+                          inner_longer_under[1], inner_bound_addr[0], inner_bound_value[0]};
 
   for (genvar lane = 0; lane < 2; lane++) begin : g_capture
     hem_path_capture #(
@@ -292,7 +321,12 @@ module hem_tree_engine
         .inner_match_o  (inner_match[lane]),
         .inner_other_o  (inner_other[lane]),
         .rsp_seen_o     (rsp_seen[lane]),
-        .rsp_o          (rsp[lane])
+        .rsp_o          (rsp[lane]),
+        .longer_o       (inner_longer[lane]),
+        .longer_value_o (inner_longer_value[lane]),
+        .longer_under_o (inner_longer_under[lane]),
+        .bound_addr_o   (inner_bound_addr[lane]),
+        .bound_value_o  (inner_bound_value[lane])
     );
   end
 
@@ -421,6 +455,7 @@ module hem_tree_engine
   logic                         edit_longer_found;
   hem_value_t                   edit_longer_value;
   hem_value_t                   edit_longer_under;
+  hem_value_t                   edit_own_under;
   logic                         edit_bound_addr_found;
   hem_value_t                   edit_bound_value;
   logic       [      COUNT_W:0] edit_count;
@@ -464,6 +499,7 @@ module hem_tree_engine
       .longer_found_o    (edit_longer_found),
       .longer_value_o    (edit_longer_value),
       .longer_under_o    (edit_longer_under),
+      .own_under_o       (edit_own_under),
       .bound_addr_found_o(edit_bound_addr_found),
       .bound_value_o     (edit_bound_value),
       .new_count_o       (edit_count),
@@ -562,8 +598,25 @@ module hem_tree_engine
     end
   end
 
+  // VALUES AT s AND e+1
+  // A new entry takes the value at its address, from the leaf or else from
+  // an internal entry that shares the address.
+  logic       longer_found;
+  hem_value_t longer_value;
+  hem_value_t longer_under;
+  logic       bound_addr_found;
+  hem_value_t bound_addr_value;
+
+  assign longer_found     = edit_longer_found || inner_longer[0];
+  assign longer_value     = edit_longer_found ? edit_longer_value : inner_longer_value[0];
+  assign longer_under     = edit_longer_found ? edit_longer_under : inner_longer_under[0];
+  assign bound_addr_found = edit_bound_addr_found || inner_bound_addr[1];
+  assign bound_addr_value = edit_bound_addr_found ? edit_bound_value : inner_bound_value[1];
+
   // OUTCOME
+  logic                                     walked_q;  // delete's walk done, entries still to go
   hem_status_e                              decide_status;
+  logic                                     decide_replace;
   logic                                     decide_alloc;
   logic        [      CLASS_W-1:0]          decide_class;
   logic                                     decide_node;
@@ -601,9 +654,9 @@ module hem_tree_engine
       .default_present_i      (dflt[0].valid),
       .leaf_seen_i            ({path_seen[1][LEAF_STAGE], path_seen[0][LEAF_STAGE]}),
       .leaf_ptr_i             ({path_ptr[1][LEAF_STAGE], path_ptr[0][LEAF_STAGE]}),
-      .inner_touch_i          (inner_other[0]),
       .inner_match_i          (inner_match[0]),
       .inner_left_i           (inner_left),
+      .walked_i               (walked_q),
       .bound_inner_i          (bound_inner),
       .bound_last_i           (bound_last),
       .rsp_seen_i             (rsp_seen),
@@ -613,17 +666,18 @@ module hem_tree_engine
       .ovf_index_i            (ovf_rsp_q.index),
       .edit_found_i           (edit_found),
       .edit_bound_found_i     (edit_bound_found),
-      .edit_longer_found_i    (edit_longer_found),
-      .edit_longer_value_i    (edit_longer_value),
-      .edit_longer_under_i    (edit_longer_under),
-      .edit_bound_addr_found_i(edit_bound_addr_found),
-      .edit_bound_value_i     (edit_bound_value),
+      .edit_longer_found_i    (longer_found),
+      .edit_longer_value_i    (longer_value),
+      .edit_longer_under_i    (longer_under),
+      .edit_bound_addr_found_i(bound_addr_found),
+      .edit_bound_value_i     (bound_addr_value),
       .edit_count_i           (edit_count),
       .edit_entries_i         (edit_entries),
       .edit_start_slot_i      (edit_start_slot),
       .edit_bound_slot_i      (edit_bound_slot),
       .tree_full_i            (plan_tree_full),
       .status_o               (decide_status),
+      .replace_o              (decide_replace),
       .alloc_o                (decide_alloc),
       .class_o                (decide_class),
       .write_node_o           (decide_node),
@@ -733,6 +787,119 @@ module hem_tree_engine
     end
   end
 
+  // RANGE WALK
+  logic [FRAMES_W-1:0] frames_q;
+
+  // The walk rewrites the values of [s, e] that lie outside the leaf the
+  // command edits. An insert walks after its own writes and a delete before
+  // them, so that every address changes its answer once. A replace is a walk
+  // only.
+  logic                 walk_need;
+  logic                 rightmost;  // lane 0's leaf is the last of the tree
+  logic                 walk_first;  // decision starts a walk before any write
+  logic                 walk_after_q;  // the insert walks once its waves are done
+  logic                 walk_enter;
+  logic                 walk_launch;
+  logic                 walk_from_start_q;
+  logic [PHASE_W-1:0]   walk_phase_q;
+  hem_value_t           walk_value_q;
+  logic                 walk_done;
+  logic                 walk_finished;
+  logic                 walk_error;
+  logic                 walk_busy;
+  logic                 written;
+  logic                 resume;
+  logic [PHASE_W-1:0]   resume_phase;
+  hem_ctx_t             walk_ctx;
+  logic                 suspend_q;
+
+  always_comb begin
+    rightmost = 1'b1;
+    for (int unsigned stage = 0; stage < LEAF_STAGE; stage++) begin
+      if (path_seen[0][stage] && path_index[0][stage] != (COUNT_W + 1)'(path_node[0][stage].count))
+      begin
+        rightmost = 1'b0;
+      end
+    end
+  end
+
+  assign walk_need = kind == KIND_TREE && root[0].valid &&
+      (!leaf_shared || inner_touch[0] || (!bound_valid_q && !rightmost));
+  assign walk_first = decide_status == ST_SUCCESS &&
+      (decide_replace || (remove_q && walk_need && !walked_q));
+  assign walk_enter = state_q != S_WALK && state_next == S_WALK;
+  assign walk_launch = state_q == S_WALK && state_last_q != S_WALK;
+
+  always_ff @(posedge clk) begin
+    if (walk_enter) begin
+      walk_from_start_q <= state_q != S_PREP;
+      if (state_q == S_PREP) begin
+        walk_phase_q <= resume_phase;
+      end else if (state_q == S_FREE) begin
+        walk_phase_q <= WALK_INSERT;
+      end else begin
+        walk_phase_q <= decide_replace ? WALK_REPLACE : WALK_DELETE;
+      end
+      if (decide_replace || state_q == S_FREE) begin
+        walk_value_q <= '{len: len_q, next_hop: cmd_q.next_hop};
+      end else begin
+        walk_value_q <= inner_delete ? inner_under : edit_own_under;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walked_q     <= 1'b0;
+      walk_after_q <= 1'b0;
+      suspend_q    <= 1'b0;
+    end else if (state_q == S_IDLE) begin
+      walked_q     <= 1'b0;
+      walk_after_q <= 1'b0;
+      suspend_q    <= 1'b0;
+    end else begin
+      if (state_q == S_DECIDE) begin
+        walk_after_q <= decide_status == ST_SUCCESS && !remove_q && decide_edit && walk_need;
+      end
+      if (state_q == S_WALK && walk_done) begin
+        walked_q  <= walk_finished && walk_phase_q == WALK_DELETE;
+        suspend_q <= !walk_finished && !walk_error;
+      end
+    end
+  end
+
+  hem_walk_ctrl u_walk_ctrl (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .grant_i       (grant_valid_i && grant_ready_o),
+      .grant_ctx_i   (grant_i.ctx),
+      .launch_i      (walk_launch),
+      .launch_first_i(walk_from_start_q),
+      .launch_phase_i(walk_phase_q),
+      .launch_below_i(walk_phase_q == WALK_INSERT),
+      .launch_value_i(walk_value_q),
+      .vrf_i         (cmd_q.vrf),
+      .family_i      (cmd_q.family),
+      .start_i       (start_q),
+      .end_i         (end_q),
+      .len_i         (len_q),
+      .frames_i      (frames_q),
+      .wrote_i       (wave_accept && state_q == S_WRITE),
+      .walk_valid_o  (walk_valid_o),
+      .walk_ready_i  (walk_ready_i),
+      .walk_o        (walk_o),
+      .walk_done_i   (walk_done_i),
+      .walk_rsp_i    (walk_rsp_i),
+      .resume_o      (resume),
+      .resume_phase_o(resume_phase),
+      .busy_o        (walk_busy),
+      .done_o        (walk_done),
+      .finished_o    (walk_finished),
+      .error_o       (walk_error),
+      .written_o     (written),
+      .ctx_o         (walk_ctx)
+  );
+
   // DECISION
   hem_status_e                 status_q;
   logic        [  CLASS_W-1:0] alloc_class_q;
@@ -749,7 +916,6 @@ module hem_tree_engine
   hem_free_t                   free_one_q;
   logic                        delta_q;
   logic                        cpl_taken_q;
-  logic        [ FRAMES_W-1:0] frames_q;
   logic        [MAX_STAGES-1:0] split_q;  // insert: nodes that split
   logic                        root_split_q;
   logic        [MAX_STAGES-1:0] borrow_q;  // delete: levels that borrow
@@ -814,7 +980,8 @@ module hem_tree_engine
         end
 
         S_DECIDE: begin
-          status_q        <= decide_status;
+          // A refusal after the walk of a delete has written is partly applied.
+          status_q        <= written && decide_status != ST_SUCCESS ? ST_PARTIAL : decide_status;
           alloc_class_q   <= decide_class;
           alloc_one_q     <= decide_alloc;
           write_node_q    <= decide_node;
@@ -823,7 +990,7 @@ module hem_tree_engine
           root_valid_q    <= decide_root_valid;
           write_default_q <= decide_default;
           write_ovf_q     <= decide_ovf;
-          delta_q         <= decide_delta;
+          delta_q         <= decide_delta && !walk_first;
           split_q         <= decide_edit && !remove_q ? plan_split : '0;
           root_split_q    <= decide_edit && !remove_q && plan_root_split;
           joining_q       <= decide_edit && remove_q && merge_read != '0;
@@ -837,13 +1004,26 @@ module hem_tree_engine
 
         S_ADMIT: begin
           if (adm_done_i && !adm_rsp_i.ok) begin
-            status_q        <= alloc_class_q == CLASS_W'(CLASS_OVF) && !edit_tree_q ?
-                ST_OVF_FULL : adm_rsp_i.status;
+            if (written) begin
+              status_q <= ST_PARTIAL;
+            end else if (alloc_class_q == CLASS_W'(CLASS_OVF) && !edit_tree_q) begin
+              status_q <= ST_OVF_FULL;
+            end else begin
+              status_q <= adm_rsp_i.status;
+            end
             write_node_q    <= 1'b0;
             edit_tree_q     <= 1'b0;
             write_root_q    <= 1'b0;
             write_ovf_q     <= 1'b0;
             delta_q         <= 1'b0;
+          end
+        end
+
+        S_WALK: begin
+          if (walk_done && walk_error) begin
+            status_q <= written ? ST_PARTIAL : ST_ECC_ERROR;
+          end else if (walk_done) begin
+            status_q <= ST_SUCCESS;
           end
         end
 
@@ -1449,13 +1629,23 @@ module hem_tree_engine
     case (state_q)
       S_IDLE:       if (grant_valid_i && grant_ready_o) state_next = S_SETUP;
       S_SETUP:      state_next = S_PREP;
-      S_PREP:       state_next = bad_q ? S_CPL : S_PROBE;
+      S_PREP: begin
+        if (bad_q) begin
+          state_next = S_CPL;
+        end else if (resume) begin
+          state_next = S_WALK;
+        end else begin
+          state_next = S_PROBE;
+        end
+      end
       S_PROBE:      if (wave_accept) state_next = S_PROBE_WAIT;
       S_PROBE_WAIT: if (probe_done) state_next = S_PLAN;
       S_PLAN:       if (plan_ready) state_next = S_DECIDE;
       S_DECIDE: begin
         if (decide_status != ST_SUCCESS) begin
           state_next = S_CPL;
+        end else if (walk_first) begin
+          state_next = S_WALK;
         end else if (needs_words) begin
           state_next = S_ADMIT;
         end else if (decide_edit && remove_q && merge_read != '0) begin
@@ -1486,7 +1676,24 @@ module hem_tree_engine
         end
       end
       S_DRAIN:      if (flight_q == '0) state_next = S_FREE;
-      S_FREE:       if (!free_valid_o) state_next = S_CPL;
+      S_FREE: begin
+        if (!free_valid_o) begin
+          state_next = walk_after_q ? S_WALK : S_CPL;
+        end
+      end
+      S_WALK: begin
+        if (walk_done) begin
+          if (walk_error) begin
+            state_next = S_CPL;
+          end else if (!walk_finished) begin
+            state_next = S_STEP;
+          end else if (walk_phase_q == WALK_DELETE) begin
+            state_next = S_PROBE;
+          end else begin
+            state_next = S_CPL;
+          end
+        end
+      end
       S_CPL:        if (cpl_ready_i) state_next = S_STEP;
       S_STEP:       state_next = S_IDLE;
       default:      state_next = S_IDLE;
@@ -1531,8 +1738,15 @@ module hem_tree_engine
     step_o           = '0;
     step_o.partition = part_q;
     step_o.frames    = frames_total;
-    step_o.finished  = 1'b1;
+    step_o.finished  = !suspend_q;
+    if (suspend_q) begin
+      step_o.ctx = walk_ctx;
+    end
   end
+
+  // A partly applied command marks its VRF faulted.
+  assign fault_o = '{valid: state_q == S_CPL && state_last_q != S_CPL && status_q == ST_PARTIAL,
+                     vrf: cmd_q.vrf};
 
   assign route_delta_o = '{valid: step_valid_o && delta_q, vrf: cmd_q.vrf, decrement: remove_q};
 
@@ -1550,16 +1764,6 @@ module hem_tree_engine
 
   // Admission requests are single-cycle pulses, sent on entering their
   // state. The allocator starts a new request in every cycle it sees one.
-  state_e state_last_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      state_last_q <= S_IDLE;
-    end else begin
-      state_last_q <= state_q;
-    end
-  end
-
   assign adm_valid_o = state_q == S_ADMIT && state_last_q != S_ADMIT;
 
   // Kept for the assertions below only.
@@ -1655,11 +1859,18 @@ module hem_tree_engine
       grant_valid_i && grant_ready_o |-> state_q == S_IDLE)
   else $error("hem_tree_engine: grant taken while a command is held");
 
-  assert property (@(posedge clk) disable iff (!rst_n) step_valid_o |-> cpl_taken_q)
-  else $error("hem_tree_engine: step before its completion");
+  assert property (@(posedge clk) disable iff (!rst_n) step_valid_o |-> cpl_taken_q == step_o.finished)
+  else $error("hem_tree_engine: step and completion disagree");
 
-  assert property (@(posedge clk) disable iff (!rst_n) step_valid_o |-> step_o.finished)
-  else $error("hem_tree_engine: unfinished step");
+  assert property (@(posedge clk) disable iff (!rst_n) walk_valid_o |-> flight_q == '0 && !offer_q)
+  else $error("hem_tree_engine: walk offered with waves of the engine in flight");
+
+  assert property (@(posedge clk) disable iff (!rst_n) wave_valid_o |-> !walk_busy)
+  else $error("hem_tree_engine: wave offered while a walk runs");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state_q == S_WALK && walk_done && !walk_error |-> walk_finished || !cpl_taken_q)
+  else $error("hem_tree_engine: walk after the completion");
 
   assert property (@(posedge clk) disable iff (!rst_n) 32'(flight_q) <= MAX_WAVES)
   else $error("hem_tree_engine: %0d waves in flight", flight_q);

@@ -75,6 +75,12 @@ module tb;
   hem_tap_node_t      [        1:0][1:0][MAX_STAGES-1:0] tap_node;
   hem_probe_rsp_t     [        1:0]                      probe_rsp;
   hem_ovf_probe_rsp_t                                    ovf_probe_rsp;
+  logic                                                  walk_valid;
+  logic                                                  walk_ready;
+  hem_walk_req_t                                         walk_req;
+  logic                                                  walk_done;
+  hem_walk_rsp_t                                         walk_rsp;
+  hem_vrf_use_t                                          fault;
 
   hem_tree_engine #(
       .CFG(CFG)
@@ -116,7 +122,13 @@ module tb;
       .tap_default_i  (tap_default),
       .tap_node_i     (tap_node),
       .probe_rsp_i    (probe_rsp),
-      .ovf_probe_rsp_i(ovf_probe_rsp)
+      .ovf_probe_rsp_i(ovf_probe_rsp),
+      .walk_valid_o   (walk_valid),
+      .walk_ready_i   (walk_ready),
+      .walk_o         (walk_req),
+      .walk_done_i    (walk_done),
+      .walk_rsp_i     (walk_rsp),
+      .fault_o        (fault)
   );
 
   // ACTIONS
@@ -508,10 +520,10 @@ module tb;
     add_action(ACT_UNPARK, 0, "borrows on the reserve");
 
     // a start entry in the root whose address also holds a boundary in the
-    // left leaf, which would have to lose the deleted route's value
+    // left leaf, which loses the deleted route's value to the walk
     add_action(ACT_PRELOAD, 26, "same address in the left leaf");
     add_cmd("same address in the left leaf", DEL, FAM_V6, 58, v6(64'h2004_0000_0000_0000, 0), 16,
-            0, ST_UNSUPPORTED);
+            0, ST_SUCCESS);
     add_action(ACT_UNLOAD, 1000 + 58, "same address in the left leaf");
 
     // entries held in the root: a start, then a boundary
@@ -904,10 +916,179 @@ module tb;
   int unsigned latency_count;
   int unsigned latency_max;
   bit all_done;
+  longint cmd_first_grant_cycle;
+  int unsigned cmd_steps;
 
   logic drv_grant_valid;
   hem_grant_t drv_grant;
   logic drv_cpl_ready;
+
+  // RANGE WALK MODEL
+  // A walk is taken when no wave of the engine is in flight and answered
+  // after a random delay. Its rewrite goes to both memory copies at the done,
+  // which a lookup between two bubbles may see at any point of a real walk.
+  // With walk_stop_pct a walk stops early at a random entry address and
+  // returns it as the next key.
+  logic drv_walk_ready;
+  logic drv_walk_done;
+  hem_walk_rsp_t drv_walk_rsp;
+  bit walk_running;
+  hem_walk_req_t walk_held;
+  longint walk_due;
+  int unsigned walk_frames;
+  int unsigned walk_stop_pct;
+  int unsigned walk_count;  // walks of the command
+  int unsigned walk_total;
+  int unsigned walk_stops;
+  hem_ctx_t resume_ctx;  // context of the last unfinished step
+
+  function automatic bit walk_hits(hem_value_t value, hem_walk_req_t req);
+    return req.below ? value.len < req.len : value.len == req.len;
+  endfunction
+
+  // Covering route of a route: the longest tree route of the table before
+  // the command that holds its start with a shorter length.
+  function automatic hem_value_t covering_value(route_t route);
+    hem_value_t best;
+    best = '0;
+    foreach (routes_old[i]) begin
+      if (routes_old[i].family != route.family || routes_old[i].vrf != route.vrf) continue;
+      if (routes_old[i].len == 0 || routes_old[i].len >= route.len) continue;
+      if (route_kind(route.family, routes_old[i].len) != KIND_TREE) continue;
+      if (!route_contains(routes_old[i], route.prefix)) continue;
+      if (routes_old[i].len > best.len) begin
+        best = '{len: CODE_W'(routes_old[i].len), next_hop: routes_old[i].next_hop};
+      end
+    end
+    return best;
+  endfunction
+
+  function automatic void walk_request_check(hem_walk_req_t req);
+    route_t route;
+    hem_walk_req_t expected;
+    int index;
+    route = '{
+        family: cmd.family,
+        vrf: cmd.vrf,
+        prefix: cmd.prefix & prefix_mask(cmd.family, cmd.len),
+        len: cmd.len,
+        next_hop: cmd.next_hop
+    };
+    index = find_route(routes_old, route.family, route.vrf, route.prefix, route.len);
+    expected = '0;
+    expected.vrf = cmd.vrf;
+    expected.family = cmd.family;
+    expected.from = resume_ctx.valid ? resume_ctx.next_key : route_start(route);
+    expected.to = route_end(route);
+    expected.below = cmd.opcode == OP_INSERT && index < 0;
+    expected.len = CODE_W'(cmd.len);
+    if (cmd.opcode == OP_INSERT) expected.value = '{len: CODE_W'(cmd.len), next_hop: cmd.next_hop};
+    else expected.value = covering_value(route);
+    expected.frames = req.frames;
+    if (cmd_kind != KIND_TREE || ref_status != ST_SUCCESS) begin
+      fail($sformatf("%s: walk requested by a command that needs none", cmd_text()));
+    end else if (req != expected) begin
+      fail($sformatf(
+           "%s: walk vrf %0d family %0d [%h, %h] below %0d len %0d value %0d/%0h, expected [%h, %h] below %0d value %0d/%0h",
+           cmd_text(), req.vrf, req.family, req.from, req.to, req.below, req.len,
+           req.value.len, req.value.next_hop, expected.from, expected.to, expected.below,
+           expected.value.len, expected.value.next_hop));
+    end else begin
+      pass();
+    end
+    if (req.frames > slot0_count) begin
+      fail($sformatf("%s: walk carries %0d frames, %0d seen since the grant", cmd_text(),
+                     req.frames, slot0_count));
+    end
+    foreach (flights[i]) begin
+      if (!flights[i].scrub) fail($sformatf("%s: walk taken with a wave of the engine in flight",
+                                            cmd_text()));
+    end
+  endfunction
+
+  // Rewrites every node of the tree that holds an entry in [from, high].
+  function automatic bit walk_apply(hem_walk_req_t req, logic [ADDR_W-1:0] high);
+    hem_root_t root;
+    hem_node_t node;
+    int unsigned ptr;
+    bit changed;
+    bit wrote;
+    bit on_tree[int];
+    hem_entry_t entries[$];
+    int words[$];
+    wrote = 1'b0;
+    root = root_read(req.family, req.vrf);
+    if (!root.valid) return 1'b0;
+    void'(walk_tree(req.family, req.vrf, 1'b0, entries, words));
+    foreach (words[i]) begin
+      ptr = words[i] % NODE_SPACE;
+      node = node_read(req.family, class_stage(words[i] / NODE_SPACE), ptr);
+      changed = 1'b0;
+      for (int j = 0; j < node.count; j++) begin
+        if (node.entries[j].addr < req.from || node.entries[j].addr > high) continue;
+        if (walk_hits(node.entries[j].value, req)) begin
+          node.entries[j].value = req.value;
+          changed = 1'b1;
+        end
+        if (node.entries[j].code > req.len && walk_hits(node.entries[j].aux, req)) begin
+          node.entries[j].aux = req.value;
+          changed = 1'b1;
+        end
+      end
+      if (changed) begin
+        node_write(req.family, class_stage(words[i] / NODE_SPACE), ptr, node);
+        wrote = 1'b1;
+      end
+    end
+    return wrote;
+  endfunction
+
+  function automatic void walk_step();
+    hem_entry_t entries[$];
+    int words[$];
+    logic [ADDR_W-1:0] cuts[$];
+    logic [ADDR_W-1:0] high;
+    drv_walk_done = 1'b0;
+    if (walk_running && slot == 0) walk_frames++;
+    if (walk_valid && walk_running) fail("walk offered while one runs");
+    if (walk_valid && walk_ready) begin
+      walk_request_check(walk_req);
+      walk_held = walk_req;
+      walk_running = 1'b1;
+      walk_frames = walk_req.frames;
+      walk_due = cycle + 10 + random_below(50);
+      walk_count++;
+      walk_total++;
+    end else if (walk_running && cycle >= walk_due) begin
+      high = walk_held.to;
+      drv_walk_rsp = '0;
+      drv_walk_rsp.finished = 1'b1;
+      if (random_below(100) < walk_stop_pct) begin
+        void'(walk_tree(walk_held.family, walk_held.vrf, 1'b0, entries, words));
+        foreach (entries[i]) begin
+          if (entries[i].addr > walk_held.from && entries[i].addr <= walk_held.to) begin
+            if (cuts.size() == 0 || cuts[$] != entries[i].addr) cuts.push_back(entries[i].addr);
+          end
+        end
+        if (cuts.size() > 0) begin
+          drv_walk_rsp.finished = 1'b0;
+          drv_walk_rsp.next_key = cuts[random_below(cuts.size())];
+          high = drv_walk_rsp.next_key - 1'b1;
+          walk_stops++;
+        end
+      end
+      drv_walk_rsp.wrote = walk_apply(walk_held, high);
+      drv_walk_rsp.frames = FRAMES_W'(walk_frames);
+      drv_walk_done = 1'b1;
+      walk_running = 1'b0;
+      check_lookups(cmd.family, cmd.vrf, probe_keys, routes_old, routes_new,
+                    $sformatf("after a walk of %s", cmd_text()));
+    end
+    drv_walk_ready = !walk_running && !drv_walk_done && random_below(100) < 70;
+    if (fault.valid) begin
+      fail($sformatf("%s: faulted-VRF mark with no uncorrectable word", cmd_text()));
+    end
+  endfunction
 
   // Keys at the entries next to the command's range in the tree order, where
   // splits and merges move entries between nodes.
@@ -997,7 +1178,8 @@ module tb;
       void'(walk_tree(cmd.family, cmd.vrf, 1'b0, present, words));
       words_before = words.size();
       tree_before = tree_dump(cmd.family, cmd.vrf);
-      if (ref_status == ST_SUCCESS) begin
+      // A replace is a range walk only, so it is never refused.
+      if (ref_status == ST_SUCCESS && (cmd.opcode == OP_DELETE || index < 0)) begin
         ref_why = ref_unsupported(route, cmd.opcode == OP_DELETE);
         if (cmd.opcode == OP_INSERT) ref_full = ref_tree_full(route, present);
       end
@@ -1023,6 +1205,9 @@ module tb;
     drv_grant.partition = PART_W'(cmd_part);
     drv_grant.cmd = cmd;
     drv_grant_valid = 1'b1;
+    resume_ctx = '0;
+    walk_count = 0;
+    cmd_steps = 0;
     cpl_count = 0;
     cpl_waiting = 1'b0;
     sched_state = SCH_GRANT;
@@ -1065,6 +1250,41 @@ module tb;
     if (ok) pass();
   endfunction
 
+  // Frames of a step against the slot-0 cycles from its grant. Whether the
+  // grant and step cycles count is left open, and a step that saw no slot 0
+  // may be charged one frame.
+  function automatic void frames_check(hem_step_t step_seen);
+    int unsigned frames_low;
+    frames_low = slot0_count - (grant_in_slot0 ? 1 : 0) - (slot == 0 ? 1 : 0);
+    if (step_seen.frames < frames_low || step_seen.frames > (slot0_count > 0 ? slot0_count : 1)) begin
+      fail($sformatf(
+           "step charged %0d frames, slot 0 came %0d times from grant to step",
+           step_seen.frames,
+           slot0_count
+           ));
+    end
+  endfunction
+
+  // An unfinished step leaves the walk's cursor and is granted again.
+  function automatic void suspend_command(hem_step_t step_seen);
+    cmd_steps++;
+    if (cpl_count != 0) fail($sformatf("%s: unfinished step after a completion", cmd_text()));
+    if (step_seen.partition != cmd_part) fail("unfinished step of another partition");
+    frames_check(step_seen);
+    if (!step_seen.ctx.valid || step_seen.ctx.next_key != walk_rsp.next_key ||
+        step_seen.ctx.value != walk_held.value || walk_running || walk_rsp.finished) begin
+      fail($sformatf("%s: unfinished step with context valid %0d key %h, walk stopped at %h",
+                     cmd_text(), step_seen.ctx.valid, step_seen.ctx.next_key, walk_rsp.next_key));
+    end else begin
+      pass();
+    end
+    if (cmd_steps > 200) verdict_and_stop("a command did not finish in 200 steps");
+    resume_ctx = step_seen.ctx;
+    drv_grant.ctx = step_seen.ctx;
+    drv_grant_valid = 1'b1;
+    sched_state = SCH_GRANT;
+  endfunction
+
   function automatic void finish_command(hem_step_t step_seen);
     hem_status_e status;
     hem_status_e required;
@@ -1073,7 +1293,6 @@ module tb;
     hem_root_t root;
     hem_entry_t entries[$];
     int words[$];
-    int unsigned frames_low;
     int unsigned latency;
     logic [KEY_W-1:0] keys[$];
     route_t final_routes[$];
@@ -1086,16 +1305,7 @@ module tb;
     if (step_seen.partition != cmd_part || !step_seen.finished) begin
       fail($sformatf("step partition %0d finished %0d", step_seen.partition, step_seen.finished));
     end
-    // Whether the grant and step cycles count is left open, and a step that
-    // saw no slot 0 may be charged one frame.
-    frames_low = slot0_count - (grant_in_slot0 ? 1 : 0) - (slot == 0 ? 1 : 0);
-    if (step_seen.frames < frames_low || step_seen.frames > (slot0_count > 0 ? slot0_count : 1)) begin
-      fail($sformatf(
-           "step charged %0d frames, slot 0 came %0d times from grant to step",
-           step_seen.frames,
-           slot0_count
-           ));
-    end
+    frames_check(step_seen);
     if (cpl_count == 1 && (cpl_taken.partition != cmd_part || cpl_taken.cookie != cmd.cookie)) begin
       fail($sformatf(
            "completion partition %0d cookie %h, expected %0d %h",
@@ -1169,7 +1379,7 @@ module tb;
     end
 
     // directed flags
-    latency = int'(cpl_first_cycle - cmd_grant_cycle);
+    latency = int'(cpl_first_cycle - cmd_first_grant_cycle);
     if ((current.flags & FLAG_ONE_WAVE) != 0 && (cmd_write_waves != 1 || cmd_write_ops != 2)) begin
       fail($sformatf(
            "%s: %0d write waves with %0d writes, expected one wave with node and root",
@@ -1318,6 +1528,7 @@ module tb;
     if (sched_state == SCH_RUN && slot == 0) slot0_count++;
     if (step_valid) begin
       if (sched_state != SCH_RUN) fail("step without a grant");
+      else if (!step.finished) suspend_command(step);
       else finish_command(step);
     end
 
@@ -1328,6 +1539,7 @@ module tb;
       end
       SCH_GRANT: begin
         if (grant_valid && grant_ready) begin
+          if (!cmd_active) cmd_first_grant_cycle = cycle;
           cmd_active = 1'b1;
           cmd_grant_cycle = cycle;
           slot0_count = slot == 0 ? 1 : 0;
@@ -1382,6 +1594,11 @@ module tb;
     cmd_active = 1'b0;
     sched_state = SCH_IDLE;
     idle_gap = 4;
+    walk_running = 1'b0;
+    drv_walk_ready = 1'b0;
+    drv_walk_done = 1'b0;
+    drv_walk_rsp = '0;
+    resume_ctx = '0;
   endfunction
 
   // CLOCK, RESET AND THE CYCLE LOOP
@@ -1412,12 +1629,16 @@ module tb;
       tap_node <= drv_tap_node;
       probe_rsp <= '0;
       ovf_probe_rsp <= '0;
+      walk_ready <= 1'b0;
+      walk_done <= 1'b0;
+      walk_rsp <= '0;
     end else begin
       cycle++;
       map_step(part_query, route_delta);
       alloc_step(adm_valid, adm, adm_release, pop_valid, pop_class, free_valid, free_ready, free);
       sched_step();
       lanes_step(slot, wave_ready, wave_id, wave_valid, wave, engine_vrf);
+      walk_step();
 
       slot <= slot == SLOT_W'(CFG.frame_len - 1) ? '0 : slot + 1'b1;
       grant_valid <= drv_grant_valid;
@@ -1438,6 +1659,9 @@ module tb;
       tap_node <= drv_tap_node;
       probe_rsp <= drv_probe_rsp;
       ovf_probe_rsp <= drv_ovf_probe_rsp;
+      walk_ready <= drv_walk_ready;
+      walk_done <= drv_walk_done;
+      walk_rsp <= drv_walk_rsp;
     end
   end
 
@@ -1454,6 +1678,9 @@ module tb;
     adm_refuse_pct = 0;
     scrub_pct = 6;
     scrub_idle_pct = 30;
+    walk_stop_pct = 30;
+    walk_total = 0;
+    walk_stops = 0;
     free_ready_pct = 60;
     write_wave_count = 0;
     wave_serial = 0;
@@ -1489,6 +1716,7 @@ module tb;
     end
     $display("engine waves in flight at most %0d, scrubber waves %0d, admissions kept waiting %0d",
              waves_in_flight_max, scrub_waves, adm_wait_count);
+    $display("range walks %0d, stopped early %0d", walk_total, walk_stops);
     if (latency_count > 0) begin
       $display("tree commands: %0d, grant to completion mean %0d, max %0d cycles",
                latency_count, latency_sum / latency_count, latency_max);

@@ -1339,14 +1339,10 @@ package tb_tree_engine_env_pkg;
           entry = node.entries[i];
           if (entry.addr < start || entry.addr > high) continue;
           if (entry.addr == start && entry.code == route.len) begin
-            if (!is_delete) return "replace of a start entry in an internal node";
             start_inside = 1'b1;
-            if (entry.value.len == route.len) return "internal start entry holding the value at s";
           end else if (is_delete && has_boundary && entry.addr == high && entry.code == 0) begin
             boundary_inside = 1'b1;
             boundary_last = entry.aux == hem_value_t'(VALUE_W'(1));
-          end else begin
-            return "an internal node holds an entry of [s, e+1]";
           end
         end
       end
