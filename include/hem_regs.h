@@ -126,6 +126,11 @@
 #define HEM_CTR_CTRL_CLEAR         (1u << 1)
 #define HEM_CTR_HI_MASK            0xFFFFu
 
+/* WALK CHUNK REGISTER */
+#define HEM_WALK_CHUNK             0x0C0u
+#define HEM_WALK_CHUNK_FRAMES_MASK 0xFFu
+#define HEM_WALK_CHUNK_RESET       16u
+
 /* PARTITION REGISTERS */
 #define HEM_PART_BASE              0x100u
 #define HEM_PART_STRIDE            0x40u

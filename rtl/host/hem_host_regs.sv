@@ -74,6 +74,7 @@ module hem_host_regs
     input  hem_vrf_use_t                                     fault_event_i,
     output hem_vrf_use_t                                     fault_clear_o,
     output logic             [            7:0]               scrub_period_o,
+    output logic             [   FRAMES_W-1:0]               walk_chunk_o,
     output logic             [     PART_W-1:0]               acct_partition_o,
     output logic             [    CLASS_W-1:0]               acct_class_o,
     output logic                                             acct_write_valid_o,
@@ -554,6 +555,7 @@ module hem_host_regs
   logic         [     P-1:0] stopped;
   logic         [WORD_W-1:0] scrub_read_value;
   logic         [WORD_W-1:0] ctr_read_value;
+  logic         [WORD_W-1:0] walk_read_value;
 
   always_comb begin
     for (int unsigned p = 0; p < P; p++) begin
@@ -608,7 +610,7 @@ module hem_host_regs
         REG_CLASS_FREE:        read_value = WORD_W'(class_free_i);
         REG_CLASS_DEFERRED:    read_value = WORD_W'(class_deferred_i);
         REG_ACCT_STATUS:       read_value = WORD_W'(acct_refused_q);
-        default:               read_value = scrub_read_value | ctr_read_value;
+        default:               read_value = scrub_read_value | ctr_read_value | walk_read_value;
       endcase
     end else if (read_decode.part_hit) begin
       case (read_decode.part_offset)
@@ -789,6 +791,27 @@ module hem_host_regs
     endcase
   end
 
+  // WALK CHUNK REGISTER
+  // A chunk of zero frames would never end, so a stored zero acts as one.
+  localparam logic [GLOBAL_OFF_W-1:0] REG_WALK_CHUNK = 8'hC0;
+  localparam logic [FRAMES_W-1:0] WALK_CHUNK_RESET = FRAMES_W'(16);
+
+  logic [FRAMES_W-1:0] walk_chunk_q;
+  logic [  WORD_W-1:0] walk_chunk_new;
+
+  assign walk_chunk_new = merge_bytes(WORD_W'(walk_chunk_q), w_data_q, w_strb_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walk_chunk_q <= WALK_CHUNK_RESET;
+    end else if (global_write && write_decode.global_offset == REG_WALK_CHUNK) begin
+      walk_chunk_q <= walk_chunk_new[FRAMES_W-1:0];
+    end
+  end
+
+  assign walk_chunk_o = (walk_chunk_q == '0) ? FRAMES_W'(1) : walk_chunk_q;
+  assign walk_read_value = (read_decode.global_offset == REG_WALK_CHUNK) ? WORD_W'(walk_chunk_q) : '0;
+
   // Protection bits are accepted and ignored.
   logic unused_ok;
   assign unused_ok = ^{
@@ -798,6 +821,7 @@ module hem_host_regs
     s_axil_araddr[1:0],
     global_new[WORD_W-1:VRF_W],
     ctr_vrf_new[WORD_W-1:VRF_W],
+    walk_chunk_new[WORD_W-1:FRAMES_W],
     map_rd_i.ok,
     map_rd_i.faulted,
     map_wr_i.partition,
