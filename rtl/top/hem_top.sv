@@ -116,6 +116,10 @@ module hem_top
   logic                                  scrub_ready;
   hem_wave_t                             scrub_wave;
   logic [7:0]                            scrub_period;
+  logic [FRAMES_W-1:0]                   walk_chunk;
+  logic                                  engine_wave_valid;
+  logic                                  engine_wave_ready;
+  hem_wave_t                             engine_wave;
   logic                                  scrub_done;
   hem_probe_t [1:0]                      probe;
   hem_mnt_root_t                         mnt_root;
@@ -341,6 +345,7 @@ module hem_top
       .fault_event_i (fault_event),
       .fault_clear_o (fault_clear),
       .scrub_period_o(scrub_period),
+      .walk_chunk_o  (walk_chunk),
       .acct_partition_o(acct_partition),
       .acct_class_o(acct_class),
       .acct_write_valid_o(acct_write_valid),
@@ -516,9 +521,6 @@ module hem_top
   hem_vrf_use_t     engine_vrf;
   hem_vrf_use_t     fault_set;
 
-  // The engine does not mark faulted VRFs yet.
-  assign fault_set = '0;
-
   hem_vrf_map #(
       .CFG(CFG)
   ) u_vrf_map (
@@ -543,6 +545,12 @@ module hem_top
   );
 
   // TREE UPDATE ENGINE
+  logic          walk_valid;
+  logic          walk_ready;
+  hem_walk_req_t walk;
+  logic          walk_done;
+  hem_walk_rsp_t walk_rsp;
+
   hem_tree_engine #(
       .CFG(CFG)
   ) u_tree_engine (
@@ -573,9 +581,9 @@ module hem_top
       .free_valid_o   (free_valid),
       .free_ready_i   (free_ready),
       .free_o         (free),
-      .wave_valid_o   (wave_valid),
-      .wave_ready_i   (wave_ready),
-      .wave_o         (wave),
+      .wave_valid_o   (engine_wave_valid),
+      .wave_ready_i   (engine_wave_ready),
+      .wave_o         (engine_wave),
       .wave_id_i      (wave_id),
       .wave_done_i    (wave_done),
       .wave_done_id_i (wave_done_id),
@@ -583,7 +591,42 @@ module hem_top
       .tap_default_i  (tap_default),
       .tap_node_i     (tap_node),
       .probe_rsp_i    (probe_rsp),
-      .ovf_probe_rsp_i(ovf_probe_rsp)
+      .ovf_probe_rsp_i(ovf_probe_rsp),
+      .walk_valid_o   (walk_valid),
+      .walk_ready_i   (walk_ready),
+      .walk_o         (walk),
+      .walk_done_i    (walk_done),
+      .walk_rsp_i     (walk_rsp),
+      .fault_o        (fault_set)
+  );
+
+  // RANGE WALK
+  // The walk sits between the engine's waves and the sequencer, so the
+  // scrubber's write detection sees the waves of both.
+  hem_range_walk #(
+      .CFG(CFG)
+  ) u_range_walk (
+      .clk                (clk),
+      .rst_n              (rst_sync_n),
+      .slot_i             (slot),
+      .chunk_frames_i     (walk_chunk),
+      .walk_valid_i       (walk_valid),
+      .walk_ready_o       (walk_ready),
+      .walk_i             (walk),
+      .walk_done_o        (walk_done),
+      .walk_rsp_o         (walk_rsp),
+      .engine_wave_valid_i(engine_wave_valid),
+      .engine_wave_ready_o(engine_wave_ready),
+      .engine_wave_i      (engine_wave),
+      .wave_valid_o       (wave_valid),
+      .wave_ready_i       (wave_ready),
+      .wave_o             (wave),
+      .wave_id_i          (wave_id),
+      .wave_done_i        (wave_done),
+      .wave_done_id_i     (wave_done_id),
+      .tap_root_i         (tap_root),
+      .tap_node_i         (tap_node),
+      .probe_rsp_i        (probe_rsp)
   );
 
   // SCRUBBER

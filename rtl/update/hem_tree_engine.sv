@@ -1768,7 +1768,7 @@ module hem_tree_engine
 
   // Kept for the assertions below only.
   logic unused_assertion_state;
-  assign unused_assertion_state = ^{plan_valid, cpl_taken_q};
+  assign unused_assertion_state = ^{plan_valid, cpl_taken_q, walk_busy};
 
   // ASSERTIONS
   // Lint reads the reset in disable iff as a synchronous use of rst_n.
