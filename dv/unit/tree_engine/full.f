@@ -2,5 +2,6 @@ rtl/pkg/hem_pkg.sv
 -y rtl/update
 -y rtl/common
 +libext+.sv
+rtl/update/hem_walk_ctrl.sv
 rtl/update/hem_tree_engine.sv
 dv/unit/tree_engine/tb_tree_engine_full.sv

@@ -32,6 +32,9 @@ module tb_tree_engine_full;
   logic                                                wave_valid;
   hem_wave_t                                           wave;
   hem_tap_node_t    [        1:0][1:0][MAX_STAGES-1:0] tap_node;
+  logic                                                walk_valid;
+  hem_walk_req_t                                       walk_req;
+  hem_vrf_use_t                                        fault;
   int unsigned                                         passed;
   int unsigned                                         failed;
 
@@ -75,7 +78,13 @@ module tb_tree_engine_full;
       .tap_default_i  ('0),
       .tap_node_i     (tap_node),
       .probe_rsp_i    ('0),
-      .ovf_probe_rsp_i('0)
+      .ovf_probe_rsp_i('0),
+      .walk_valid_o   (walk_valid),
+      .walk_ready_i   (1'b0),
+      .walk_o         (walk_req),
+      .walk_done_i    (1'b0),
+      .walk_rsp_i     ('0),
+      .fault_o        (fault)
   );
 
   // The tap array is too wide for one fill literal.
@@ -109,7 +118,7 @@ module tb_tree_engine_full;
       @(posedge clk);
       if (step_valid !== 1'b0 || cpl_valid !== 1'b0 || wave_valid !== 1'b0 || adm_valid !== 1'b0 ||
           pop_valid !== 1'b0 || free_valid !== 1'b0 || route_delta.valid !== 1'b0 ||
-          part_query.valid !== 1'b0) begin
+          part_query.valid !== 1'b0 || walk_valid !== 1'b0 || fault.valid !== 1'b0) begin
         failed++;
         $display("ERROR: output active without a grant at %0t", $time);
       end else begin
