@@ -28,40 +28,478 @@ module hem_range_walk
     input  hem_probe_rsp_t [          1:0]                  probe_rsp_i
 );
 
-  // WALK CONTROL
-  logic          busy_q;
-  logic          done_q;
-  hem_walk_rsp_t rsp_q;
-  logic          walk_accept;
-  logic          walk_wave_valid;
-  hem_wave_t     walk_wave;
+  localparam int unsigned LEAF_STAGE = CFG.stages - 1;
+  localparam int unsigned IDS = 1 << WAVE_ID_W;
+  localparam int unsigned LANES = 2;
 
-  assign walk_ready_o = !busy_q;
-  assign walk_accept = walk_valid_i && walk_ready_o;
-  assign walk_wave_valid = 1'b0;
-  assign walk_wave = '0;
+  typedef enum logic [2:0] {
+    S_IDLE    = 3'd0,
+    S_PROBE   = 3'd1,
+    S_CAPTURE = 3'd2,
+    S_JUDGE   = 3'd3,
+    S_BUILD   = 3'd4,
+    S_WRITE   = 3'd5,
+    S_NEXT    = 3'd6,
+    S_DRAIN   = 3'd7
+  } state_e;
+
+  state_e state_q;
+
+  // REQUEST AND CURSOR
+  // The cursor is a full {addr, code} key. A resume only has the address, so
+  // it may see the last node of the previous chunk again.
+  hem_walk_req_t                  req_q;
+  logic          [  ADDR_W-1:0]   cursor_addr_q;
+  logic          [  CODE_W-1:0]   cursor_code_q;
+  logic                           second_valid_q;  // lane 1 probes the next sibling
+  logic          [  ADDR_W-1:0]   second_addr_q;
+  logic          [  CODE_W-1:0]   second_code_q;
+  logic                           dual_q;  // both lanes probe the cursor after an error
+  logic          [WAVE_ID_W-1:0]  probe_id_q;
+  logic          [     LANES-1:0] probed_q;
+  logic                           walk_accept;
+  logic                           wave_accept;
+
+  assign walk_ready_o = state_q == S_IDLE;
+  assign walk_accept  = walk_valid_i && walk_ready_o;
+
+  // FRAMES
+  logic [FRAMES_W-1:0] frames_q;
+  logic                chunk_over;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      busy_q <= 1'b0;
-      done_q <= 1'b0;
-      rsp_q  <= '0;
+      frames_q <= '0;
+    end else if (walk_accept) begin
+      frames_q <= walk_i.frames;
+    end else if (state_q != S_IDLE && slot_i == '0 && frames_q != '1) begin
+      frames_q <= frames_q + 1'b1;
+    end
+  end
+
+  assign chunk_over = frames_q >= chunk_frames_i;
+
+  // WAVES IN FLIGHT
+  logic [IDS-1:0] mine_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mine_q <= '0;
     end else begin
-      done_q <= 1'b0;
-      if (walk_accept) begin
-        busy_q <= 1'b1;
-      end else if (busy_q) begin
-        busy_q <= 1'b0;
-        done_q <= 1'b1;
-      end
-      if (walk_accept) begin
-        rsp_q.finished <= 1'b1;
-        rsp_q.wrote    <= 1'b0;
-        rsp_q.error    <= 1'b0;
-        rsp_q.next_key <= walk_i.to;
-        rsp_q.frames   <= walk_i.frames;
+      for (int unsigned id = 0; id < IDS; id++) begin
+        if (wave_accept && wave_id_i == WAVE_ID_W'(id)) begin
+          mine_q[id] <= 1'b1;
+        end else if (wave_done_i && wave_done_id_i == WAVE_ID_W'(id)) begin
+          mine_q[id] <= 1'b0;
+        end
       end
     end
+  end
+
+  // LANE CAPTURE
+  logic                                      capture_live_q;
+  logic       [LANES-1:0][  ADDR_W-1:0]      lane_key;
+  logic       [LANES-1:0][  CODE_W-1:0]      lane_code;
+  logic       [LANES-1:0]                    busy;
+  logic       [LANES-1:0]                    root_seen;
+  logic       [LANES-1:0]                    root_bad;
+  hem_root_t  [LANES-1:0]                    root;
+  logic       [LANES-1:0]                    rsp_seen;
+  hem_probe_rsp_t [LANES-1:0]                rsp;
+  logic       [LANES-1:0][MAX_STAGES-1:0]    seen;
+  logic       [LANES-1:0][MAX_STAGES-1:0]    bad;
+  logic       [LANES-1:0][MAX_STAGES-1:0][PTR_W-1:0] ptr;
+  hem_node_t  [LANES-1:0][MAX_STAGES-1:0]    node;
+  logic       [LANES-1:0][MAX_STAGES-1:0]    change;
+  logic       [LANES-1:0][MAX_STAGES-1:0]    next_valid;
+  logic       [LANES-1:0][MAX_STAGES-1:0][ADDR_W-1:0] next_addr;
+  logic       [LANES-1:0][MAX_STAGES-1:0][CODE_W-1:0] next_code;
+  logic       [LANES-1:0][MAX_STAGES-1:0]    second_valid;
+  logic       [LANES-1:0][MAX_STAGES-1:0][ADDR_W-1:0] second_addr;
+  logic       [LANES-1:0][MAX_STAGES-1:0][CODE_W-1:0] second_code;
+  logic                                      probe_accept;
+
+  assign lane_key[0]  = cursor_addr_q;
+  assign lane_code[0] = cursor_code_q;
+  assign lane_key[1]  = dual_q ? cursor_addr_q : second_addr_q;
+  assign lane_code[1] = dual_q ? cursor_code_q : second_code_q;
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+    hem_walk_rewrite #(
+        .CFG(CFG)
+    ) u_rewrite (
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .clear_i       (probe_accept),
+        .enable_i      (capture_live_q),
+        .wave_i        (probe_id_q),
+        .family_i      (req_q.family),
+        .key_i         (lane_key[lane]),
+        .code_i        (lane_code[lane]),
+        .from_i        (req_q.from),
+        .to_i          (req_q.to),
+        .below_i       (req_q.below),
+        .len_i         (req_q.len),
+        .value_i       (req_q.value),
+        .tap_root_i    (tap_root_i[lane]),
+        .tap_node_i    (tap_node_i[lane]),
+        .probe_rsp_i   (probe_rsp_i[lane]),
+        .busy_o        (busy[lane]),
+        .root_seen_o   (root_seen[lane]),
+        .root_bad_o    (root_bad[lane]),
+        .root_o        (root[lane]),
+        .rsp_seen_o    (rsp_seen[lane]),
+        .rsp_o         (rsp[lane]),
+        .seen_o        (seen[lane]),
+        .bad_o         (bad[lane]),
+        .ptr_o         (ptr[lane]),
+        .node_o        (node[lane]),
+        .change_o      (change[lane]),
+        .next_valid_o  (next_valid[lane]),
+        .next_addr_o   (next_addr[lane]),
+        .next_code_o   (next_code[lane]),
+        .second_valid_o(second_valid[lane]),
+        .second_addr_o (second_addr[lane]),
+        .second_code_o (second_code[lane])
+    );
+  end
+
+  logic captured;
+
+  assign captured = capture_live_q && (rsp_seen | ~probed_q) == '1 && busy == '0;
+
+  // PATH VIEW
+  // After an error both lanes hold the same path, one replica each. Each
+  // stage is taken from lane 0 unless its word there is missing or bad.
+  logic      [MAX_STAGES-1:0]             good0;
+  logic      [MAX_STAGES-1:0]             good1;
+  logic      [MAX_STAGES-1:0]             pick1;
+  logic      [MAX_STAGES-1:0]             view_seen;
+  logic      [MAX_STAGES-1:0][PTR_W-1:0]  view_ptr;
+  hem_node_t [MAX_STAGES-1:0]             view_node;
+  logic      [MAX_STAGES-1:0]             view_change;
+  logic                                   root_good;
+  hem_root_t                              view_root;
+  logic      [LANES-1:0]                  lane_bad;
+  logic                                   path_bad;
+
+  always_comb begin
+    good0 = seen[0] & ~bad[0];
+    good1 = seen[1] & ~bad[1];
+    pick1 = dual_q ? ~good0 : '0;
+    for (int unsigned stage = 0; stage < MAX_STAGES; stage++) begin
+      view_seen[stage]   = pick1[stage] ? good1[stage] : seen[0][stage];
+      view_ptr[stage]    = pick1[stage] ? ptr[1][stage] : ptr[0][stage];
+      view_node[stage]   = pick1[stage] ? node[1][stage] : node[0][stage];
+      view_change[stage] = pick1[stage] ? change[1][stage] : change[0][stage];
+    end
+    root_good = (root_seen[0] && !root_bad[0]) || (root_seen[1] && !root_bad[1]);
+    view_root = (root_seen[0] && !root_bad[0]) ? root[0] : root[1];
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      lane_bad[lane] = probed_q[lane] && (rsp[lane].error || (root_seen[lane] && root_bad[lane])
+          || |(seen[lane] & bad[lane]));
+    end
+  end
+
+  // A dual probe fails when a stage of the path has no good word in either
+  // replica. A lane stops reading below a bad word, so a second bad word
+  // deeper in the other replica also fails the walk.
+  always_comb begin
+    path_bad = !root_good;
+    if (root_good && view_root.valid) begin
+      for (int unsigned stage = 0; stage < CFG.stages; stage++) begin
+        if (STAGE_W'(stage) >= view_root.stage && !(good0[stage] || good1[stage])) begin
+          path_bad = 1'b1;
+        end
+      end
+    end
+  end
+
+  // JUDGE
+  // Writes still to make, one per node, and the separator after the last
+  // leaf: the next entry in the lowest ancestor that has one.
+  logic [     MAX_STAGES-1:0]              written_q;  // node already rewritten by this walk
+  logic [     MAX_STAGES-1:0][PTR_W-1:0]   written_ptr_q;
+  logic [LANES-1:0][MAX_STAGES-1:0]        pend_q;
+  logic [LANES-1:0][MAX_STAGES-1:0]        pend;
+  logic                                    last_lane;
+  logic                                    sep_valid;
+  logic [ADDR_W-1:0]                       sep_addr;
+  logic [CODE_W-1:0]                       sep_code;
+  logic                                    sep_parent;
+  logic                                    sep_second_valid;
+  logic [ADDR_W-1:0]                       sep_second_addr;
+  logic [CODE_W-1:0]                       sep_second_code;
+  logic                                    sep_valid_q;
+  logic [ADDR_W-1:0]                       sep_addr_q;
+  logic [CODE_W-1:0]                       sep_code_q;
+  logic                                    sep_second_valid_q;
+  logic [ADDR_W-1:0]                       sep_second_addr_q;
+  logic [CODE_W-1:0]                       sep_second_code_q;
+
+  always_comb begin
+    for (int unsigned stage = 0; stage < MAX_STAGES; stage++) begin
+      pend[0][stage] = view_seen[stage] && view_change[stage]
+          && !(written_q[stage] && written_ptr_q[stage] == view_ptr[stage]);
+      pend[1][stage] = !dual_q && probed_q[1] && seen[1][stage] && change[1][stage]
+          && !(written_q[stage] && written_ptr_q[stage] == ptr[1][stage])
+          && !(view_seen[stage] && view_ptr[stage] == ptr[1][stage]);
+    end
+  end
+
+  assign last_lane = !dual_q && probed_q[1];
+
+  always_comb begin
+    sep_valid        = 1'b0;
+    sep_addr         = '0;
+    sep_code         = '0;
+    sep_parent       = 1'b0;
+    sep_second_valid = 1'b0;
+    sep_second_addr  = '0;
+    sep_second_code  = '0;
+    for (int unsigned stage = 0; stage < LEAF_STAGE; stage++) begin
+      logic lane;
+      logic in_path;
+      lane    = last_lane || pick1[stage];
+      in_path = last_lane ? seen[1][stage] : view_seen[stage];
+      if (in_path && next_valid[lane][stage]) begin
+        sep_valid        = 1'b1;
+        sep_addr         = next_addr[lane][stage];
+        sep_code         = next_code[lane][stage];
+        sep_parent       = stage == LEAF_STAGE - 1;
+        sep_second_valid = second_valid[lane][stage];
+        sep_second_addr  = second_addr[lane][stage];
+        sep_second_code  = second_code[lane][stage];
+      end
+    end
+  end
+
+  // WRITE WAVES
+  // Each wave takes up to WAVE_WRITES pending nodes of distinct stages, lane
+  // 0 first. Two leaves of one batch share a memory and go in two waves.
+  hem_wave_t                        write_wave_q;
+  logic [LANES-1:0][MAX_STAGES-1:0] picked_q;
+  logic [LANES-1:0][MAX_STAGES-1:0] picked;
+  hem_wave_t                        write_wave;
+
+  always_comb begin
+    int unsigned taken;
+    logic lane;
+    taken      = 0;
+    lane       = 1'b0;
+    picked     = '0;
+    write_wave = '0;
+    for (int unsigned stage = 0; stage < MAX_STAGES; stage++) begin
+      lane = !pend_q[0][stage];
+      if (taken < WAVE_WRITES && (pend_q[0][stage] || pend_q[1][stage])) begin
+        picked[lane][stage] = 1'b1;
+        write_wave.ops[taken] = '{
+            valid: 1'b1,
+            op: MNT_WRITE,
+            target: TGT_NODE,
+            family: req_q.family,
+            stage: STAGE_W'(stage),
+            addr: lane ? ptr[1][stage] : view_ptr[stage],
+            node: lane ? node[1][stage] : view_node[stage],
+            root: '0,
+            dflt: '0,
+            ovf: '0
+        };
+        taken++;
+      end
+    end
+  end
+
+  // PROBE WAVE
+  function automatic logic [KEY_W-1:0] request_key(logic family, logic [ADDR_W-1:0] addr);
+    logic [KEY_W-1:0] key;
+    key = '0;
+    if (family) begin
+      key[KEY_W-1-:CFG.key_w6] = addr[CFG.key_w6-1:0];
+    end else begin
+      key[CFG.key_w4-1:0] = addr[CFG.key_w4-1:0];
+    end
+    return key;
+  endfunction
+
+  hem_wave_t probe_wave;
+
+  always_comb begin
+    probe_wave = '0;
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      probe_wave.probe[lane] = '{
+          valid: lane == 0 || dual_q || second_valid_q,
+          wave: '0,
+          vrf: req_q.vrf,
+          family: req_q.family,
+          key: request_key(req_q.family, lane_key[lane]),
+          code: lane_code[lane]
+      };
+    end
+  end
+
+  // CONTROL
+  logic                 walk_valid;
+  hem_wave_t            walk_wave;
+  logic                 done_q;
+  hem_walk_rsp_t        rsp_q;
+  logic                 finished_q;
+  logic                 error_q;
+  logic                 wrote_q;
+  logic                 sep_beyond;
+
+  assign walk_valid  = state_q == S_PROBE || state_q == S_WRITE;
+  assign walk_wave   = (state_q == S_WRITE) ? write_wave_q : probe_wave;
+  assign wave_accept = walk_valid && wave_ready_i;
+  assign probe_accept = wave_accept && state_q == S_PROBE;
+  assign sep_beyond  = !sep_valid_q || sep_addr_q > req_q.to;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q        <= S_IDLE;
+      capture_live_q <= 1'b0;
+      dual_q         <= 1'b0;
+      second_valid_q <= 1'b0;
+      probed_q       <= '0;
+      pend_q         <= '0;
+      picked_q       <= '0;
+      written_q      <= '0;
+      finished_q     <= 1'b0;
+      error_q        <= 1'b0;
+      wrote_q        <= 1'b0;
+      done_q         <= 1'b0;
+      sep_valid_q    <= 1'b0;
+      sep_second_valid_q <= 1'b0;
+    end else begin
+      done_q <= 1'b0;
+      case (state_q)
+        S_IDLE: begin
+          if (walk_accept) begin
+            state_q        <= S_PROBE;
+            dual_q         <= 1'b0;
+            second_valid_q <= 1'b0;
+            written_q      <= '0;
+            finished_q     <= 1'b0;
+            error_q        <= 1'b0;
+            wrote_q        <= 1'b0;
+          end
+        end
+        S_PROBE: begin
+          if (wave_accept) begin
+            state_q        <= S_CAPTURE;
+            capture_live_q <= 1'b1;
+            probed_q       <= {dual_q || second_valid_q, 1'b1};
+          end
+        end
+        S_CAPTURE: begin
+          if (captured) begin
+            state_q        <= S_JUDGE;
+            capture_live_q <= 1'b0;
+          end
+        end
+        S_JUDGE: begin
+          pend_q             <= pend;
+          sep_valid_q        <= sep_valid;
+          sep_second_valid_q <= sep_parent && sep_second_valid;
+          if (!dual_q && lane_bad != '0) begin
+            state_q        <= S_PROBE;
+            dual_q         <= 1'b1;
+            second_valid_q <= 1'b0;
+          end else if (dual_q && path_bad) begin
+            state_q <= S_DRAIN;
+            error_q <= 1'b1;
+          end else if (!view_root.valid) begin
+            state_q    <= S_DRAIN;
+            finished_q <= 1'b1;
+          end else if (pend != '0) begin
+            state_q <= S_BUILD;
+          end else begin
+            state_q <= S_NEXT;
+          end
+        end
+        S_BUILD: begin
+          state_q  <= S_WRITE;
+          picked_q <= picked;
+        end
+        S_WRITE: begin
+          if (wave_accept) begin
+            pend_q  <= pend_q & ~picked_q;
+            wrote_q <= 1'b1;
+            for (int unsigned stage = 0; stage < MAX_STAGES; stage++) begin
+              if (picked_q[0][stage] || picked_q[1][stage]) begin
+                written_q[stage] <= 1'b1;
+              end
+            end
+            state_q <= ((pend_q & ~picked_q) != '0) ? S_BUILD : S_NEXT;
+          end
+        end
+        S_NEXT: begin
+          dual_q <= 1'b0;
+          if (sep_beyond) begin
+            state_q    <= S_DRAIN;
+            finished_q <= 1'b1;
+          end else if (chunk_over && sep_addr_q > req_q.from) begin
+            state_q <= S_DRAIN;
+          end else begin
+            state_q        <= S_PROBE;
+            second_valid_q <= sep_second_valid_q && sep_second_addr_q <= req_q.to;
+          end
+        end
+        S_DRAIN: begin
+          if (mine_q == '0) begin
+            state_q <= S_IDLE;
+            done_q  <= 1'b1;
+          end
+        end
+        default: state_q <= S_IDLE;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (walk_accept) begin
+      req_q         <= walk_i;
+      cursor_addr_q <= walk_i.from;
+      cursor_code_q <= '0;
+    end
+    if (probe_accept) begin
+      probe_id_q <= wave_id_i;
+    end
+    if (state_q == S_JUDGE) begin
+      sep_addr_q        <= sep_addr;
+      sep_code_q        <= sep_code;
+      sep_second_addr_q <= sep_second_addr;
+      sep_second_code_q <= sep_second_code;
+    end
+    if (state_q == S_BUILD) begin
+      write_wave_q <= write_wave;
+    end
+    if (state_q == S_WRITE && wave_accept) begin
+      for (int unsigned stage = 0; stage < MAX_STAGES; stage++) begin
+        if (picked_q[0][stage]) begin
+          written_ptr_q[stage] <= view_ptr[stage];
+        end else if (picked_q[1][stage]) begin
+          written_ptr_q[stage] <= ptr[1][stage];
+        end
+      end
+    end
+    if (state_q == S_NEXT && !sep_beyond) begin
+      cursor_addr_q <= sep_addr_q;
+      cursor_code_q <= sep_code_q;
+      second_addr_q <= sep_second_addr_q;
+      second_code_q <= sep_second_code_q;
+    end
+  end
+
+  // RESPONSE
+  always_comb begin
+    rsp_q = '{
+        finished: finished_q,
+        wrote: wrote_q,
+        error: error_q,
+        next_key: (state_q == S_DRAIN || done_q) ? sep_addr_q : cursor_addr_q,
+        frames: frames_q
+    };
   end
 
   assign walk_done_o = done_q;
@@ -69,22 +507,17 @@ module hem_range_walk
 
   // WAVE MUX
   // Engine waves pass straight through while no walk runs.
-  assign wave_valid_o = busy_q ? walk_wave_valid : engine_wave_valid_i;
-  assign wave_o = busy_q ? walk_wave : engine_wave_i;
-  assign engine_wave_ready_o = !busy_q && wave_ready_i;
+  logic walk_busy;
+
+  assign walk_busy = state_q != S_IDLE || done_q;
+  assign wave_valid_o = walk_busy ? walk_valid : engine_wave_valid_i;
+  assign wave_o = walk_busy ? walk_wave : engine_wave_i;
+  assign engine_wave_ready_o = !walk_busy && wave_ready_i;
 
   logic unused_ok;
-  assign unused_ok = ^{
-    slot_i,
-    chunk_frames_i,
-    walk_i,
-    wave_id_i,
-    wave_done_i,
-    wave_done_id_i,
-    tap_root_i,
-    tap_node_i,
-    probe_rsp_i
-  };
+  assign unused_ok = ^{rsp[0].valid, rsp[0].wave, rsp[0].root_valid, rsp[0].cand_valid,
+                       rsp[0].cand, rsp[1].valid, rsp[1].wave, rsp[1].root_valid,
+                       rsp[1].cand_valid, rsp[1].cand, view_root.ptr, req_q.frames};
 
   // ASSERTIONS
   // Lint reads the reset in disable iff as a synchronous use of rst_n.
@@ -96,11 +529,29 @@ module hem_range_walk
   ))
   else $error("hem_range_walk: walk request withdrawn or changed before it was accepted");
 
-  assert property (@(posedge clk) disable iff (!rst_n) walk_done_o |-> busy_q == 1'b0)
-  else $error("hem_range_walk: walk done while the walk still runs");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      walk_valid_i |-> !engine_wave_valid_i)
+  else $error("hem_range_walk: walk offered with an engine wave pending");
 
-  assert property (@(posedge clk) disable iff (!rst_n) busy_q |-> !engine_wave_ready_o)
+  assert property (@(posedge clk) disable iff (!rst_n) walk_busy |-> !engine_wave_ready_o)
   else $error("hem_range_walk: engine wave taken during a walk");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      walk_valid && !wave_ready_i |=> walk_valid && $stable(
+      walk_wave
+  ))
+  else $error("hem_range_walk: walk wave changed before it was accepted");
+
+  assert property (@(posedge clk) disable iff (!rst_n) walk_done_o |-> mine_q == '0)
+  else $error("hem_range_walk: walk done with a wave in flight");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      walk_done_o && !walk_rsp_o.finished && !walk_rsp_o.error |->
+      walk_rsp_o.next_key > req_q.from)
+  else $error("hem_range_walk: chunk ended without progress");
+
+  assert property (@(posedge clk) disable iff (!rst_n) wave_accept |-> !mine_q[wave_id_i])
+  else $error("hem_range_walk: wave id reused while its wave is in flight");
 `endif
   // verilator lint_on SYNCASYNCNET
 
