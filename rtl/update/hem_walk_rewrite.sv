@@ -128,6 +128,7 @@ module hem_walk_rewrite
   logic [MAX_ENTRIES-1:0] value_hit;
   logic [MAX_ENTRIES-1:0] aux_hit;
   logic [MAX_ENTRIES-1:0] above;
+  logic [MAX_ENTRIES-1:0] differs;  // a hit that changes the stored value
 
   function automatic logic length_hit(logic [CODE_W-1:0] length, logic below,
                                       logic [CODE_W-1:0] target);
@@ -143,6 +144,7 @@ module hem_walk_rewrite
       value_hit[i] = in_range[i] && length_hit(entry.value.len, below_i, len_i);
       aux_hit[i]   = in_range[i] && entry.code > len_i && length_hit(entry.aux.len, below_i, len_i);
       above[i]     = used[i] && {entry.addr, entry.code} > {key_i, code_i};
+      differs[i]   = (value_hit[i] && entry.value != value_i) || (aux_hit[i] && entry.aux != value_i);
     end
   end
 
@@ -154,6 +156,7 @@ module hem_walk_rewrite
   logic       [MAX_ENTRIES-1:0] cmp_value_hit_q;
   logic       [MAX_ENTRIES-1:0] cmp_aux_hit_q;
   logic       [MAX_ENTRIES-1:0] cmp_above_q;
+  logic                         cmp_change_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -172,6 +175,7 @@ module hem_walk_rewrite
       cmp_value_hit_q <= value_hit;
       cmp_aux_hit_q   <= aux_hit;
       cmp_above_q     <= above;
+      cmp_change_q    <= |differs;
     end
   end
 
@@ -236,7 +240,7 @@ module hem_walk_rewrite
         bad_o[stage]          <= cmp_bad_q;
         ptr_o[stage]          <= cmp_ptr_q;
         node_o[stage]         <= rewritten;
-        change_o[stage]       <= |{cmp_value_hit_q, cmp_aux_hit_q};
+        change_o[stage]       <= cmp_change_q;
         next_valid_o[stage]   <= next_valid;
         next_addr_o[stage]    <= next_addr;
         next_code_o[stage]    <= next_code;

@@ -1,0 +1,845 @@
+// Unit testbench of the range rewriter against behavioural lanes and level memories.
+// The models compare packed fields with int counters and indices, so zero
+// extension and sign changes are intended, and the tap buses are cleared
+// whole although they are wider than the replication limit.
+/* verilator lint_off WIDTHEXPAND */
+/* verilator lint_off WIDTHTRUNC */
+/* verilator lint_off UNUSEDSIGNAL */
+/* verilator lint_off WIDTHCONCAT */
+module tb;
+  import hem_pkg::*;
+
+`ifdef TB_CFG_PROOF
+  localparam hem_cfg_t CFG = HEM_CFG_PROOF;
+`else
+  localparam hem_cfg_t CFG = HEM_CFG_REDUCED;
+`endif
+  localparam int SLOT_W = $clog2(CFG.frame_len);
+  localparam int DONE = off_stage(CFG.stages);
+  localparam int LEAF = CFG.stages - 1;
+  localparam int NODE_SPACE = 1 << PTR_W;
+  localparam longint MAX_CYCLES = 4_000_000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+
+  always #5 clk = ~clk;
+
+  // CHECK COUNTS
+  int passed = 0;
+  int failed = 0;
+  string case_label = "setup";
+  longint cycle = 0;
+
+  function automatic void check(bit ok, string text);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      $display("ERROR @%0d [%s] %s", cycle, case_label, text);
+      if (failed >= 20) begin
+        $display("%0d passed, %0d failed", passed, failed);
+        $fatal(1, "range walk testbench: too many failures");
+      end
+    end
+  endfunction
+
+  // FRAME AND WAVE IDS
+  logic [SLOT_W-1:0] slot = '0;
+  logic [WAVE_ID_W-1:0] wave_id = '0;
+  int deny_percent = 0;  // slots the model gives to another source
+  logic wave_ready = 1'b0;
+
+  // DUT
+  logic [FRAMES_W-1:0] chunk_frames = FRAMES_W'(16);
+  logic walk_valid = 1'b0;
+  logic walk_ready;
+  hem_walk_req_t walk_req = '0;
+  logic walk_done;
+  hem_walk_rsp_t walk_rsp;
+  logic engine_wave_valid = 1'b0;
+  logic engine_wave_ready;
+  hem_wave_t engine_wave = '0;
+  logic wave_valid;
+  hem_wave_t wave;
+  logic wave_done = 1'b0;
+  logic [WAVE_ID_W-1:0] wave_done_id = '0;
+  hem_tap_root_t [1:0] tap_root = '0;
+  hem_tap_node_t [1:0][1:0][MAX_STAGES-1:0] tap_node = '0;
+  hem_probe_rsp_t [1:0] probe_rsp = '0;
+
+  hem_range_walk #(
+      .CFG(CFG)
+  ) dut (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .slot_i             (slot),
+      .chunk_frames_i     (chunk_frames),
+      .walk_valid_i       (walk_valid),
+      .walk_ready_o       (walk_ready),
+      .walk_i             (walk_req),
+      .walk_done_o        (walk_done),
+      .walk_rsp_o         (walk_rsp),
+      .engine_wave_valid_i(engine_wave_valid),
+      .engine_wave_ready_o(engine_wave_ready),
+      .engine_wave_i      (engine_wave),
+      .wave_valid_o       (wave_valid),
+      .wave_ready_i       (wave_ready),
+      .wave_o             (wave),
+      .wave_id_i          (wave_id),
+      .wave_done_i        (wave_done),
+      .wave_done_id_i     (wave_done_id),
+      .tap_root_i         (tap_root),
+      .tap_node_i         (tap_node),
+      .probe_rsp_i        (probe_rsp)
+  );
+
+  // LEVEL MEMORIES
+  // Both replicas hold the same words. A word marked bad in a replica reads
+  // as uncorrectable there until a write repairs both.
+  hem_node_t node_mem[int];
+  hem_node_t expect_mem[int];
+  hem_root_t root_mem[int];
+  bit bad_word[2][int];
+  int next_ptr[2][MAX_STAGES];
+  int writes = 0;
+  int redundant_writes = 0;
+
+  function automatic int node_index(logic family, int stage, int ptr);
+    return (int'(family) * MAX_STAGES + stage) * NODE_SPACE + ptr;
+  endfunction
+
+  function automatic int root_index(logic family, int vrf);
+    return (int'(family) << VRF_W) | vrf;
+  endfunction
+
+  function automatic hem_node_t read_node(int index);
+    return node_mem.exists(index) ? node_mem[index] : '0;
+  endfunction
+
+  // WAVES IN FLIGHT
+  typedef struct {
+    longint accept;
+    logic [WAVE_ID_W-1:0] id;
+    bit walk;  // from the DUT, else another source's bubble
+    hem_wave_t wave;
+    bit live[2];
+    logic [STAGE_W-1:0] root_stage[2];
+    logic [PTR_W-1:0] ptr[2];
+    bit root_valid[2];
+    bit error[2];
+    bit cand_valid[2];
+    hem_value_t cand[2];
+    int noise_stage;
+  } flight_t;
+
+  flight_t flights[$];
+
+  int unsigned walk_waves = 0;
+
+  function automatic logic [ADDR_W-1:0] tree_key(logic family, logic [KEY_W-1:0] key);
+    return family ? ADDR_W'(key[KEY_W-1-:CFG.key_w6]) : ADDR_W'(key[CFG.key_w4-1:0]);
+  endfunction
+
+  // Applies the events of every wave in flight due at this cycle's offset,
+  // and drives the taps and responses for the next cycle.
+  task automatic model_step();
+    hem_tap_root_t [1:0] next_root;
+    hem_tap_node_t [1:0][1:0][MAX_STAGES-1:0] next_node;
+    hem_probe_rsp_t [1:0] next_rsp;
+    logic next_done;
+    logic [WAVE_ID_W-1:0] next_done_id;
+    next_root = '0;
+    next_node = '0;
+    next_rsp = '0;
+    next_done = 1'b0;
+    next_done_id = '0;
+
+    foreach (flights[f]) begin
+      int phase;
+      phase = int'(cycle - flights[f].accept);
+      if (!flights[f].walk) begin
+        // Another source's bubble: a read tap on both lanes with its own id.
+        if (phase == off_stage(flights[f].noise_stage) + 2) begin
+          for (int lane = 0; lane < 2; lane++) begin
+            next_node[lane][0][flights[f].noise_stage] = '{
+                valid: 1'b1,
+                wave: flights[f].id,
+                ecc: ECC_CLEAN,
+                ptr: PTR_W'($urandom),
+                node: '0
+            };
+          end
+        end
+      end else begin
+        hem_wave_t w;
+        w = flights[f].wave;
+        // Writes meet their memory at the stage offset.
+        for (int op = 0; op < WAVE_WRITES; op++) begin
+          if (w.ops[op].valid && w.ops[op].op == MNT_WRITE && w.ops[op].target == TGT_NODE
+              && phase == off_stage(w.ops[op].stage)) begin
+            int index;
+            index = node_index(w.ops[op].family, w.ops[op].stage, w.ops[op].addr);
+            writes++;
+            if (read_node(index) == w.ops[op].node) begin
+              redundant_writes++;
+            end
+            node_mem[index] = w.ops[op].node;
+            bad_word[0].delete(index);
+            bad_word[1].delete(index);
+          end
+        end
+        // Probes read the root, then one node per stage.
+        for (int lane = 0; lane < 2; lane++) begin
+          hem_probe_t p;
+          p = w.probe[lane];
+          if (!p.valid) continue;
+          if (phase == OFF_ROOT) begin
+            hem_root_t r;
+            r = root_mem.exists(root_index(p.family, p.vrf)) ? root_mem[root_index(p.family, p.vrf)]
+                : '0;
+            flights[f].root_valid[lane] = r.valid;
+            flights[f].root_stage[lane] = r.stage;
+            flights[f].ptr[lane] = r.ptr;
+            flights[f].live[lane] = r.valid;
+            next_root[lane] = '{valid: 1'b1, wave: flights[f].id, ecc: ECC_CLEAN, root: r};
+          end
+          for (int stage = 0; stage < CFG.stages; stage++) begin
+            if (phase == off_stage(stage) && flights[f].live[lane]
+                && stage >= flights[f].root_stage[lane]) begin
+              int index;
+              hem_node_t word;
+              logic [COUNT_W:0] rank;
+              index = node_index(p.family, stage, flights[f].ptr[lane]);
+              word = read_node(index);
+              if (bad_word[lane].exists(index)) begin
+                hem_node_t garbage;
+                garbage = word;
+                garbage.entries[0].addr = ~garbage.entries[0].addr;
+                next_node[lane][p.family][stage] = '{
+                    valid: 1'b1,
+                    wave: flights[f].id,
+                    ecc: ECC_UNCORRECTABLE,
+                    ptr: flights[f].ptr[lane],
+                    node: garbage
+                };
+                flights[f].live[lane] = 0;
+                flights[f].error[lane] = 1;
+              end else begin
+                next_node[lane][p.family][stage] = '{
+                    valid: 1'b1,
+                    wave: flights[f].id,
+                    ecc: ($urandom_range(9, 0) == 0) ? ECC_CORRECTED : ECC_CLEAN,
+                    ptr: flights[f].ptr[lane],
+                    node: word
+                };
+                rank = node_rank(word, tree_key(p.family, p.key), p.code);
+                if (rank != 0) begin
+                  flights[f].cand_valid[lane] = 1;
+                  flights[f].cand[lane] = word.entries[rank-1].value;
+                end
+                flights[f].ptr[lane] = word.children[rank];
+              end
+            end
+          end
+          if (phase == DONE) begin
+            next_rsp[lane] = '{
+                valid: 1'b1,
+                wave: flights[f].id,
+                root_valid: flights[f].root_valid[lane],
+                cand_valid: flights[f].cand_valid[lane],
+                cand: flights[f].cand[lane],
+                error: flights[f].error[lane]
+            };
+          end
+        end
+      end
+      if (phase == DONE) begin
+        next_done = 1'b1;
+        next_done_id = flights[f].id;
+      end
+    end
+
+    // Offsets are shifted one cycle so that the tap of an event at offset n
+    // is sampled by the DUT at offset n + 1, as from the lane's registers.
+    tap_root <= next_root;
+    tap_node <= next_node;
+    probe_rsp <= next_rsp;
+    wave_done <= next_done;
+    wave_done_id <= next_done_id;
+
+    while (flights.size() > 0 && cycle - flights[0].accept >= DONE) begin
+      void'(flights.pop_front());
+    end
+  endtask
+
+  // CLOCKED MODEL
+  // Every slot-0 bubble takes a new id. A denied slot goes to another source.
+  logic engine_phase = 1'b0;  // engine waves pass, nothing is applied
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > MAX_CYCLES) begin
+      $display("ERROR @%0d watchdog", cycle);
+      $display("%0d passed, %0d failed", passed, failed + 1);
+      $fatal(1, "range walk testbench: watchdog");
+    end
+    if (rst_n) begin
+      if (slot == '0) begin
+        flight_t fl;
+        fl = '{
+            accept: cycle,
+            id: wave_id,
+            walk: 1'b0,
+            wave: wave,
+            live: '{0, 0},
+            root_stage: '{0, 0},
+            ptr: '{0, 0},
+            root_valid: '{0, 0},
+            error: '{0, 0},
+            cand_valid: '{0, 0},
+            cand: '{'0, '0},
+            noise_stage: $urandom_range(CFG.stages - 1, 0)
+        };
+        if (wave_valid && wave_ready) begin
+          fl.walk = !engine_phase;
+          if (!engine_phase) walk_waves++;
+          if (!engine_phase && wave.probe[0].valid) begin
+            logic [ADDR_W-1:0] key;
+            key = tree_key(walk_req.family, wave.probe[0].key);
+            if (int'(walk_req.frames) + frame_count >= int'(chunk_frames) && key > walk_req.from
+                && key != last_probe_key) begin
+              late_probes++;
+            end
+            last_probe_key = key;
+          end
+          if (engine_phase) fl.noise_stage = 0;
+          flights.push_back(fl);
+        end else if (!wave_ready) begin
+          flights.push_back(fl);
+        end
+        wave_id <= wave_id + 1'b1;
+      end
+      model_step();
+      slot <= (slot == SLOT_W'(CFG.frame_len - 1)) ? '0 : slot + 1'b1;
+      wave_ready <= (slot == SLOT_W'(CFG.frame_len - 1))
+          && ($urandom_range(99, 0) >= deny_percent);
+    end
+  end
+
+  // PASS-THROUGH CHECK
+  // While no walk runs the DUT is a wire between the engine and the sequencer.
+  always @(posedge clk) begin
+    if (rst_n && engine_phase) begin
+      check(wave_valid == engine_wave_valid && wave == engine_wave
+            && engine_wave_ready == wave_ready, "engine wave not passed through");
+    end
+  end
+
+  // FRAME COUNT
+  // Once the count reaches B, a chunk may take at most one more path beyond
+  // its first address: the one it had already chosen. Paths at the first
+  // address itself, and the retry of a path, do not count.
+  bit in_walk = 0;
+  int frame_count = 0;
+  int late_probes = 0;
+  logic [ADDR_W-1:0] last_probe_key = '0;
+
+  always @(posedge clk) begin
+    if (walk_valid && walk_ready) begin
+      in_walk <= 1;
+      frame_count <= 0;
+      late_probes = 0;
+      last_probe_key = '1;
+    end else if (in_walk) begin
+      if (walk_done) begin
+        in_walk <= 0;
+      end else if (slot == '0) begin
+        frame_count <= frame_count + 1;
+      end
+    end
+    if (in_walk) begin
+      check(!engine_wave_ready, "engine wave ready during a walk");
+    end
+  end
+
+  // TREE BUILDER
+  // A random shape first, then sorted {addr, code} keys filled in order.
+  typedef struct {
+    int index;
+    int slot;
+  } place_t;
+
+  place_t places[$];
+  int tree_nodes[$];
+  int target_nodes[int];  // words of the walked tree
+
+  function automatic int make_node(logic family, int stage, int max_inner);
+    int ptr;
+    int index;
+    int entries;
+    hem_node_t word;
+    ptr = next_ptr[family][stage]++;
+    check(ptr < int'(depth(CFG, family, stage)), "testbench tree exceeds a class depth");
+    index = node_index(family, stage, ptr);
+    word = '0;
+    if (stage == LEAF) begin
+      entries = $urandom_range(max_entries(CFG, family), 1);
+      word.count = COUNT_W'(entries);
+      node_mem[index] = word;
+      tree_nodes.push_back(index);
+      for (int i = 0; i < entries; i++) places.push_back('{index, i});
+    end else begin
+      int limit;
+      limit = max_inner < int'(max_entries(CFG, family)) ? max_inner : max_entries(CFG, family);
+      entries = $urandom_range(limit, 1);
+      word.count = COUNT_W'(entries);
+      node_mem[index] = word;
+      tree_nodes.push_back(index);
+      for (int i = 0; i <= entries; i++) begin
+        int child;
+        child = make_node(family, stage + 1, max_inner);
+        word = node_mem[index];
+        word.children[i] = PTR_W'(child);
+        node_mem[index] = word;
+        if (i < entries) places.push_back('{index, i});
+      end
+    end
+    return ptr;
+  endfunction
+
+  function automatic int width_of(logic family);
+    return key_width(CFG, family);
+  endfunction
+
+  function automatic logic [ADDR_W-1:0] all_ones(logic family);
+    return {ADDR_W{1'b1}} >> (ADDR_W - width_of(family));
+  endfunction
+
+  function automatic hem_value_t random_value(logic family, int near);
+    int length;
+    length = near + $urandom_range(4, 0) - 2;
+    if (length < 0 || $urandom_range(7, 0) == 0) length = 0;
+    if (length > width_of(family)) length = width_of(family);
+    return '{len: CODE_W'(length), next_hop: NH_W'($urandom)};
+  endfunction
+
+  // Builds a tree of the given height for one VRF and returns its sorted
+  // addresses. With top set the keys end at the all-ones address.
+  task automatic build_tree(logic family, int vrf, int height, int max_inner, bit top, int near,
+                            output logic [ADDR_W-1:0] addrs[$]);
+    int root_ptr;
+    int root_stage;
+    logic [ADDR_W-1:0] addr;
+    int code;
+    int total;
+    int max_gap;
+    places.delete();
+    addrs.delete();
+    root_stage = CFG.stages - height;
+    root_ptr = make_node(family, root_stage, max_inner);
+    root_mem[root_index(family, vrf)] = '{
+        valid: 1'b1,
+        stage: STAGE_W'(root_stage),
+        ptr: PTR_W'(root_ptr)
+    };
+    total = places.size();
+    max_gap = 4;
+    if (top) begin
+      addr = all_ones(family) - ADDR_W'(total * max_gap);
+    end else begin
+      addr = ADDR_W'({$urandom, $urandom}) & (all_ones(family) >> 2);
+    end
+    code = $urandom_range(width_of(family), 0);
+    for (int i = 0; i < total; i++) begin
+      hem_node_t word;
+      word = node_mem[places[i].index];
+      word.entries[places[i].slot] = '{
+          addr: addr,
+          code: CODE_W'(code),
+          value: random_value(family, near),
+          aux: random_value(family, near)
+      };
+      node_mem[places[i].index] = word;
+      addrs.push_back(addr);
+      if (code < width_of(family) && $urandom_range(2, 0) == 0) begin
+        code = code + $urandom_range(3, 1);
+        if (code > width_of(family)) code = width_of(family);
+      end else begin
+        addr = addr + ADDR_W'($urandom_range(max_gap, 1));
+        code = $urandom_range(width_of(family), 0);
+      end
+    end
+    // The last key of a top tree sits at the all-ones address.
+    if (top) begin
+      hem_node_t word;
+      word = node_mem[places[total-1].index];
+      if (word.entries[places[total-1].slot].addr < all_ones(family)) begin
+        word.entries[places[total-1].slot].addr = all_ones(family);
+        word.entries[places[total-1].slot].code = CODE_W'(width_of(family));
+        node_mem[places[total-1].index] = word;
+        addrs[total-1] = all_ones(family);
+      end
+    end
+  endtask
+
+  task automatic clear_tables();
+    node_mem.delete();
+    root_mem.delete();
+    bad_word[0].delete();
+    bad_word[1].delete();
+    tree_nodes.delete();
+    for (int family = 0; family < 2; family++) begin
+      for (int stage = 0; stage < MAX_STAGES; stage++) begin
+        next_ptr[family][stage] = $urandom_range(3, 0);
+      end
+    end
+  endtask
+
+  // REFERENCE RULE
+  function automatic bit length_hit(logic [CODE_W-1:0] length, bit below, logic [CODE_W-1:0] len);
+    return below ? length < len : length == len;
+  endfunction
+
+  function automatic hem_node_t reference_rewrite(hem_node_t word, hem_walk_req_t req);
+    for (int i = 0; i < int'(word.count); i++) begin
+      if (word.entries[i].addr >= req.from && word.entries[i].addr <= req.to) begin
+        if (length_hit(word.entries[i].value.len, req.below, req.len)) begin
+          word.entries[i].value = req.value;
+        end
+        if (word.entries[i].code != 0 && word.entries[i].code > req.len
+            && length_hit(word.entries[i].aux.len, req.below, req.len)) begin
+          word.entries[i].aux = req.value;
+        end
+      end
+    end
+    return word;
+  endfunction
+
+  function automatic void expect_walk(hem_walk_req_t req);
+    foreach (expect_mem[index]) begin
+      int family;
+      family = index / (MAX_STAGES * NODE_SPACE);
+      if (family == int'(req.family) && in_vrf_tree(index)) begin
+        expect_mem[index] = reference_rewrite(expect_mem[index], req);
+      end
+    end
+  endfunction
+
+  function automatic bit in_vrf_tree(int index);
+    return target_nodes.exists(index);
+  endfunction
+
+  // Every word of both trees equals the reference.
+  function automatic void check_tables(string what);
+    int bad;
+    bad = 0;
+    foreach (expect_mem[index]) begin
+      if (read_node(index) != expect_mem[index]) begin
+        if (bad < 3) begin
+          $display("  word %0d: stage %0d ptr %0d differs", index,
+                   (index / NODE_SPACE) % MAX_STAGES, index % NODE_SPACE);
+        end
+        bad++;
+      end
+    end
+    check(bad == 0, $sformatf("%s: %0d words differ from the reference", what, bad));
+  endfunction
+
+  // WALK DRIVER
+  // Runs one walk request and checks its response.
+  task automatic run_chunk(hem_walk_req_t req, output hem_walk_rsp_t rsp);
+    int wait_cycles;
+    @(negedge clk);
+    walk_req   = req;
+    walk_valid = 1'b1;
+    do @(posedge clk); while (!walk_ready);
+    @(negedge clk);
+    walk_valid = 1'b0;
+    wait_cycles = 0;
+    while (!walk_done) begin
+      @(negedge clk);
+      wait_cycles++;
+      if (wait_cycles > 200_000) begin
+        check(0, "walk never done");
+        break;
+      end
+    end
+    rsp = walk_rsp;
+    check(rsp.frames == req.frames + FRAMES_W'(frame_count),
+          $sformatf("frames %0d, expected %0d", rsp.frames, req.frames + frame_count));
+    if (!rsp.finished && !rsp.error) begin
+      check(rsp.frames >= chunk_frames, $sformatf("chunk ended at %0d frames, before B = %0d",
+                                                  rsp.frames, chunk_frames));
+      check(late_probes <= 1, $sformatf("chunk took %0d paths after B = %0d frames", late_probes,
+                                        chunk_frames));
+      check(rsp.next_key > req.from && rsp.next_key <= req.to,
+            $sformatf("chunk cursor %0h outside (%0h, %0h]", rsp.next_key, req.from, req.to));
+    end
+  endtask
+
+  // Runs a walk in chunks until it finishes or fails.
+  task automatic run_walk(hem_walk_req_t req, output hem_walk_rsp_t last, output int chunks,
+                          output bit wrote_any);
+    hem_walk_rsp_t rsp;
+    chunks = 0;
+    wrote_any = 0;
+    forever begin
+      req.frames = FRAMES_W'($urandom_range(2, 0));
+      run_chunk(req, rsp);
+      chunks++;
+      wrote_any |= rsp.wrote;
+      if (rsp.finished || rsp.error || chunks > 5000) break;
+      req.from = rsp.next_key;
+    end
+    last = rsp;
+    check(chunks <= 5000, "walk did not finish in 5000 chunks");
+  endtask
+
+  function automatic hem_walk_req_t random_req(logic family, int vrf, logic [ADDR_W-1:0] addrs[$],
+                                               int near);
+    hem_walk_req_t req;
+    int a;
+    int b;
+    a = $urandom_range(addrs.size() - 1, 0);
+    b = $urandom_range(addrs.size() - 1, 0);
+    if (a > b) begin
+      int t;
+      t = a;
+      a = b;
+      b = t;
+    end
+    req = '0;
+    req.vrf = VRF_W'(vrf);
+    req.family = family;
+    req.from = addrs[a] + ADDR_W'(($urandom_range(3, 0) == 0 && addrs[a] != 0) ? -1 : 0);
+    req.to = addrs[b] + ADDR_W'(($urandom_range(3, 0) == 0 && addrs[b] != all_ones(family)) ? 1 : 0);
+    if ($urandom_range(9, 0) == 0) begin
+      req.from = addrs[0];
+      req.to = all_ones(family);
+    end
+    req.below = $urandom_range(1, 0);
+    req.len = CODE_W'(near);
+    req.value = '{len: req.below ? CODE_W'(near) : CODE_W'($urandom_range(near, 0)),
+                  next_hop: NH_W'($urandom)};
+    return req;
+  endfunction
+
+  // SCENARIOS
+  int near_len;
+
+  // Builds the target tree in VRF 1 and a bystander tree in VRF 2.
+  task automatic fresh_trees(logic family, int height, int max_inner, bit top,
+                             output logic [ADDR_W-1:0] addrs[$]);
+    logic [ADDR_W-1:0] other[$];
+    clear_tables();
+    near_len = $urandom_range(width_of(family), 1);
+    build_tree(family, 2, $urandom_range(height, 1), max_inner, 0, near_len, other);
+    target_nodes.delete();
+    tree_nodes.delete();
+    build_tree(family, 1, height, max_inner, top, near_len, addrs);
+    foreach (tree_nodes[i]) target_nodes[tree_nodes[i]] = 1;
+    expect_mem = node_mem;
+  endtask
+
+  task automatic random_walks(int count, logic family, int height, int max_inner, bit top);
+    for (int n = 0; n < count; n++) begin
+      logic [ADDR_W-1:0] addrs[$];
+      hem_walk_req_t req;
+      hem_walk_rsp_t rsp;
+      int chunks;
+      bit wrote_any;
+      int writes_before;
+      fresh_trees(family, height, max_inner, top, addrs);
+      req = random_req(family, 1, addrs, near_len);
+      if (top) req.to = all_ones(family);
+      chunk_frames = FRAMES_W'($urandom_range(8, 1));
+      writes_before = writes;
+      redundant_writes = 0;
+      run_walk(req, rsp, chunks, wrote_any);
+      check(rsp.finished && !rsp.error, "walk did not finish cleanly");
+      expect_walk(req);
+      check_tables($sformatf("walk %0d [%0h, %0h] below %0d len %0d B %0d, %0d chunks", n,
+                             req.from, req.to, req.below, req.len, chunk_frames, chunks));
+      check(wrote_any == (writes != writes_before), "wrote flag disagrees with the writes made");
+      check(redundant_writes == 0, $sformatf("%0d writes left a word unchanged", redundant_writes));
+    end
+  endtask
+
+  // Walks over one tree in turn, each range starting at or just after the
+  // previous one's end.
+  task automatic adjacent_walks(logic family);
+    logic [ADDR_W-1:0] addrs[$];
+    hem_walk_req_t req;
+    hem_walk_rsp_t rsp;
+    int chunks;
+    bit wrote_any;
+    logic [ADDR_W-1:0] start;
+    fresh_trees(family, CFG.stages < 3 ? CFG.stages : 3, 3, 0, addrs);
+    start = addrs[0];
+    for (int n = 0; n < 4; n++) begin
+      int pick;
+      pick = $urandom_range(addrs.size() - 1, 0);
+      req = random_req(family, 1, addrs, near_len);
+      req.from = start;
+      req.to = addrs[pick] < start ? start : addrs[pick];
+      chunk_frames = FRAMES_W'($urandom_range(6, 1));
+      redundant_writes = 0;
+      run_walk(req, rsp, chunks, wrote_any);
+      check(rsp.finished && !rsp.error, "adjacent walk did not finish cleanly");
+      expect_walk(req);
+      check_tables($sformatf("adjacent walk %0d [%0h, %0h]", n, req.from, req.to));
+      check(redundant_writes == 0, "adjacent walk wrote an unchanged word");
+      start = (n % 2 == 0 || req.to == all_ones(family)) ? req.to : req.to + 1'b1;
+    end
+  endtask
+
+  // A word on the walk's first path is bad in one replica or in both.
+  task automatic ecc_walks(logic family, bit both);
+    for (int n = 0; n < 4; n++) begin
+      logic [ADDR_W-1:0] addrs[$];
+      hem_walk_req_t req;
+      hem_walk_rsp_t rsp;
+      int chunks;
+      bit wrote_any;
+      int victim;
+      int lane;
+      hem_node_t original[int];
+      fresh_trees(family, 2, 3, 0, addrs);
+      req = random_req(family, 1, addrs, near_len);
+      req.from = addrs[0];
+      req.to = addrs[addrs.size()-1];
+      chunk_frames = FRAMES_W'(255);
+      // The root, or the leftmost leaf, which the first probe reads.
+      victim = tree_nodes[(n % 2 == 0) ? 0 : 1];
+      lane = $urandom_range(1, 0);
+      bad_word[lane][victim] = 1;
+      if (both) bad_word[1-lane][victim] = 1;
+      original = node_mem;
+      run_walk(req, rsp, chunks, wrote_any);
+      if (both) begin
+        check(rsp.error && !rsp.finished, "walk through a word bad in both replicas did not fail");
+        check(!rsp.wrote, "walk failed on its first path yet reports a write");
+        foreach (original[index]) begin
+          check(read_node(index) == original[index], "failed walk changed a word");
+        end
+      end else begin
+        check(rsp.finished && !rsp.error, "walk through a word bad in one replica did not finish");
+        expect_walk(req);
+        check_tables($sformatf("walk with replica %0d bad at word %0d", lane, victim));
+      end
+    end
+  endtask
+
+  // A word deeper in the range is bad in both replicas: the walk writes up
+  // to it, then stops with an error.
+  task automatic ecc_late_walk(logic family);
+    logic [ADDR_W-1:0] addrs[$];
+    hem_walk_req_t req;
+    hem_walk_rsp_t rsp;
+    int chunks;
+    bit wrote_any;
+    int victim;
+    hem_node_t after[int];
+    fresh_trees(family, 2, 3, 0, addrs);
+    req = random_req(family, 1, addrs, near_len);
+    req.from = addrs[0];
+    req.to = addrs[addrs.size()-1];
+    req.below = 1'b1;
+    req.len = CODE_W'(width_of(family));
+    req.value = '{len: CODE_W'(width_of(family)), next_hop: NH_W'($urandom)};
+    chunk_frames = FRAMES_W'(255);
+    victim = tree_nodes[tree_nodes.size()-1];
+    bad_word[0][victim] = 1;
+    bad_word[1][victim] = 1;
+    after = expect_mem;
+    expect_walk(req);
+    run_walk(req, rsp, chunks, wrote_any);
+    check(rsp.error, "late uncorrectable word did not stop the walk");
+    foreach (after[index]) begin
+      check(read_node(index) == after[index] || read_node(index) == expect_mem[index],
+            "word neither old nor rewritten after a failed walk");
+    end
+    check(read_node(victim) == after[victim], "bad word written");
+  endtask
+
+  task automatic empty_walk(logic family);
+    hem_walk_req_t req;
+    hem_walk_rsp_t rsp;
+    int writes_at_start;
+    clear_tables();
+    expect_mem = node_mem;
+    req = '0;
+    req.vrf = VRF_W'(3);
+    req.family = family;
+    req.from = '0;
+    req.to = all_ones(family);
+    req.len = CODE_W'(1);
+    writes_at_start = writes;
+    chunk_frames = FRAMES_W'(1);
+    run_chunk(req, rsp);
+    check(rsp.finished && !rsp.error && !rsp.wrote && writes == writes_at_start,
+          "walk of an empty VRF did not finish at once without writes");
+  endtask
+
+  // The done cycle of a walk still belongs to the walk.
+  task automatic pass_through();
+    @(negedge clk);
+    engine_phase = 1'b1;
+    for (int n = 0; n < 40; n++) begin
+      @(negedge clk);
+      engine_wave_valid = $urandom_range(1, 0);
+      engine_wave = '0;
+      engine_wave.probe[0].key = {$urandom, $urandom, $urandom, $urandom};
+      engine_wave.ops[0].addr = PTR_W'($urandom);
+    end
+    @(negedge clk);
+    engine_wave_valid = 1'b0;
+    engine_wave = '0;
+    repeat (DONE + 2) @(negedge clk);
+    engine_phase = 1'b0;
+  endtask
+
+  // MAIN
+  initial begin
+    #1 rst_n = 1'b0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (3) @(negedge clk);
+
+    case_label = "pass-through";
+    pass_through();
+
+    case_label = "empty VRF";
+    empty_walk(FAM_V4);
+    empty_walk(FAM_V6);
+
+    for (int family = 0; family < 2; family++) begin
+      case_label = family ? "IPv6 random" : "IPv4 random";
+      deny_percent = 0;
+      random_walks(12, family[0], 1, 1, 0);
+      random_walks(12, family[0], 2, 4, 0);
+      deny_percent = 20;
+      random_walks(8, family[0], CFG.stages < 3 ? CFG.stages : 3, 3, 0);
+      deny_percent = 0;
+      case_label = family ? "IPv6 all-ones end" : "IPv4 all-ones end";
+      random_walks(6, family[0], 2, 3, 1);
+      case_label = family ? "IPv6 adjacent" : "IPv4 adjacent";
+      adjacent_walks(family[0]);
+      case_label = family ? "IPv6 one bad replica" : "IPv4 one bad replica";
+      ecc_walks(family[0], 0);
+      case_label = family ? "IPv6 both replicas bad" : "IPv4 both replicas bad";
+      ecc_walks(family[0], 1);
+      case_label = family ? "IPv6 late error" : "IPv4 late error";
+      ecc_late_walk(family[0]);
+      case_label = "pass-through after walks";
+      pass_through();
+    end
+
+    $display("walk waves %0d, node writes %0d", walk_waves, writes);
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "range walk testbench failed");
+    $finish;
+  end
+
+endmodule
