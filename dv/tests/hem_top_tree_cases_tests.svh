@@ -854,9 +854,14 @@
 
   task automatic ecc_case(hem_cmd_t cmd, int status, int unsigned faulted_count, bit newly,
                           string what);
+    tree_shape_t shape;
     expect_status(cmd, status);
     submit(CASE_PART, cmd);
     wait_stored(CASE_PART);
+
+    // The testbench copy holds the words as written, so the tree can still
+    // be checked against the model when nothing was written
+    if (status == ST_ECC_ERROR) check_tree(cmd.vrf, cmd.family, shape);
     if (status == ST_PARTIAL) begin
       foreach (damaged[d]) begin
         if (damaged[d].vrf == cmd.vrf && damaged[d].family == cmd.family) begin
