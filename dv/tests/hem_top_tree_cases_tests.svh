@@ -261,7 +261,7 @@
       bit found = 1'b0;
       for (int distance = 0; distance < int'(node.count) && !found; distance++) begin
         for (int side = 0; side < 2 && !found; side++) begin
-          int index = side ? entry_index + distance : entry_index - distance;
+          int index = (side != 0) ? entry_index + distance : entry_index - distance;
           if (index < 0 || index >= int'(node.count)) continue;
           separator = entry_key(node, index);
           if (want_start && key_code(separator) == 0) continue;
