@@ -78,8 +78,9 @@ missing.
        ``tree_shared_parent`` builds the analogue at the reduced size: two
        full leaves under a parent one entry short of full, once as the root
        of a two-level tree and once as a parent in a three-level tree, and
-       an insert whose start entry and boundary fall on either side of the
-       separator between them. The root is not in the family's top stage,
+       an insert that starts at the address of a separator that is a start
+       entry, with a shorter length, so that its start entry and boundary
+       fall on either side of that separator. The root is not in the family's top stage,
        so the command must complete whole, with both leaves and the parent
        split. The tree checks after the command find a stale boundary or a
        partial split. A refusal as tree full needs a root in the top stage,

@@ -409,14 +409,16 @@ command and the VRF is swept after each group of cases.
    * - ``tree_shared_parent``
      - the same insert under a parent one entry short of full, per family,
        with the parent as the root of a two-level tree and as the rightmost
-       parent of a three-level tree (design review R6)
+       parent of a three-level tree, both grown from the grouped table below
+       so that the separator is a start entry and the insert starts at its
+       address with a shorter length (design review R6)
      - success, the root or the parent split in the same command, tree
        entries equal to the model's (no stale boundary)
    * - ``tree_internal``
      - per family a grouped table: every 16 units (a /24, or a /48 holding
        a /56) a covering route over the first eight, routes at units 2, 4,
        6, 10 and 12, and a longer route sharing the start of unit 2 in odd
-       groups, grown to three (IPv4) or four (IPv6) levels and four groups
+       groups (a route at unit 14 in even groups), grown to three (IPv4) or four (IPv6) levels and four groups
        more; then, twice, one command of each case below aimed at entries
        found in internal nodes, the second time with a leaf next to the
        two-leaf delete given entries to spare
