@@ -655,24 +655,52 @@
     end
   endtask
 
-  // Gives a leaf next to the start entry's leaf entries to spare, so that
-  // the next two-leaf delete can borrow.
-  task automatic spare_sibling(logic family, int unsigned vrf, ref tree_shape_t shape);
-    hem_ref_table t = model.get_table(vrf, family);
-    route_key_t routes[$] = t.route_list;
-    foreach (routes[i]) begin
-      placement_t where;
-      if (!is_tree_route(family, int'(routes[i][LEN_W+127:128]))) continue;
-      place(vrf, family, routes[i], where);
-      if (!fits_case(where, IC_DEL_TWO_LEAF, min_entries(CFG, family))) continue;
-      for (int n = 0; n < shape.ptrs[LAST_STAGE].size(); n++) begin
-        if (int'(shape.ptrs[LAST_STAGE][n]) == where.start_search.leaf && n > 0) begin
-          hem_node_t sibling = leaf_node(family, shape.ptrs[LAST_STAGE][n-1]);
-          fill_leaf(vrf, family, entry_key(sibling, 0), min_entries(CFG, family) + 2, shape);
-          return;
+  // Parent above the leaves and the child index of a leaf.
+  function automatic bit leaf_parent(logic family, int unsigned leaf, tree_shape_t shape,
+                                     output hem_node_t parent, output int unsigned index);
+    for (int n = 0; n < shape.ptrs[LAST_PARENT].size(); n++) begin
+      hem_node_t node = mirror_node(0, family, LAST_PARENT, shape.ptrs[LAST_PARENT][n]);
+      for (int unsigned i = 0; i <= int'(node.count); i++) begin
+        if (int'(node.children[i]) == int'(leaf)) begin
+          parent = node;
+          index  = i;
+          return 1'b1;
         end
       end
     end
+    return 1'b0;
+  endfunction
+
+  // A two-leaf delete whose start entry's leaf has a left sibling, given
+  // two entries to spare first, so that the leaf borrows from it.
+  task automatic two_leaf_borrow(logic family, int unsigned vrf, ref tree_shape_t shape);
+    hem_ref_table t = model.get_table(vrf, family);
+    route_key_t routes[$] = t.route_list;
+    int unsigned minimum = min_entries(CFG, family);
+    foreach (routes[i]) begin
+      placement_t  where;
+      hem_node_t   parent;
+      int unsigned index;
+      if (!is_tree_route(family, int'(routes[i][LEN_W+127:128]))) continue;
+      place(vrf, family, routes[i], where);
+      if (!fits_case(where, IC_DEL_TWO_LEAF, minimum)) continue;
+      if (!leaf_parent(family, where.start_search.leaf, shape, parent, index) || index == 0) continue;
+      fill_leaf(vrf, family, entry_key(leaf_node(family, parent.children[index-1]), 0), minimum + 2,
+                shape);
+      place(vrf, family, routes[i], where);
+      if (!fits_case(where, IC_DEL_TWO_LEAF, minimum)) begin
+        fail($sformatf("vrf %0d: two-leaf delete of %h/%0d no longer fits after its sibling filled",
+                       vrf, where.start, where.len));
+        return;
+      end
+      note($sformatf("vrf %0d %s: %s next to a sibling with entries to spare, route %h/%0d", vrf,
+                     family ? "IPv6" : "IPv4", internal_case_name(IC_DEL_TWO_LEAF), where.start,
+                     where.len));
+      two_leaf_delete(route_cmd(OP_DELETE, family, vrf, where.start, where.len, 20'h0), shape);
+      if (last_ok()) internal_cases[family][IC_DEL_TWO_LEAF]++;
+      return;
+    end
+    note($sformatf("vrf %0d: no two-leaf delete with a left sibling", vrf));
   endtask
 
   task automatic internal_family(logic family, int unsigned vrf, int unsigned levels);
@@ -681,8 +709,8 @@
     quiet_sweep('{vrf}, 8);
     for (int round = 0; round < 2; round++) begin
       for (int c = 0; c < IC_COUNT; c++) begin
-        if (c == IC_DEL_TWO_LEAF && round == 1) spare_sibling(family, vrf, shape);
-        internal_case(family, vrf, internal_case_e'(c), shape);
+        if (c == IC_DEL_TWO_LEAF && round == 1) two_leaf_borrow(family, vrf, shape);
+        else internal_case(family, vrf, internal_case_e'(c), shape);
       end
       quiet_sweep('{vrf}, 8);
     end
