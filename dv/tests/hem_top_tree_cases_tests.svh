@@ -426,7 +426,7 @@
     IC_DEL_START_OTHER,   // delete, internal start entry, a longer route starts at s
     IC_DEL_BOUNDARY,      // delete, internal boundary ending no other route
     IC_DEL_BOUNDARY_KEPT, // delete, internal boundary shared with another route
-    IC_DEL_BOTH,          // delete, start entry and boundary both internal
+    IC_DEL_BOTH,          // delete, start entry and boundary both internal (status 9)
     IC_DEL_TWO_LEAF,      // delete, start and boundary in two leaves at their minimum
     IC_COUNT
   } internal_case_e;
@@ -443,7 +443,7 @@
       IC_DEL_START_OTHER: return "delete of an internal start entry under a longer route";
       IC_DEL_BOUNDARY: return "delete of an internal boundary";
       IC_DEL_BOUNDARY_KEPT: return "delete lowering the count of an internal boundary";
-      IC_DEL_BOTH: return "delete with both entries internal";
+      IC_DEL_BOTH: return "delete with both entries internal, refused as unsupported";
       IC_DEL_TWO_LEAF: return "delete from two leaves at their minimum";
       default: return "none";
     endcase
@@ -634,6 +634,14 @@
       note($sformatf("%s: %s, route %h/%0d, start in stage %0d, boundary in stage %0d", name,
                      internal_case_name(c), where.start, where.len, where.start_search.found_stage,
                      where.end_search.found_stage));
+      // The specification keeps a delete with both entries internal
+      // unsupported, and the status is then checked on its own
+      if (c == IC_DEL_BOTH) begin
+        expect_status(cmd, ST_UNSUPPORTED);
+        strict_command(cmd, shape);
+        internal_cases[family][c]++;
+        return;
+      end
       if (c == IC_DEL_TWO_LEAF) two_leaf_delete(cmd, shape);
       else strict_command(cmd, shape);
       if (last_ok()) internal_cases[family][c]++;
@@ -751,8 +759,8 @@
   // A leaf in the middle of a covering route's range is planted with two
   // flipped bits in both replicas. A command whose own searches read that
   // leaf stops before writing (ECC error). A command whose range walk meets
-  // it after its first write ends partly applied: the VRF is faulted and
-  // the interrupt raised. Lookups that read the leaf answer error, and
+  // it after its first write ends partly applied. Either way the VRF is
+  // faulted and the interrupt raised. Lookups that read the leaf answer error, and
   // every other key of the VRF gives its answer from before or after the
   // partial command.
   localparam int unsigned FAULT_VRF_REG = 'h074;
@@ -832,41 +840,61 @@
     reg_write(FAULT_STATUS_REG, 32'h1);
   endtask
 
-  // Grows the table in address order, optionally under one covering route
-  // put in first, and plants flips in both replicas of the leaf that holds
-  // the middle route, with a small route added to that leaf.
-  task automatic damaged_table(logic family, int unsigned vrf, bit covered, int unsigned routes,
-                               output int unsigned middle, output bit planted);
-    tree_shape_t shape;
+  // ADJACENT TABLE
+  // One route per unit at the unit's own length, so that each route's
+  // boundary shares its address with the next route's start. Grown in
+  // address order, the boundaries moved up land on units in steps of four
+  // (IPv4) or two (IPv6), so unit 64 ends up in an internal node and a
+  // covering route over units 0 to 63 is one the engine walks.
+  localparam int unsigned COVER_UNITS = 64;
+  localparam int unsigned ADJACENT_ROUTES = 96;
+
+  function automatic int unsigned cover_len(logic family);
+    return block_len(family) - 6;
+  endfunction
+
+  task automatic adjacent_table(logic family, int unsigned vrf, ref tree_shape_t shape);
+    check_tree(vrf, family, shape);
+    for (int unsigned u = 0; u < ADJACENT_ROUTES; u++) begin
+      strict_command(route_cmd(OP_INSERT, family, vrf, unit_addr(family, u), block_len(family),
+                               20'(u + 1)), shape);
+    end
+  endtask
+
+  // Whether the covering route's boundary sits in an internal node and its
+  // start entry in a leaf.
+  function automatic bit cover_ready(logic family, int unsigned vrf);
+    search_t start_search;
+    search_t end_search;
+    search_tree(vrf, family, {unit_addr(family, 0), CODE_W'(cover_len(family))}, start_search);
+    search_tree(vrf, family, {unit_addr(family, COVER_UNITS), CODE_W'(0)}, end_search);
+    return start_search.leaf >= 0 && end_search.found_stage >= 0 &&
+        end_search.found_stage < int'(LAST_STAGE);
+  endfunction
+
+  // Plants flips in both replicas of the leaf that holds the start of the
+  // given unit's route, through a small route added to that leaf.
+  task automatic plant_leaf(logic family, int unsigned vrf, int unsigned unit, output bit planted,
+                            ref tree_shape_t shape);
     search_t     found;
     hem_node_t   leaf;
     tree_addr_t  start;
     int unsigned len;
     int unsigned hits_before;
-    hem_cmd_t    cmd;
     planted = 1'b0;
-    check_tree(vrf, family, shape);
-    if (covered) begin
-      strict_command(route_cmd(OP_INSERT, family, vrf, unit_addr(family, 0), block_len(family) - 8,
-                               20'h0C0E0), shape);
-    end
-    for (int unsigned i = 0; i < routes; i++) grow_step(family, vrf, shape);
-    middle = routes / 2;
-    search_tree(vrf, family, {unit_addr(family, 2 * middle), CODE_W'(route_len(family))}, found);
-    if (found.leaf < 0 || shape.nodes[LAST_STAGE].size() < 4) begin
-      fail($sformatf("vrf %0d: middle route held above the leaves, or fewer than four leaves",
-                     vrf));
+    search_tree(vrf, family, {unit_addr(family, unit), CODE_W'(block_len(family))}, found);
+    if (found.leaf < 0) begin
+      fail($sformatf("vrf %0d: the route of unit %0d starts above the leaves", vrf, unit));
       return;
     end
     leaf = leaf_node(family, found.leaf);
     if (!pick_filler(vrf, family, leaf, 2, start, len)) begin
-      fail($sformatf("vrf %0d: no room in the middle leaf", vrf));
+      fail($sformatf("vrf %0d: no room in the leaf of unit %0d", vrf, unit));
       return;
     end
     hits_before = tb_hem_top.inject_hits;
     inject_arm(tb_hem_top.TARGET_NODE, tb_hem_top.BOTH_LANES, LAST_STAGE, int'(family), 1'b1, 0, 2);
-    cmd = route_cmd(OP_INSERT, family, vrf, start, len, 20'h0F11);
-    strict_command(cmd, shape);
+    strict_command(route_cmd(OP_INSERT, family, vrf, start, len, 20'h0F11), shape);
     tb_hem_top.inject.armed = 1'b0;
     search_tree(vrf, family, {start, CODE_W'(len)}, found);
     if (tb_hem_top.inject_hits == hits_before || found.leaf != int'(tb_hem_top.inject_hit_address))
@@ -904,34 +932,55 @@
   endtask
 
   task automatic ecc_family(logic family, int unsigned first_vrf, ref int unsigned faulted);
-    int unsigned middle;
-    bit planted;
-    hem_cmd_t cmd;
-    int unsigned len = route_len(family);
-    int unsigned block = block_len(family);
+    tree_shape_t shape;
+    bit          planted;
+    hem_cmd_t    cmd;
+    int unsigned vrf = first_vrf;
+    int unsigned middle = COVER_UNITS / 2;
+    string       name = family ? "IPv6" : "IPv4";
+
+    // Covering route in place, then a damaged leaf under it
+    adjacent_table(family, vrf, shape);
+    if (!cover_ready(family, vrf)) begin
+      fail($sformatf("vrf %0d %s: unit %0d is not held in an internal node", vrf, name,
+                     COVER_UNITS));
+      return;
+    end
+    strict_command(route_cmd(OP_INSERT, family, vrf, unit_addr(family, 0), cover_len(family),
+                             20'h0C0E0), shape);
+    plant_leaf(family, vrf, middle, planted, shape);
+    if (!planted) return;
 
     // Searched into the damaged leaf: nothing written
-    damaged_table(family, first_vrf, 1'b1, 48, middle, planted);
-    if (!planted) return;
-    cmd = route_cmd(OP_DELETE, family, first_vrf, unit_addr(family, 2 * middle), len, 20'h0);
+    cmd = route_cmd(OP_DELETE, family, vrf, unit_addr(family, middle), block_len(family), 20'h0);
     faulted++;
     ecc_case(cmd, ST_ECC_ERROR, faulted, 1'b1, "delete searched into a damaged leaf");
-    cmd = route_cmd(OP_INSERT, family, first_vrf, unit_addr(family, 2 * middle + 1), len, 20'h1);
+    cmd = route_cmd(OP_INSERT, family, vrf, unit_addr(family, middle), block_len(family) + 1,
+                    20'h1);
     ecc_case(cmd, ST_ECC_ERROR, faulted, 1'b0, "insert into a faulted VRF");
-    fault_clear(first_vrf);
+    fault_clear(vrf);
     faulted--;
-    fault_expect(first_vrf, 1'b0, faulted, "flag cleared");
+    fault_expect(vrf, 1'b0, faulted, "flag cleared");
     fault_irq_expect(1'b0, "flag cleared");
 
-    // Delete of the covering route: the walk writes, then meets the leaf
-    cmd = route_cmd(OP_DELETE, family, first_vrf, unit_addr(family, 0), block - 8, 20'h0);
+    // Delete of the covering route: the walk rewrites the covering value of
+    // every route under it from the first leaf on, then meets the leaf
+    cmd = route_cmd(OP_DELETE, family, vrf, unit_addr(family, 0), cover_len(family), 20'h0);
     faulted++;
     ecc_case(cmd, ST_PARTIAL, faulted, 1'b1, "delete whose walk meets a damaged leaf");
 
-    // Insert of a covering route: start and boundary written, then the walk
-    damaged_table(family, first_vrf + 1, 1'b0, 48, middle, planted);
+    // Insert of the covering route: its start entry is written first, then
+    // the walk meets the leaf
+    vrf = first_vrf + 1;
+    adjacent_table(family, vrf, shape);
+    if (!cover_ready(family, vrf)) begin
+      fail($sformatf("vrf %0d %s: unit %0d is not held in an internal node", vrf, name,
+                     COVER_UNITS));
+      return;
+    end
+    plant_leaf(family, vrf, middle, planted, shape);
     if (!planted) return;
-    cmd = route_cmd(OP_INSERT, family, first_vrf + 1, unit_addr(family, 0), block - 8, 20'hC0E1);
+    cmd = route_cmd(OP_INSERT, family, vrf, unit_addr(family, 0), cover_len(family), 20'h0C0E1);
     faulted++;
     ecc_case(cmd, ST_PARTIAL, faulted, 1'b1, "insert whose walk meets a damaged leaf");
   endtask
