@@ -26,7 +26,8 @@ module hem_cmd_outcome
     input logic inner_match_i,
     input logic inner_left_i,  // an entry at s left of {s, L}, off the path, may need a rewrite
     input logic walked_i,  // the range walk of a delete has run
-    input logic bound_inner_i,  // delete whose boundary sits in an internal node on both paths
+    input logic walk_need_i,  // [s, e] reaches beyond the leaf or into an internal node
+    input logic bound_inner_i,  // boundary held in an internal node on both paths
     input logic bound_last_i,  // that boundary ends no other route
     input logic [1:0] rsp_seen_i,
     input hem_probe_rsp_t [1:0] rsp_i,
@@ -48,7 +49,7 @@ module hem_cmd_outcome
     output hem_status_e status_o,
     output logic alloc_o,  // needs one word of class_o
     output logic [CLASS_W-1:0] class_o,
-    output logic replace_o,  // route present, so the insert is a range walk only
+    output logic replace_o,  // route present beyond one leaf, so the insert is a walk only
     output logic write_node_o,  // new tree, leaf and root in one wave
     output logic edit_tree_o,  // leaf rewrite, with the splits it needs
     output logic write_root_o,
@@ -181,12 +182,14 @@ module hem_cmd_outcome
       end else if (!leaf_seen_i[0]) begin
         status_o = ST_UNSUPPORTED;
       end else if (!remove_i && (edit_found_i || inner_match_i)) begin
-        replace_o = 1'b1;
+        // A replace inside one leaf is that leaf's rewrite.
+        replace_o   = walk_need_i;
+        edit_tree_o = !walk_need_i;
       end else if (remove_i && !edit_found_i && !inner_match_i) begin
         status_o = ST_NOT_FOUND;
       end else if (!remove_i && tree_full_i) begin
         status_o = ST_TREE_FULL;
-      end else if (!leaf_shared && !(remove_i && bound_inner_i && !inner_match_i)) begin
+      end else if (!leaf_shared && !(bound_inner_i && !inner_match_i)) begin
         status_o = ST_UNSUPPORTED;
       end else if (!remove_i) begin
         edit_tree_o = 1'b1;

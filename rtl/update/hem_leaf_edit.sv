@@ -10,6 +10,7 @@ module hem_leaf_edit
     input  hem_node_t                    held_node_i,         // node_i, held from the next cycle
     input  logic                         remove_i,
     input  logic                         inner_i,             // delete of an entry held above the leaf
+    input  logic                         bound_above_i,       // boundary held above the leaf
     input  hem_value_t                   inner_under_i,       // that entry's covering route
     input  logic       [     ADDR_W-1:0] start_addr_i,
     input  logic       [     ADDR_W-1:0] bound_addr_i,
@@ -188,7 +189,7 @@ module hem_leaf_edit
       end
       found_q            <= found;
       bound_found_q      <= bound_found;
-      bound_add_q        <= !remove_i && !found && bound_valid_i && !bound_found;
+      bound_add_q        <= !remove_i && !found && bound_valid_i && !bound_found && !bound_above_i;
       bound_remove_q     <= remove_i && (found || inner_i) && bound_found &&
           bound_count == VALUE_W'(1);
       start_pos_q        <= ones(before_start_q);

@@ -394,10 +394,11 @@ module hem_tree_engine
   // the deleted route holds it.
   assign inner_left = inner_len == len_q;
 
-  // BOUNDARY OF A DELETE IN AN INTERNAL NODE
+  // BOUNDARY IN AN INTERNAL NODE
   // A boundary above both leaves sits in a node that lane 0's path shares.
-  // It loses one from its count, or, when it ends no other route, gives its
-  // place to its predecessor, the last entry of lane 0's leaf.
+  // An insert adds one to its count in place. A delete takes one from it,
+  // or, when it ends no other route, gives its place to its predecessor,
+  // the last entry of lane 0's leaf.
   logic                  bound_inner;
   logic [   STAGE_W-1:0] bound_stage;
   logic [   COUNT_W:0]   bound_slot;
@@ -412,7 +413,7 @@ module hem_tree_engine
     for (int unsigned stage = 0; stage < LEAF_STAGE; stage++) begin
       if (path_seen[0][stage] && path_seen[1][stage] && path_match[1][stage] &&
           path_ptr[0][stage] == path_ptr[1][stage]) begin
-        bound_inner = remove_q && bound_valid_q;
+        bound_inner = bound_valid_q;
         bound_stage = STAGE_W'(stage);
         bound_slot  = path_index[1][stage] - 1'b1;
       end
@@ -424,7 +425,7 @@ module hem_tree_engine
     end
   end
 
-  assign bound_last = bound_entry.aux == VALUE_W'(1);
+  assign bound_last = remove_q && bound_entry.aux == VALUE_W'(1);
 
   // The decision rewrites the node in lane 0's buffer, so whether the leaf
   // gave up its last entry is kept from then on.
@@ -487,6 +488,7 @@ module hem_tree_engine
       .held_node_i       (edit_held),
       .remove_i          (remove_q),
       .inner_i           (inner_delete),
+      .bound_above_i     (bound_inner),
       .inner_under_i     (inner_under),
       .start_addr_i      (start_q),
       .bound_addr_i      (bound_q),
@@ -615,6 +617,7 @@ module hem_tree_engine
 
   // OUTCOME
   logic                                     walked_q;  // delete's walk done, entries still to go
+  logic                                     walk_need;
   hem_status_e                              decide_status;
   logic                                     decide_replace;
   logic                                     decide_alloc;
@@ -657,6 +660,7 @@ module hem_tree_engine
       .inner_match_i          (inner_match[0]),
       .inner_left_i           (inner_left),
       .walked_i               (walked_q),
+      .walk_need_i            (walk_need),
       .bound_inner_i          (bound_inner),
       .bound_last_i           (bound_last),
       .rsp_seen_i             (rsp_seen),
@@ -707,7 +711,7 @@ module hem_tree_engine
       end
     end
     bound_kept     = bound_entry;
-    bound_kept.aux = bound_entry.aux - 1'b1;
+    bound_kept.aux = remove_q ? bound_entry.aux - 1'b1 : bound_entry.aux + 1'b1;
 
     new_count   = edited_count;
     new_entries = edited_entries;
@@ -792,9 +796,8 @@ module hem_tree_engine
 
   // The walk rewrites the values of [s, e] that lie outside the leaf the
   // command edits. An insert walks after its own writes and a delete before
-  // them, so that every address changes its answer once. A replace is a walk
-  // only.
-  logic                 walk_need;
+  // them, so that every address changes its answer once. A replace that
+  // reaches beyond its leaf is a walk only.
   logic                 rightmost;  // lane 0's leaf is the last of the tree
   logic                 walk_first;  // decision starts a walk before any write
   logic                 walk_after_q;  // the insert walks once its waves are done

@@ -536,6 +536,17 @@ module tb;
       add_cmd("internal delete", DEL, FAM_V6, 48, v6(64'h2001_0db8_0000_0000 + 2 * i, 0), 64, 0);
     end
     add_cmd("internal delete", DEL, FAM_V6, 48, v6(64'hffff_ffff_ffff_ffff, 0), 64, 0);
+
+    // /63 routes that end where a host route ends, some of them at a boundary
+    // held in an internal node, which counts up in place; then their deletes
+    add_action(ACT_PRELOAD, 27, "shared internal boundary");
+    for (int i = 0; i < 7; i++) begin
+      add_cmd("shared internal boundary", INS, FAM_V6, 59, v6(V6_BASE + 2 * i, 0), 63, 'h590 + i);
+    end
+    for (int i = 0; i < 7; i++) begin
+      add_cmd("shared internal boundary", DEL, FAM_V6, 59, v6(V6_BASE + 2 * i, 0), 63, 0);
+    end
+    add_action(ACT_UNLOAD, 1000 + 59, "shared internal boundary");
   endfunction
 
   // Cascades through every level below the top: the root moves to the top
@@ -710,6 +721,11 @@ module tb;
         host_routes(FAM_V6, 48, V6_BASE, 15, added);
         sizes = '{4, 6, 3};
         preload_table(FAM_V6, 48, added, sizes);
+      end
+      27: begin
+        host_routes(FAM_V6, 59, V6_BASE + 1, 15, added);
+        sizes = '{4, 6, 3};
+        preload_table(FAM_V6, 59, added, sizes);
       end
       default: fail($sformatf("no preload %0d", id));
     endcase

@@ -1340,7 +1340,7 @@ package tb_tree_engine_env_pkg;
           if (entry.addr < start || entry.addr > high) continue;
           if (entry.addr == start && entry.code == route.len) begin
             start_inside = 1'b1;
-          end else if (is_delete && has_boundary && entry.addr == high && entry.code == 0) begin
+          end else if (has_boundary && entry.addr == high && entry.code == 0) begin
             boundary_inside = 1'b1;
             boundary_last = entry.aux == hem_value_t'(VALUE_W'(1));
           end
@@ -1351,7 +1351,7 @@ package tb_tree_engine_env_pkg;
         return "start and boundary in two leaves";
 
       // a leaf entry that moves up needs a leaf with an entry left
-      if (start_inside || (boundary_inside && boundary_last)) begin
+      if (is_delete && (start_inside || (boundary_inside && boundary_last))) begin
         node = node_read(route.family, LEAF_STAGE, start_leaf % NODE_SPACE);
         left = 0;
         for (int i = 0; i < node.count; i++) begin
