@@ -10,6 +10,7 @@ module hem_cmd_outcome
     input logic overflow_i,  // IPv6 beyond the tree key
     input logic remove_i,
     input logic map_ok_i,  // VRF mapped to the command's partition
+    input logic faulted_i,  // VRF marked faulted
     input logic family_i,
     input logic [CODE_W-1:0] len_i,
     input logic [NH_W-1:0] next_hop_i,
@@ -135,6 +136,8 @@ module hem_cmd_outcome
 
     if (!map_ok_i) begin
       status_o = ST_BAD_CMD;
+    end else if (faulted_i) begin
+      status_o = ST_ECC_ERROR;
     end else if (default_i) begin
       // DEFAULT ROUTE
       if (!default_seen_i) begin

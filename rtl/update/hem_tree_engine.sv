@@ -163,12 +163,14 @@ module hem_tree_engine
   logic query_pending_q;
   logic map_done_q;
   logic map_ok_q;
+  logic map_faulted_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       query_pending_q <= 1'b0;
       map_done_q      <= 1'b0;
       map_ok_q        <= 1'b0;
+      map_faulted_q   <= 1'b0;
     end else if (state_q == S_PREP) begin
       query_pending_q <= !bad_q;
       map_done_q      <= 1'b0;
@@ -177,6 +179,7 @@ module hem_tree_engine
       query_pending_q <= 1'b0;
       map_done_q      <= 1'b1;
       map_ok_q        <= part_answer_i.ok && part_answer_i.partition == part_q;
+      map_faulted_q   <= part_answer_i.faulted;
     end
   end
 
@@ -644,6 +647,7 @@ module hem_tree_engine
       .overflow_i             (overflow_q),
       .remove_i               (remove_q),
       .map_ok_i               (map_ok_q),
+      .faulted_i              (map_faulted_q),
       .family_i               (cmd_q.family),
       .len_i                  (len_q),
       .next_hop_i             (cmd_q.next_hop),
@@ -1747,9 +1751,24 @@ module hem_tree_engine
     end
   end
 
-  // A partly applied command marks its VRF faulted.
-  assign fault_o = '{valid: state_q == S_CPL && state_last_q != S_CPL && status_q == ST_PARTIAL,
-                     vrf: cmd_q.vrf};
+  // A word read uncorrectable marks the VRF faulted, whether or not the
+  // command had written. A refusal because of the mark does not mark again.
+  logic mark_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mark_q <= 1'b0;
+    end else if (state_q == S_IDLE) begin
+      mark_q <= 1'b0;
+    end else if (state_q == S_DECIDE && !map_faulted_q &&
+                 (decide_status == ST_ECC_ERROR || (written && decide_status != ST_SUCCESS))) begin
+      mark_q <= 1'b1;
+    end else if (state_q == S_WALK && walk_done && walk_error) begin
+      mark_q <= 1'b1;
+    end
+  end
+
+  assign fault_o = '{valid: state_q == S_CPL && state_last_q != S_CPL && mark_q, vrf: cmd_q.vrf};
 
   assign route_delta_o = '{valid: step_valid_o && delta_q, vrf: cmd_q.vrf, decrement: remove_q};
 
@@ -1984,7 +2003,8 @@ module hem_tree_engine
   else $error("hem_tree_engine: decision without its plan");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      state_q == S_DECIDE && kind == KIND_TREE && map_ok_q && root[0].valid
+      state_q == S_DECIDE && kind == KIND_TREE && map_ok_q && !map_faulted_q && root[0].valid &&
+      !rsp[0].error && !rsp[1].error
       |-> path_seen[0][LEAF_STAGE] && path_seen[1][LEAF_STAGE])
   else $error("hem_tree_engine: probe of a valid root returned no leaf");
 
