@@ -215,6 +215,12 @@ module hem_range_walk
     end
   end
 
+  logic lane_retry;
+  logic path_fail;
+
+  assign lane_retry = !dual_q && lane_bad != '0;
+  assign path_fail  = dual_q && path_bad;
+
   // JUDGE
   // Writes still to make, one per node, and the separator after the last
   // leaf: the next entry in the lowest ancestor that has one.
@@ -338,6 +344,35 @@ module hem_range_walk
     end
   end
 
+  // LEAF WRITES
+  // When a batch needs writes in its leaves only, the leaves are copied here
+  // and the next batch is probed first. Their writes follow in the frames
+  // that the next probe spends in the lanes, so a leaf costs about two frames
+  // instead of three.
+  logic         [LANES-1:0] leaf_pend_q;
+  hem_wave_op_t [LANES-1:0] leaf_op_q;
+  logic                     leaf_hold_q;  // a leaf write is on offer
+  logic                     leaf_lane_q;
+  logic         [LANES-1:0][MAX_STAGES-1:0] leaf_mask;
+  logic                     leaves_only;
+  logic                     leaf_idle;
+  hem_wave_t                leaf_wave;
+
+  always_comb begin
+    leaf_mask = '0;
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      leaf_mask[lane][LEAF_STAGE] = 1'b1;
+    end
+  end
+
+  assign leaves_only = pend != '0 && (pend & ~leaf_mask) == '0;
+  assign leaf_idle = leaf_pend_q == '0 && !leaf_hold_q;
+
+  always_comb begin
+    leaf_wave = '0;
+    leaf_wave.ops[0] = leaf_op_q[leaf_lane_q];
+  end
+
   // CONTROL
   logic                 walk_valid;
   hem_wave_t            walk_wave;
@@ -348,10 +383,69 @@ module hem_range_walk
   logic                 wrote_q;
   logic                 sep_beyond;
 
-  assign walk_valid  = state_q == S_PROBE || state_q == S_WRITE;
-  assign walk_wave   = (state_q == S_WRITE) ? write_wave_q : probe_wave;
+  // An offered wave is held until taken. A leaf write is put on offer only
+  // while the probe waits in the lanes, so the probe of the next batch goes
+  // ahead of it.
+  logic leaf_start;
+  logic leaf_accept;
+
+  assign walk_valid = leaf_hold_q || (state_q == S_PROBE) || (state_q == S_WRITE);
+  assign walk_wave = leaf_hold_q ? leaf_wave : (state_q == S_WRITE) ? write_wave_q : probe_wave;
   assign wave_accept = walk_valid && wave_ready_i;
-  assign probe_accept = wave_accept && state_q == S_PROBE;
+  assign probe_accept = wave_accept && !leaf_hold_q && state_q == S_PROBE;
+  assign leaf_accept = wave_accept && leaf_hold_q;
+  assign leaf_start = !leaf_hold_q && leaf_pend_q != '0
+      && (state_q == S_CAPTURE || state_q == S_JUDGE || state_q == S_DRAIN);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      leaf_pend_q <= '0;
+      leaf_hold_q <= 1'b0;
+      leaf_lane_q <= 1'b0;
+    end else begin
+      if (state_q == S_JUDGE && leaf_idle && !lane_retry && !path_fail && view_root.valid
+          && leaves_only) begin
+        leaf_pend_q <= {pend[1][LEAF_STAGE], pend[0][LEAF_STAGE]};
+      end else if (leaf_accept) begin
+        leaf_pend_q[leaf_lane_q] <= 1'b0;
+      end
+      if (leaf_start) begin
+        leaf_hold_q <= 1'b1;
+        leaf_lane_q <= !leaf_pend_q[0];
+      end else if (leaf_accept) begin
+        leaf_hold_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (state_q == S_JUDGE && leaf_idle) begin
+      leaf_op_q[0] <= '{
+          valid: 1'b1,
+          op: MNT_WRITE,
+          target: TGT_NODE,
+          family: req_q.family,
+          stage: STAGE_W'(LEAF_STAGE),
+          addr: view_ptr[LEAF_STAGE],
+          node: view_node[LEAF_STAGE],
+          root: '0,
+          dflt: '0,
+          ovf: '0
+      };
+      leaf_op_q[1] <= '{
+          valid: 1'b1,
+          op: MNT_WRITE,
+          target: TGT_NODE,
+          family: req_q.family,
+          stage: STAGE_W'(LEAF_STAGE),
+          addr: ptr[1][LEAF_STAGE],
+          node: node[1][LEAF_STAGE],
+          root: '0,
+          dflt: '0,
+          ovf: '0
+      };
+    end
+  end
   assign sep_beyond  = !sep_valid_q || sep_addr_q > req_q.to;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -385,7 +479,7 @@ module hem_range_walk
           end
         end
         S_PROBE: begin
-          if (wave_accept) begin
+          if (probe_accept) begin
             state_q        <= S_CAPTURE;
             capture_live_q <= 1'b1;
             probed_q       <= {dual_q || second_valid_q, 1'b1};
@@ -398,23 +492,26 @@ module hem_range_walk
           end
         end
         S_JUDGE: begin
-          pend_q             <= pend;
-          sep_valid_q        <= sep_valid;
-          sep_second_valid_q <= sep_parent && sep_second_valid;
-          if (!dual_q && lane_bad != '0) begin
-            state_q        <= S_PROBE;
-            dual_q         <= 1'b1;
-            second_valid_q <= 1'b0;
-          end else if (dual_q && path_bad) begin
-            state_q <= S_DRAIN;
-            error_q <= 1'b1;
-          end else if (!view_root.valid) begin
-            state_q    <= S_DRAIN;
-            finished_q <= 1'b1;
-          end else if (pend != '0) begin
-            state_q <= S_BUILD;
-          end else begin
-            state_q <= S_NEXT;
+          // The leaf writes of the previous batch go first.
+          if (leaf_idle) begin
+            pend_q             <= pend;
+            sep_valid_q        <= sep_valid;
+            sep_second_valid_q <= sep_parent && sep_second_valid;
+            if (lane_retry) begin
+              state_q        <= S_PROBE;
+              dual_q         <= 1'b1;
+              second_valid_q <= 1'b0;
+            end else if (path_fail) begin
+              state_q <= S_DRAIN;
+              error_q <= 1'b1;
+            end else if (!view_root.valid) begin
+              state_q    <= S_DRAIN;
+              finished_q <= 1'b1;
+            end else if (pend != '0 && !leaves_only) begin
+              state_q <= S_BUILD;
+            end else begin
+              state_q <= S_NEXT;
+            end
           end
         end
         S_BUILD: begin
@@ -422,7 +519,7 @@ module hem_range_walk
           picked_q <= picked;
         end
         S_WRITE: begin
-          if (wave_accept) begin
+          if (wave_accept && !leaf_hold_q) begin
             pend_q  <= pend_q & ~picked_q;
             wrote_q <= 1'b1;
             for (int unsigned stage = 0; stage < MAX_STAGES; stage++) begin
@@ -446,13 +543,16 @@ module hem_range_walk
           end
         end
         S_DRAIN: begin
-          if (mine_q == '0) begin
+          if (mine_q == '0 && leaf_idle) begin
             state_q <= S_IDLE;
             done_q  <= 1'b1;
           end
         end
         default: state_q <= S_IDLE;
       endcase
+      if (leaf_accept) begin
+        wrote_q <= 1'b1;
+      end
     end
   end
 
@@ -474,7 +574,7 @@ module hem_range_walk
     if (state_q == S_BUILD) begin
       write_wave_q <= write_wave;
     end
-    if (state_q == S_WRITE && wave_accept) begin
+    if (state_q == S_WRITE && wave_accept && !leaf_hold_q) begin
       for (int unsigned stage = 0; stage < MAX_STAGES; stage++) begin
         if (picked_q[0][stage]) begin
           written_ptr_q[stage] <= view_ptr[stage];

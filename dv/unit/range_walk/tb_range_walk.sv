@@ -104,6 +104,8 @@ module tb;
   int next_ptr[2][MAX_STAGES];
   int writes = 0;
   int redundant_writes = 0;
+  int leaf_reads = 0;
+  int walk_frames = 0;
 
   function automatic int node_index(logic family, int stage, int ptr);
     return (int'(family) * MAX_STAGES + stage) * NODE_SPACE + ptr;
@@ -131,6 +133,8 @@ module tb;
     bit cand_valid[2];
     hem_value_t cand[2];
     int noise_stage;
+    hem_tap_node_t held_tap[2];  // node tap shown one cycle after the read
+    int held_stage[2];
   } flight_t;
 
   flight_t flights[$];
@@ -202,7 +206,16 @@ module tb;
             flights[f].root_stage[lane] = r.stage;
             flights[f].ptr[lane] = r.ptr;
             flights[f].live[lane] = r.valid;
+          end
+          if (phase == OFF_ROOT + 1) begin
+            hem_root_t r;
+            r = root_mem.exists(root_index(p.family, p.vrf)) ? root_mem[root_index(p.family, p.vrf)]
+                : '0;
             next_root[lane] = '{valid: 1'b1, wave: flights[f].id, ecc: ECC_CLEAN, root: r};
+          end
+          if (flights[f].held_tap[lane].valid) begin
+            next_node[lane][p.family][flights[f].held_stage[lane]] = flights[f].held_tap[lane];
+            flights[f].held_tap[lane] = '0;
           end
           for (int stage = 0; stage < CFG.stages; stage++) begin
             if (phase == off_stage(stage) && flights[f].live[lane]
@@ -212,11 +225,13 @@ module tb;
               logic [COUNT_W:0] rank;
               index = node_index(p.family, stage, flights[f].ptr[lane]);
               word = read_node(index);
+              if (stage == LEAF) leaf_reads++;
               if (bad_word[lane].exists(index)) begin
                 hem_node_t garbage;
                 garbage = word;
                 garbage.entries[0].addr = ~garbage.entries[0].addr;
-                next_node[lane][p.family][stage] = '{
+                flights[f].held_stage[lane] = stage;
+                flights[f].held_tap[lane] = '{
                     valid: 1'b1,
                     wave: flights[f].id,
                     ecc: ECC_UNCORRECTABLE,
@@ -226,7 +241,8 @@ module tb;
                 flights[f].live[lane] = 0;
                 flights[f].error[lane] = 1;
               end else begin
-                next_node[lane][p.family][stage] = '{
+                flights[f].held_stage[lane] = stage;
+                flights[f].held_tap[lane] = '{
                     valid: 1'b1,
                     wave: flights[f].id,
                     ecc: ($urandom_range(9, 0) == 0) ? ECC_CORRECTED : ECC_CLEAN,
@@ -242,7 +258,7 @@ module tb;
               end
             end
           end
-          if (phase == DONE) begin
+          if (phase == DONE - 1) begin
             next_rsp[lane] = '{
                 valid: 1'b1,
                 wave: flights[f].id,
@@ -254,14 +270,16 @@ module tb;
           end
         end
       end
-      if (phase == DONE) begin
+      if (phase == DONE - 1) begin
         next_done = 1'b1;
         next_done_id = flights[f].id;
       end
     end
 
-    // Offsets are shifted one cycle so that the tap of an event at offset n
-    // is sampled by the DUT at offset n + 1, as from the lane's registers.
+    // What is set at offset n is seen by the DUT at offset n + 1. A node read
+    // at its stage offset is on the tap two cycles later, as in a level
+    // stage, and the root three cycles after acceptance. The probe answer and
+    // the wave done come at the wave's end.
     tap_root <= next_root;
     tap_node <= next_node;
     probe_rsp <= next_rsp;
@@ -299,7 +317,9 @@ module tb;
             error: '{0, 0},
             cand_valid: '{0, 0},
             cand: '{'0, '0},
-            noise_stage: $urandom_range(CFG.stages - 1, 0)
+            noise_stage: $urandom_range(CFG.stages - 1, 0),
+            held_tap: '{'0, '0},
+            held_stage: '{0, 0}
         };
         if (wave_valid && wave_ready) begin
           fl.walk = !engine_phase;
@@ -566,6 +586,7 @@ module tb;
       end
     end
     rsp = walk_rsp;
+    walk_frames += int'(rsp.frames) - int'(req.frames);
     check(rsp.frames == req.frames + FRAMES_W'(frame_count),
           $sformatf("frames %0d, expected %0d", rsp.frames, req.frames + frame_count));
     if (!rsp.finished && !rsp.error) begin
@@ -763,6 +784,47 @@ module tb;
     check(read_node(victim) == after[victim], "bad word written");
   endtask
 
+  // One long walk in a single chunk over a wide tree, every leaf rewritten
+  // or none. Gives the cost of a leaf in frames.
+  task automatic rate_walk(logic family, bit rewrite_all, output real per_leaf);
+    logic [ADDR_W-1:0] addrs[$];
+    hem_walk_req_t req;
+    hem_walk_rsp_t rsp;
+    int leaves;
+    int frames_before;
+    int writes_before;
+    clear_tables();
+    near_len = 2;
+    target_nodes.delete();
+    tree_nodes.delete();
+    build_tree(family, 1, CFG.stages < 2 ? 1 : 2, max_entries(CFG, family), 0, near_len, addrs);
+    foreach (tree_nodes[i]) target_nodes[tree_nodes[i]] = 1;
+    expect_mem = node_mem;
+    leaves = 0;
+    foreach (tree_nodes[i]) begin
+      if ((tree_nodes[i] / NODE_SPACE) % MAX_STAGES == LEAF) leaves++;
+    end
+    req = '0;
+    req.vrf = VRF_W'(1);
+    req.family = family;
+    req.from = addrs[0];
+    req.to = addrs[addrs.size()-1];
+    req.below = rewrite_all;
+    req.len = rewrite_all ? CODE_W'(width_of(family)) : CODE_W'(width_of(family) - 1);
+    req.value = '{len: req.len, next_hop: NH_W'($urandom)};
+    chunk_frames = '1;
+    frames_before = walk_frames;
+    writes_before = writes;
+    run_chunk(req, rsp);
+    check(rsp.finished && !rsp.error, "rate walk did not finish in one chunk");
+    expect_walk(req);
+    check_tables("rate walk");
+    per_leaf = real'(walk_frames - frames_before) / real'(leaves);
+    $display("%s walk over %0d leaves, %0d writes: %0d frames, %0.2f per leaf",
+             family ? "IPv6" : "IPv4", leaves, writes - writes_before,
+             walk_frames - frames_before, per_leaf);
+  endtask
+
   task automatic empty_walk(logic family);
     hem_walk_req_t req;
     hem_walk_rsp_t rsp;
@@ -810,6 +872,13 @@ module tb;
     case_label = "pass-through";
     pass_through();
 
+    case_label = "rate";
+    for (int family = 0; family < 2; family++) begin
+      real per_leaf;
+      rate_walk(family[0], 1, per_leaf);
+      rate_walk(family[0], 0, per_leaf);
+    end
+
     case_label = "empty VRF";
     empty_walk(FAM_V4);
     empty_walk(FAM_V6);
@@ -836,7 +905,8 @@ module tb;
       pass_through();
     end
 
-    $display("walk waves %0d, node writes %0d", walk_waves, writes);
+    $display("walk waves %0d, node writes %0d, leaf reads %0d, frames per leaf read %0.2f",
+             walk_waves, writes, leaf_reads, real'(walk_frames) / real'(leaf_reads));
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "range walk testbench failed");
     $finish;
