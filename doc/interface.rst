@@ -292,6 +292,47 @@ these cases:
 A command is judged in this order: a bad command, the ECC error, not found,
 tree full, unsupported, then the partition's cap and the node memory.
 
+Range walks
+~~~~~~~~~~~
+
+Every tree entry holds the answer for the keys from its own address up to
+the next entry. A command therefore changes the answer of every interval
+inside its range ``[s, e]`` that the route holds, and does so by a *walk*
+over every node, leaf or internal, with an entry whose address is in
+``[s, e]``. For a route of length ``L``:
+
+- An insert of a new route gives ``(next_hop, L)`` to every entry in the
+  range whose value length is below ``L``, and to the covering value of
+  every start entry in the range with a length above ``L`` whose covering
+  value length is below ``L``.
+- An insert of an existing route (a replace) gives ``(next_hop, L)`` to every
+  entry in the range whose value length, or covering value length for a start
+  entry longer than ``L``, equals ``L``. It changes nothing else.
+- A delete gives the same entries the deleted route's own covering value
+  before it removes the route's entries.
+
+A boundary entry keeps its count. Entries that share an address always
+carry the same value. A node that needs no change is not written, and every
+node that does is written whole in one frame, so a lookup sees each node
+either before or after its rewrite. While a walk runs, a key in ``[s, e]``
+can be answered with the old or the new route. Once the completion is
+written, every lookup sees the new table.
+
+A long walk runs in chunks. Each chunk is one step of the partition and
+ends at the first node boundary after the step has held the update engine
+for ``WALK_CHUNK.FRAMES`` frames, counting every frame of the step (probes
+and writes alike). The command is then suspended with its place in the
+range, the partition stays eligible, and other partitions run their steps
+before the walk goes on. A chunk always finishes at least one node, so every
+walk ends. The partition's later commands wait until the walk has completed.
+A chunk that resumes may read again the last node of the previous chunk.
+Such a node is not written again.
+
+A word that reads as uncorrectable in both copies stops the walk. The
+command then completes with ``ECC_ERROR`` when it has written nothing yet,
+and otherwise with ``PARTIAL``. A word bad in one copy only is read from the
+other copy.
+
 Rings
 ~~~~~
 
@@ -825,6 +866,25 @@ Lookup counter registers
      - RO
      - 0
      - snapshot error count, bits 47:32 in bits 15:0
+
+Walk register
+~~~~~~~~~~~~~
+
+.. list-table:: Walk register
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Description
+   * - 0x0C0
+     - ``WALK_CHUNK``
+     - RW
+     - 16
+     - bits 7:0 ``FRAMES``, the frames a walk chunk holds the update engine
+       before it ends at the next node boundary. A value of 0 acts as 1 and
+       reads back as 0
 
 Partition registers
 ~~~~~~~~~~~~~~~~~~~

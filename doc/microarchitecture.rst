@@ -83,6 +83,9 @@ Units
    * - Tree update engine
      - ``hem_tree_engine``
      - probes, node edits, splits, merges, completions
+   * - Range rewriter
+     - ``hem_range_walk``
+     - covered-interval walks of a command's range, in chunks
    * - Scrubber
      - ``hem_scrub``
      - background read of every stored word, write-back and repair
@@ -290,6 +293,127 @@ path that the command does not remove, and an internal delete whose
 route holds the value at ``s``, because entries at ``s`` in the left
 subtree, which no probe reads, would keep the old value. These are left to
 the range rewriter.
+
+Range rewriter
+--------------
+
+The range rewriter (``hem_range_walk``) sits between the engine's wave port
+and the sequencer. While no walk runs it is a wire: the engine's waves go
+to the sequencer unchanged and the engine sees the sequencer's ready. The
+engine offers a walk only with none of its own waves in flight, and from
+acceptance to the done pulse the rewriter owns the slot, so the engine's
+ready is low. The scrubber's write detection watches the rewriter's output,
+so it sees the walk's writes too.
+
+.. list-table:: Ports
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Use
+   * - ``slot_i``
+     - in
+     - frame slot, slot 0 counts a frame
+   * - ``chunk_frames_i``
+     - in
+     - ``WALK_CHUNK.FRAMES`` (B), at least 1
+   * - ``walk_valid_i``, ``walk_ready_o``, ``walk_i``
+     - in, out, in
+     - walk request (``hem_walk_req_t``)
+   * - ``walk_done_o``, ``walk_rsp_o``
+     - out
+     - one-cycle pulse once the walk has stopped and its last wave is done,
+       with ``hem_walk_rsp_t``
+   * - ``engine_wave_valid_i``, ``engine_wave_ready_o``, ``engine_wave_i``
+     - in, out, in
+     - the engine's waves
+   * - ``wave_valid_o``, ``wave_ready_i``, ``wave_o``
+     - out, in, out
+     - to the sequencer
+   * - ``wave_id_i``, ``wave_done_i``, ``wave_done_id_i``
+     - in
+     - wave numbering from the sequencer
+   * - ``tap_root_i``, ``tap_node_i``, ``probe_rsp_i``
+     - in
+     - the lanes' taps and probe answers
+
+Walk
+~~~~
+
+The walk goes through ``[from, to]`` in key order, one *batch* at a time.
+A batch is one probe wave and the write waves it needs:
+
+1. Lane 0 probes the cursor ``{addr, code}``. When the cursor is a separator
+   of the parent of the leaves, lane 1 probes the parent's next separator in
+   the same wave, which reaches the next leaf, so a batch usually covers two
+   leaves.
+2. Each lane captures its path by wave id in ``hem_walk_rewrite``. A node is
+   rewritten as its tap arrives: the tap is registered, the range, length
+   and key compares of all entries run in parallel in the next cycle, and
+   the rewritten word, its change flag and the first entry above the probe
+   key (and the one after it) are registered in the third. The taps of one
+   probe are three cycles apart, so one pipeline serves a lane.
+3. Once both answers are in, every node on either path with a change is
+   queued for writing, once per node. Lane 1's ancestors are lane 0's, so
+   only its leaf is added. The rewriter remembers the pointer it last wrote
+   at each stage, and a later batch of the same request skips that node.
+4. A write wave takes up to three queued nodes of distinct stages from a
+   register that is loaded in the cycle before the offer. The two leaves of
+   a batch share a memory and go in two waves.
+5. The next cursor is the first entry above the last leaf's probe key in
+   the deepest ancestor that has one. The walk ends when there is none or
+   its address is above ``to``.
+
+A probe and a write of the same family cannot share a wave, because the
+probe reads every stage from the root down in the slots the write would
+use. When a batch has writes in its leaves only, we copy the two leaves to a
+small write buffer and probe the next batch first. The leaf writes then go
+in the frames that the probe spends in the lanes. A batch costs four frames
+in either case, so a leaf costs about two frames once the walk runs along a
+parent's children. Writes to an internal node (the first paths of a walk)
+are made before the next probe, so that no probe reads a node with a write
+still queued.
+
+The rewrite of a node is idempotent, and a node is written only when a
+value or covering value actually changes. A resumed walk that reads a
+node again, or a probe that meets an ancestor already rewritten, therefore
+writes nothing.
+
+Chunks
+~~~~~~
+
+The rewriter counts every slot-0 cycle from acceptance to the done pulse on
+top of the frames that the request brings. At each batch boundary it stops
+when that count has reached B, and then waits for its waves to finish. The
+cursor is a full ``{addr, code}`` key, but the engine keeps only the address
+(``next_key``). A resume probes ``{next_key, 0}``, which lands on the leaf
+before the separator, so that leaf is read again. When many entries share
+one address this could repeat without end, so a chunk stops only once the
+cursor's address is above the request's ``from``. A chunk can therefore run
+one batch past B, and more when one address spans several leaves.
+
+Replica errors
+~~~~~~~~~~~~~~
+
+Each lane reads its own replica and stops below an uncorrectable word.
+When a batch meets one, its results are dropped and both lanes probe the
+cursor again. Every stage of the path is then taken from lane 0 unless its
+word there is bad or was not read, in which case lane 1's word is used.
+When a stage has no good word in either lane, the walk stops with
+``error``. This also happens when the two replicas are bad in different
+words of one path, because the lane that fails first reads nothing below.
+A maintenance read of the missing word would recover that case, and we have
+not built it.
+
+Area and timing
+~~~~~~~~~~~~~~~
+
+Each lane keeps a rewritten word, pointer and next entries for every stage,
+plus the tap and compare registers. At full size that is about 23,000
+flops per lane, and the write wave register and leaf buffer add about
+12,000. The deepest cycle is the entry compare: a 64-bit range compare, the
+value compare and a 15-input OR. The select of the rewritten word and of
+the next entry uses one-hot masks over the 15 entries.
 
 Allocator
 ---------
