@@ -10,6 +10,7 @@ module hem_leaf_edit
     input  hem_node_t                    held_node_i,         // node_i, held from the next cycle
     input  logic                         remove_i,
     input  logic                         inner_i,             // delete of an entry held above the leaf
+    input  logic                         bound_above_i,       // boundary held above the leaf
     input  hem_value_t                   inner_under_i,       // that entry's covering route
     input  logic       [     ADDR_W-1:0] start_addr_i,
     input  logic       [     ADDR_W-1:0] bound_addr_i,
@@ -22,6 +23,7 @@ module hem_leaf_edit
     output logic                         longer_found_o,
     output hem_value_t                   longer_value_o,
     output hem_value_t                   longer_under_o,
+    output hem_value_t                   own_under_o,         // covering route of {s, L}
     output logic                         bound_addr_found_o,
     output hem_value_t                   bound_value_o,
     output logic       [      COUNT_W:0] new_count_o,
@@ -187,7 +189,7 @@ module hem_leaf_edit
       end
       found_q            <= found;
       bound_found_q      <= bound_found;
-      bound_add_q        <= !remove_i && !found && bound_valid_i && !bound_found;
+      bound_add_q        <= !remove_i && !found && bound_valid_i && !bound_found && !bound_above_i;
       bound_remove_q     <= remove_i && (found || inner_i) && bound_found &&
           bound_count == VALUE_W'(1);
       start_pos_q        <= ones(before_start_q);
@@ -196,6 +198,7 @@ module hem_leaf_edit
       longer_found_o     <= |longer_at_start_q;
       longer_value_o     <= longer_value;
       longer_under_o     <= longer_under;
+      own_under_o        <= own_under;
       bound_addr_found_o <= |at_bound_q;
       bound_value_o      <= bound_value;
     end
