@@ -237,9 +237,8 @@ A completion is 16 bytes, written in one 128-bit beat.
        The VRF is marked faulted and the interrupt is raised
    * - 9
      - unsupported
-     - the command would have to rewrite or remove an entry held in a node
-       that it does not otherwise rewrite (see Tree commands). Nothing was
-       written
+     - the command is one of the cases that Tree commands lists as
+       unsupported. Nothing was written
 
 A refused command changes no table, no node usage and no route count.
 
@@ -271,23 +270,40 @@ most ``F - 1``, where ``F`` is the fan-out of the family.
   child, and a delete of the last entry of a tree leaves the root invalid.
 - A deleted start entry held in an internal node is replaced by its
   successor, the first entry of the leaf that its search reaches.
-- A delete whose boundary is held in an internal node lowers its count
-  there. When the boundary ends no other route it is replaced by its
-  predecessor, the last entry of the start entry's leaf after the delete.
+- An insert whose boundary is already held in an internal node adds one to
+  its count there. A delete whose boundary is held in an internal node
+  lowers its count there. When the boundary ends no other route it is
+  replaced by its predecessor, the last entry of the start entry's leaf
+  after the delete.
+- A new start entry or boundary takes the value in force at its address,
+  which an entry at the same address in an internal node also carries.
+
+The values of ``[s, e]`` that lie outside the one leaf a command rewrites
+are changed by a range walk (see Range walks). A walk is needed when the
+start entry and the boundary are searched into different leaves, when an
+internal node on the start entry's path holds an entry with an address in
+``[s, e+1]``, and when a route ending at the all-ones address starts in a
+leaf other than the last. The order keeps every address's answer changing
+once:
+
+- an insert writes its entries and splits first and walks after them,
+- a replace (an insert of a route already present) is a walk only, or the
+  rewrite of its one leaf when no walk is needed,
+- a delete walks first, giving the range the deleted route's covering
+  value, then searches again and removes its entries.
 
 A tree command completes as unsupported, and writes nothing, in each of
 these cases:
 
 - the start entry and the boundary are searched into different leaves,
-  except for a delete whose boundary is held in an internal node;
-- an internal node on the path holds an entry with an address in
-  ``[s, e+1]``, other than the start entry or the boundary of a delete;
+  unless the boundary is held in an internal node;
 - a delete finds both its start entry and its boundary in internal nodes;
-- an insert finds its start entry in an internal node (a replace);
-- a delete finds its start entry in an internal node and the entry holds
-  the value at ``s`` (its value length is ``L``);
 - a delete must move a leaf entry into an internal node and the leaf has no
   entry left.
+
+A delete is judged before its walk, so an unsupported delete writes
+nothing. A delete refused by the node memory after its walk has written
+completes as partly applied.
 
 A command is judged in this order: a bad command, the ECC error, not found,
 tree full, unsupported, then the partition's cap and the node memory.

@@ -242,6 +242,9 @@ that carry another id (a scrubber read, an older wave) are ignored.
      - merge with a sibling or borrow from it, and the parent rewrite
    * - ``hem_wave_build``
      - probe, read and write waves, packed three operations to a wave
+   * - ``hem_walk_ctrl``
+     - the walk request, its answer, the written flag and the context of
+       an unfinished step
 
 A tree command runs through these steps:
 
@@ -281,18 +284,77 @@ A deleted start entry held in an internal node is replaced by its
 successor. Lane 0's search passes to the right of the entry and then down
 the leftmost children, so the successor is the first entry of lane 0's
 leaf once the edit has removed the boundary. A boundary held in an internal node
-is found by lane 1 in a node that lane 0's path shares. Its count is
-lowered in place, or, when it ends no other route, the last entry of lane
-0's leaf takes its slot. Either way the internal node is rewritten in the
-linking wave unless the merge cascade rebuilds it.
+is found by lane 1 in a node that lane 0's path shares. An insert adds one
+to its count in place. A delete lowers it, or, when the boundary ends no
+other route, the last entry of lane 0's leaf takes its slot. Either way the
+internal node is rewritten in the linking wave unless a cascade rebuilds
+it.
 
-We refuse, as unsupported, every command whose entries in ``[s, e]`` lie in
-nodes the plan does not rewrite: two probes in different leaves (other
-than for an internal boundary), an internal entry in ``[s, e+1]`` on the
-path that the command does not remove, and an internal delete whose
-route holds the value at ``s``, because entries at ``s`` in the left
-subtree, which no probe reads, would keep the old value. These are left to
-the range rewriter.
+A new entry takes the value at its address. The leaf edit finds it in the
+leaf, and each path capture also keeps, at its rank cycle, the value of an
+internal entry at ``s`` with a longer code (lane 0) and of an internal
+entry at ``e+1`` (lane 1). A deeper node lies left of the entries above it,
+so the deepest match is the one taken, and the leaf's own match wins over
+both.
+
+Range walk
+~~~~~~~~~~
+
+The engine hands every value rewrite beyond its one leaf to the range
+rewriter. We need a walk when the probes reach different leaves, when lane
+0's path holds an internal entry in ``[s, e+1]``, and when a route that
+ends at the all-ones address starts in a leaf that is not the last one
+(some child index on the path is below its node's count). The walk is
+offered only with none of the engine's waves in flight, and the engine
+offers no wave while it runs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Command
+     - Order
+     - Walk
+   * - insert, new route
+     - structure, write waves, deferred free, walk
+     - ``below`` set, value ``(L, next_hop)``
+   * - replace
+     - walk only, or the leaf rewrite when no walk is needed
+     - ``below`` clear, value ``(L, next_hop)``
+   * - delete
+     - walk, second probe, structure
+     - ``below`` clear, the covering route of ``{s, L}``
+
+A delete is decided in full before its walk, so only the walk's own chunks
+and the second probe's answer separate the walk from the removal. The
+second probe is needed because the walk may have rewritten nodes of the
+path that the removal writes back. The decision after it skips the walk
+(``walked``), and the delete's internal start entry no longer holds the
+value at ``s``, so its left subtree needs nothing more.
+
+A walk that stops before ``to`` ends the step with ``finished`` clear and
+the context ``{next_key, phase, value}``. The phase code holds the kind of
+walk in bits 1:0 (1 insert, 2 replace, 3 delete) and, in bit 2, whether an
+earlier step of the command wrote. The resume grant skips the probe and
+goes straight to the walk from ``next_key``. A delete continues with its
+second probe once the walk finishes. The route count changes in the step
+that writes the route's entries. The frame count of a step runs from its
+grant to the step and covers the walk.
+
+Uncorrectable words
+~~~~~~~~~~~~~~~~~~~
+
+A probe answer with its error flag set, or a walk that stops with
+``error``, ends the command. It completes as ECC error when nothing was
+written and as partly applied otherwise, and ``fault_o`` names the VRF in
+the cycle the completion is first offered. A partly applied command from a
+refused admission after a delete's walk marks the VRF too. A command of a
+VRF whose map answer is already faulted completes as ECC error and does not
+mark it again. Read waves of sibling nodes and the default and overflow
+taps are not checked for uncorrectable words.
+
+We refuse, as unsupported, two probes in different leaves unless the
+boundary is internal, a delete with both its entries internal, and a
+delete that must move a leaf entry up from a leaf left with none.
 
 Range rewriter
 --------------

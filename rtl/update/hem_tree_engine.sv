@@ -1752,7 +1752,8 @@ module hem_tree_engine
   end
 
   // A word read uncorrectable marks the VRF faulted, whether or not the
-  // command had written. A refusal because of the mark does not mark again.
+  // command had written, and so does any partly applied command. A refusal
+  // because of the mark does not mark again.
   logic mark_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -1764,6 +1765,8 @@ module hem_tree_engine
                  (decide_status == ST_ECC_ERROR || (written && decide_status != ST_SUCCESS))) begin
       mark_q <= 1'b1;
     end else if (state_q == S_WALK && walk_done && walk_error) begin
+      mark_q <= 1'b1;
+    end else if (state_q == S_ADMIT && adm_done_i && !adm_rsp_i.ok && written) begin
       mark_q <= 1'b1;
     end
   end
