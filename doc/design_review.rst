@@ -34,7 +34,10 @@ missing.
        probe thousands of leaves while every other partition waits.
      - serious
      - A chunk is bounded by every frame the step holds the engine.
-     - Not yet covered. The range walk over several nodes is not built.
+     - Top-level ``walk_grant``: 10.0.0.0/8 over its two /9 halves and
+       2,000 /24s, at B = 16 and 4, while a second partition's commands are
+       timed against the grant bound. ``walk_chunk`` times two partitions
+       the same way at B from 1 to 255.
    * - R3
      - A partition whose host stops draining completions blocks the engine,
        drops a completion or needs an unbounded buffer.
@@ -82,8 +85,10 @@ missing.
      - serious
      - A visit runs at most one step while the deficit is positive. A step
        costs its frames times the largest weight.
-     - Scheduler unit test (flooding partition). The top-level isolation
-       measurement is in the test plan.
+     - Scheduler unit test (flooding partition). The top-level
+       ``isolation`` and ``walk_isolation`` measure the victim median with
+       and without a tenfold flood, the second with walks and splits in
+       the flood and the victim's reservation allocated during it.
    * - R8
      - The grant bound ignores a deficit driven far below zero by a step
        dearer than the quantum, and the scrubber's frames.
@@ -93,7 +98,9 @@ missing.
      - Scheduler unit test checks every grant against the bound in rounds.
        A bounded proof at depth 34 (``make formal``) reaches about three
        steps. Scrubber frames are not modelled, because the scrubber is not
-       built.
+       built. Top-level ``walk_weights`` checks every command of a partition
+       at weight 1 and then 255 against the bound while a partition at the
+       other end of the range walks in chunks of B frames.
    * - R9
      - Seven IPv6 levels fill at about 19K routes in one VRF loaded in
        address order.
@@ -121,7 +128,9 @@ missing.
      - A walk costs about three frames per leaf, not two.
      - minor
      - Budget three frames per leaf, or 1.5 with sibling fetch.
-     - Not yet covered. The range walk is not built.
+     - Top-level ``walk_latency`` prints the median and 99th percentile of
+       covering inserts and deletes on a random table against the update
+       target.
    * - S1
      - An AXI error during a suspended insert drops it. The host sends it
        again, the engine sees the start entry and treats it as a replace,

@@ -389,6 +389,102 @@ The latency and isolation figures are measurements. They are printed with
 grant bound and the idle weight check, which are rules of the specification
 and of the design review.
 
+Range walks
+~~~~~~~~~~~
+
+These tests place covering routes over populated ranges, so that a command
+must rewrite values in many nodes. Every command they send is one that the
+specification carries out, so a completion with status 9 fails them. Both
+lanes run at full rate throughout, half of the lookups inside the covering
+ranges, and each lookup must give its answer from before or after the
+command in progress.
+
+After each command the tree is checked as in the tree tests, and every
+entry is compared with the model. Its value must be the longest tree route
+that contains its address, and a start entry's covering route the longest
+tree route shorter than its own that contains its start. The populations
+are /24s (or /48s) spread evenly over the covering range, each one unit
+above an even step, so that no two routes of a population share an
+address and none shares one with a covering route.
+
+.. list-table:: Range walk tests
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Checks and cover points
+   * - ``walk_cover``
+     - 1,000 /24s under 10.0.0.0/8 (``+WALK_ROUTES``), then the /8
+       inserted, replaced, deleted and inserted again
+     - success, values and a sweep after each command
+   * - ``walk_nested``
+     - 150 routes per family, then three nested covering routes per family,
+       two sharing a start and two sharing an end (10.0.0.0/8, /10 and
+       10.32.0.0/11; 2001:db8::/32, /34 and 2001:db8:2000::/35), inserted
+       in each of the six orders and deleted in each of the six orders
+     - values after every command, a sweep after each group
+   * - ``walk_edges``
+     - /8, /4 and /1 ending at 255.255.255.255 over routes near the top and
+       the /32 at the top; the two /9 halves of 10.0.0.0/8, the /8 over
+       them and 11.0.0.0/8 after it; the same shapes in IPv6 (ffff::/16,
+       fff0::/12 and 8000::/1 over the /64 at the top, the /33 halves of
+       2001:db8::/32); replaces of covering routes
+     - values and a sweep after every command
+   * - ``walk_chunk``
+     - ``WALK_CHUNK`` read after reset, then B set to 1, 0, 3, 255 and 16;
+       for each, an insert of 10.0.0.0/8 over 600 routes, an insert of
+       10.64.0.0/10 behind it and the delete of the /8, rung together,
+       while partitions 2 and 3 send timed commands one at a time
+     - reset value 16 and read-back, completions in ring order, values
+       after the batch, every timed command within the grant bound
+   * - ``walk_reset``
+     - a walk at B = 1 over 500 routes, reset 200 to 3,000 cycles after its
+       command was read
+     - ``WALK_CHUNK`` back at 16, every key of the old routes misses after
+       init, a new load and a walk give the model's values, word accounts
+   * - ``walk_axi_error``
+     - a walk at B = 1 over 500 routes while partition 2 runs, and SLVERR
+       on the read of the next two commands of the walk's ring
+     - the walk completes and its completion is written while the ring is
+       stopped; ``STATUS`` and ``CMD_CONS`` at the failed command; after
+       ``RESTART`` the two commands run once
+   * - ``walk_grant``
+     - 10.0.0.0/8 inserted and deleted over 10.0.0.0/9, 10.128.0.0/9 and
+       2,000 /24s, at B = 16 and B = 4, while partition 2 times one command
+       at a time (design review R2)
+     - every command of partition 2 within the grant bound; the walk time
+       and the commands of partition 2 meanwhile printed
+   * - ``walk_weights``
+     - eight walks of 10.0.0.0/8 over 600 routes by partition 1 at weight
+       255 and then 1, ``MAX_WEIGHT`` 255, while partition 2 times commands
+       at weight 1 and then 255 (design review R8)
+     - every command of partition 2 within the grant bound
+   * - ``walk_latency``
+     - 1,000 random routes per family from the benchmark histogram in one
+       VRF, then 100 covering routes of random table routes (one to eight
+       bits shorter), each inserted and deleted alone (design review R11)
+     - values, and ``TARGET`` lines of the median and 99th percentile
+       against 100 and 600 cycles
+   * - ``walk_isolation``
+     - partition 1 keeps its ring full with inserts and deletes of
+       10.0.0.0/8 over 300 routes and inserts that split leaves, at the
+       weight of partition 2 (16); partition 2 reserves 16 IPv4 leaf words
+       beyond those it holds, and an idle partition reserves all but 8
+       words of the pool; partition 2 then inserts into 16 new VRFs
+     - median of partition 2 under the flood against twice its unloaded
+       median (printed, design review R7); every command of partition 2
+       succeeds and its leaf words reach its reservation
+
+The grant bound is checked as the time from doorbell to completion of a
+timed command. Such a command waits at most ``ceil(C / w)`` rounds, each
+lasting the sum over the other active partitions of their weight plus
+``C`` frames, with one frame in 16 more for the scrubber, and then runs its
+own step of at most ``C`` frames. We add 300 cycles for the doorbell, the
+fetch and the completion write. The specification gives no figure for
+``C`` with walks. We take the larger of B and 12 frames (the structural
+part of a command), plus 10 frames for the node a chunk has in hand when
+it reaches B and the waves still in flight.
+
 Design review cases
 -------------------
 
@@ -403,10 +499,9 @@ Design review cases
        rate on one VRF and then on alternating VRFs and compare the counts
        with the model.
    * - R2 walk chunk bound
-     - Planned. A covering insert whose walk writes almost nothing needs a
-       range rewrite over many nodes, which completes with status 9 in this
-       release. The test will time a second partition's commands against
-       the grant bound.
+     - ``walk_grant`` (every command of a second partition timed against
+       the grant bound while 10.0.0.0/8 is walked over 2,000 routes), and
+       the timed partitions of ``walk_chunk``
    * - R3 full completion ring
      - ``cpl_full``
    * - R4 map refusal
@@ -418,18 +513,19 @@ Design review cases
      - ``tree_random`` and ``tree_grow_shrink`` (tree checks after each
        command). No directed tree builds the exact case.
    * - R7 isolation
-     - ``isolation`` (measurement)
+     - ``isolation`` and ``walk_isolation`` (measurements)
    * - R8 grant bound at extreme weights
      - ``isolation`` (check against the bound, with the longest unloaded
-       command as the step cost)
+       command as the step cost), and ``walk_weights`` with walks of B
+       frames at weights 255 and 1 both ways round
    * - R9 tree full at the stated entry count
      - ``tree_capacity``, ascending and descending
    * - R10 word ownership
      - Formal proof, and the word accounts of the tree checks in every tree
        test
    * - R11 walk cost
-     - ``cmd_latency`` measures the single-node case; multi-node walks are
-       planned with R2.
+     - ``cmd_latency`` measures the single-node case and ``walk_latency``
+       covering routes on a random table
 
 .. list-table:: Cases concerning ports
    :header-rows: 1
@@ -438,9 +534,8 @@ Design review cases
      - Test or plan
    * - AXI error stops fetching only; fetched commands run to their end;
        completions are kept; ``RESTART`` resumes at ``CMD_CONS``
-     - ``axi_read_error`` and ``axi_write_error``. An error during a
-       suspended command is planned, because suspension needs multi-chunk
-       walks, which this release does not perform.
+     - ``axi_read_error`` and ``axi_write_error``, and ``walk_axi_error``
+       for a read error while the partition's walk is suspended
    * - Class depths sized for routes spread over many VRFs
      - ``many_vrfs``
    * - A low-weight partition alone is not throttled while the engine is

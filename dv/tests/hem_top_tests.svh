@@ -1055,6 +1055,7 @@
   int unsigned test_go = 0;
 
   `include "hem_top_tree_tests.svh"
+  `include "hem_top_walk_tests.svh"
 
   initial
     forever begin
@@ -1340,6 +1341,7 @@
     model.unsupported_count = 0;
     model.unsupported_cmds.delete();
     tree_test_defaults();
+    walk_test_defaults();
   endfunction
 
   task automatic run_one(string name);
@@ -1350,6 +1352,7 @@
     test_go = 0;
     foreach (all_tests[i]) if (all_tests[i] == name) test_go = i + 1;
     foreach (tree_tests[i]) if (tree_tests[i] == name) test_go = TREE_TEST_BASE + i + 1;
+    foreach (walk_tests[i]) if (walk_tests[i] == name) test_go = WALK_TEST_BASE + i + 1;
     if (test_go == 0) finish_fail({"unknown test ", name});
     wait (test_go == 0);
     final_checks();
