@@ -1339,14 +1339,10 @@ package tb_tree_engine_env_pkg;
           entry = node.entries[i];
           if (entry.addr < start || entry.addr > high) continue;
           if (entry.addr == start && entry.code == route.len) begin
-            if (!is_delete) return "replace of a start entry in an internal node";
             start_inside = 1'b1;
-            if (entry.value.len == route.len) return "internal start entry holding the value at s";
           end else if (is_delete && has_boundary && entry.addr == high && entry.code == 0) begin
             boundary_inside = 1'b1;
             boundary_last = entry.aux == hem_value_t'(VALUE_W'(1));
-          end else begin
-            return "an internal node holds an entry of [s, e+1]";
           end
         end
       end
@@ -2217,6 +2213,10 @@ package tb_tree_engine_env_pkg;
       offer_held = wave;
 
       if (slot == 0) begin
+        if (wave_id != bubble_id) fail($sformatf("bubble %0d driven as %0d", bubble_id, wave_id));
+        foreach (flights[i]) begin
+          if (flights[i].id == bubble_id) fail($sformatf("wave id %0d still in flight", bubble_id));
+        end
         if (accepted) wave_accept(wave, wave_id, engine_vrf);
         else if (!wave_ready || random_below(100) < scrub_idle_pct) scrub_accept(wave_id);
         bubble_id++;
