@@ -443,8 +443,8 @@ address and none shares one with a covering route.
      - ``WALK_CHUNK`` back at 16, every key of the old routes misses after
        init, a new load and a walk give the model's values, word accounts
    * - ``walk_axi_error``
-     - a walk at B = 1 over 500 routes while partition 2 runs, and SLVERR
-       on the read of the next two commands of the walk's ring
+     - a walk at B = 1 over 500 routes while partition 2 runs, then two
+       commands behind it, whose read is answered with SLVERR
      - the walk completes and its completion is written while the ring is
        stopped; ``STATUS`` and ``CMD_CONS`` at the failed command; after
        ``RESTART`` the two commands run once

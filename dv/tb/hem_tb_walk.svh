@@ -38,7 +38,7 @@
   endfunction
 
   function automatic int check_node_values(hem_ref_table t, string name, int unsigned stage,
-                                  int unsigned ptr, int budget);
+                                           int unsigned ptr, int budget);
     hem_node_t node = mirror_node(0, t.family, stage, ptr);
     int bad = 0;
     if ($isunknown(node.count)) return 0;
@@ -52,11 +52,17 @@
           fail($sformatf(
                "values: %s %s entry {0x%0h, %0d} holds %s, the routes give %s",
                name,
-               node_text(t.family, stage, ptr),
+               node_text(
+                   t.family, stage, ptr
+               ),
                entry.addr,
                entry.code,
-               value_str(entry.value),
-               value_str(want)
+               value_str(
+                   entry.value
+               ),
+               value_str(
+                   want
+               )
                ));
         end
         bad++;
@@ -68,11 +74,17 @@
             fail($sformatf(
                  "values: %s %s start entry {0x%0h, %0d} covered by %s, the routes give %s",
                  name,
-                 node_text(t.family, stage, ptr),
+                 node_text(
+                     t.family, stage, ptr
+                 ),
                  entry.addr,
                  entry.code,
-                 value_str(entry.aux),
-                 value_str(covering)
+                 value_str(
+                     entry.aux
+                 ),
+                 value_str(
+                     covering
+                 )
                  ));
           end
           bad++;
@@ -118,7 +130,7 @@
   } hot_range_t;
 
   bit         walk_traffic_on = 1'b0;
-  hot_range_t hot_ranges[$];
+  hot_range_t hot_ranges             [$];
 
   function automatic hem_req_t hot_req(int unsigned lane);
     hot_range_t range;
@@ -128,14 +140,18 @@
     range   = hot_ranges[$urandom_range(hot_ranges.size() - 1)];
     span    = ~len_mask(range.len) & len_mask(family_bits(range.family));
     address = (range.prefix & len_mask(range.len)) | (gen.random_address(range.family) & span);
-    case ($urandom_range(7))
+    case ($urandom_range(
+        7
+    ))
       0: address = range.prefix & len_mask(range.len);
       1: address = route_end(range.family, range.prefix, range.len);
       2: address = (range.prefix & len_mask(range.len)) - family_step(range.family);
       3: address = route_end(range.family, range.prefix, range.len) + family_step(range.family);
       default: ;
     endcase
-    return gen.make_req(lane, range.vrf, range.family, address & len_mask(family_bits(range.family)));
+    return gen.make_req(
+        lane, range.vrf, range.family, address & len_mask(family_bits(range.family))
+    );
   endfunction
 
   always @(negedge clk) begin

@@ -51,24 +51,26 @@
   // A command sent again gets a cookie of its own.
   bit cookie_used[longint unsigned];
 
-  function automatic void walk_submit(int unsigned p, hem_cmd_t cmd, bit ring = 1'b1);
-    if (cookie_used.exists(cmd.cookie)) cmd.cookie = gen.make_cmd(OP_INSERT, 0, 0, '0, 0, '0).cookie;
-    cookie_used[cmd.cookie] = 1'b1;
+  function automatic hem_cmd_t walk_submit(int unsigned p, hem_cmd_t cmd, bit ring = 1'b1);
+    if (cookie_used.exists(cmd.cookie))
+      cmd.cookie = gen.make_cmd(OP_INSERT, 0, 0, '0, 0, '0).cookie;
+    cookie_used[cmd.cookie]   = 1'b1;
     model.verdict[cmd.cookie] = 1'b0;
     submit(p, cmd, ring);
+    return cmd;
   endfunction
 
   function automatic void hot(hem_cmd_t cmd);
     hot_ranges.push_back('{vrf: int'(cmd.vrf), family: cmd.family,
-                           prefix: to_addr(cmd.family, cmd.prefix), len: int'(cmd.len)});
+                         prefix: to_addr(cmd.family, cmd.prefix), len: int'(cmd.len)});
   endfunction
 
   // Runs one command alone, then checks the table it changed and sweeps it.
   task automatic walk_step(int unsigned p, hem_cmd_t cmd, bit sweep_after = 1'b1);
-    walk_submit(p, cmd);
+    cmd = walk_submit(p, cmd);
     wait_stored(p, 400000);
-    note($sformatf("%s: status %0d after %0d cycles", cmd_str(cmd), last_status[p],
-                   cpl_latency[p][$]));
+    note($sformatf(
+         "%s: status %0d after %0d cycles", cmd_str(cmd), last_status[p], cpl_latency[p][$]));
     check_table(int'(cmd.vrf), cmd.family);
     if (sweep_after) walk_sweep('{int'(cmd.vrf)}, 8);
   endtask
@@ -121,7 +123,9 @@
     bit lookups_were_on = walk_traffic_on;
     walk_traffic_on = 1'b0;
     for (int unsigned i = 0; i < count; i++) begin
-      walk_submit(p, cmd4(OP_INSERT, vrf, spread4(top, i, count), 24, 20'(i + 1)), i % 16 == 15);
+      void'(walk_submit(
+          p, cmd4(OP_INSERT, vrf, spread4(top, i, count), 24, 20'(i + 1)), i % 16 == 15
+      ));
       keep_below(p, 100);
     end
     doorbell(p);
@@ -129,12 +133,13 @@
     walk_traffic_on = lookups_were_on;
   endtask
 
-  task automatic populate6(int unsigned p, int unsigned vrf, logic [31:0] top,
-                           int unsigned count);
+  task automatic populate6(int unsigned p, int unsigned vrf, logic [31:0] top, int unsigned count);
     bit lookups_were_on = walk_traffic_on;
     walk_traffic_on = 1'b0;
     for (int unsigned i = 0; i < count; i++) begin
-      walk_submit(p, cmd6(OP_INSERT, vrf, spread6(top, i, count), 48, 20'(i + 1)), i % 16 == 15);
+      void'(walk_submit(
+          p, cmd6(OP_INSERT, vrf, spread6(top, i, count), 48, 20'(i + 1)), i % 16 == 15
+      ));
       keep_below(p, 100);
     end
     doorbell(p);
@@ -150,8 +155,8 @@
     while (stream_on[p]) begin
       int unsigned done_before = cpl_latency[p].size();
       logic [31:0] address = 32'h1400_0000 + 32'((i / 2) % 64) * 256;
-      if (i % 2 == 0) walk_submit(p, cmd4(OP_INSERT, vrf, address, 24, 20'(i + 7)));
-      else walk_submit(p, cmd4(OP_DELETE, vrf, address, 24));
+      if (i % 2 == 0) void'(walk_submit(p, cmd4(OP_INSERT, vrf, address, 24, 20'(i + 7))));
+      else void'(walk_submit(p, cmd4(OP_DELETE, vrf, address, 24)));
       wait_stored(p, 1000000);
       if (cpl_latency[p].size() > done_before) stream_latency[p].push_back(cpl_latency[p][$]);
       i++;
@@ -205,7 +210,7 @@
     end
     repeat (40) @(posedge clk);
     start = cyc;
-    foreach (batch[i]) walk_submit(p, batch[i], i == batch.size() - 1);
+    foreach (batch[i]) void'(walk_submit(p, batch[i], i == batch.size() - 1));
     wait_stored(p, 2000000);
     cycles = int'(cyc - start);
     foreach (streams[i]) stream_on[streams[i]] = 1'b0;
@@ -236,7 +241,7 @@
     covering.opcode = OP_DELETE;
     walk_step(1, covering);
     expect_model(vrf, FAM_V4, 32'h0A00_0000, RSP_MISS, 0, 20'h0);
-    covering.opcode = OP_INSERT;
+    covering.opcode   = OP_INSERT;
     covering.next_hop = 20'h0C008;
     walk_step(1, covering);
     walk_traffic_on = 1'b0;
@@ -247,13 +252,19 @@
   // end. Each order of inserts is paired with one order of deletes, so that
   // all six of each are run.
   task automatic nested_orders(int unsigned vrf, hem_cmd_t covers[3]);
-    int unsigned orders[6][3] = '{'{0, 1, 2}, '{0, 2, 1}, '{1, 0, 2}, '{1, 2, 0}, '{2, 0, 1},
-                                  '{2, 1, 0}};
+    int unsigned orders[6][3] = '{
+        '{0, 1, 2},
+        '{0, 2, 1},
+        '{1, 0, 2},
+        '{1, 2, 0},
+        '{2, 0, 1},
+        '{2, 1, 0}
+    };
     foreach (covers[i]) hot(covers[i]);
     for (int k = 0; k < 6; k++) begin
       for (int i = 0; i < 3; i++) begin
         hem_cmd_t cmd = covers[orders[k][i]];
-        cmd.opcode = OP_INSERT;
+        cmd.opcode   = OP_INSERT;
         cmd.next_hop = 20'(k * 16 + orders[k][i] + 1);
         walk_step(1, cmd, 1'b0);
       end
@@ -275,7 +286,7 @@
     map_vrf(61, 1, 1'b1);
     map_vrf(62, 1, 1'b1);
     gen.traffic_vrfs = '{61, 62};
-    walk_traffic_on = 1'b1;
+    walk_traffic_on  = 1'b1;
     populate4(1, 61, 8'h0A, count);
     populate6(1, 62, 32'h2001_0DB8, count);
     check_table(61, FAM_V4);
@@ -305,7 +316,7 @@
     start_test(8, 8);
     for (int v = 70; v < 74; v++) map_vrf(v, 1, 1'b1);
     gen.traffic_vrfs = '{70, 71, 72, 73};
-    walk_traffic_on = 1'b1;
+    walk_traffic_on  = 1'b1;
 
     // IPv4 ranges that end at 255.255.255.255, over routes near the top
     populate4(1, 70, 8'hFF, count);
@@ -327,7 +338,9 @@
     // IPv4 adjacent ranges: the two halves of 10/8 meet, and 10/8 ends
     // where 11/8 starts
     populate4(1, 71, 8'h0A, count);
-    for (int i = 0; i < 20; i++) walk_submit(1, cmd4(OP_INSERT, 71, spread4(8'h0B, i, 20), 24, 20'(i + 500)));
+    for (int i = 0; i < 20; i++) begin
+      void'(walk_submit(1, cmd4(OP_INSERT, 71, spread4(8'h0B, i, 20), 24, 20'(i + 500))));
+    end
     wait_partition(1, 400000);
     steps = '{
         cmd4(OP_INSERT, 71, 32'h0A00_0000, 9, 20'hA0009),
@@ -407,8 +420,9 @@
           cmd4(OP_DELETE, vrf, 32'h0A00_0000, 8)
       };
       batch_with_streams(1, batch, '{2, 3}, '{76, 77}, cycles);
-      $display("MEASURE walk chunk %0d: insert, insert behind it and delete of the cover in %0d cycles",
-               chunks[k], cycles);
+      $display(
+          "MEASURE walk chunk %0d: insert, insert behind it and delete of the cover in %0d cycles",
+          chunks[k], cycles);
       check_stream(2, chunks[k], active, $sformatf("B = %0d", chunks[k]));
       check_stream(3, chunks[k], active, $sformatf("B = %0d", chunks[k]));
       check_table(vrf, FAM_V4);
@@ -432,7 +446,7 @@
     walk_traffic_on = 1'b1;
     populate4(1, vrf, 8'h0A, count);
     set_chunk(1);
-    walk_submit(1, covering);
+    void'(walk_submit(1, covering));
     while (submitted[1].size() == 0 || !submitted[1][0].read_ok) @(posedge clk);
     repeat ($urandom_range(200, 3000)) @(posedge clk);
     if (submitted[1].size() == 0) note("the walk completed before the reset");
@@ -499,13 +513,14 @@
       timed_stream(2, 85);
     join_none
 
-    walk_submit(1, covering);
+    covering = walk_submit(1, covering);
     while (submitted[1].size() == 0 || !submitted[1][0].read_ok) @(posedge clk);
     repeat (200) @(posedge clk);
-    if (submitted[1].size() == 0) fail("the walk completed within 200 cycles of its fetch at B = 1");
+    if (submitted[1].size() == 0)
+      fail("the walk completed within 200 cycles of its fetch at B = 1");
     u_mem.arm_read_error(cmd_base[1], cmd_base[1] + 64'(32 * cmd_size[1]), 0);
-    walk_submit(1, cmd4(OP_INSERT, vrf, 32'h0A40_0000, 10, 20'h0A010));
-    walk_submit(1, cmd4(OP_DELETE, vrf, 32'h0A00_0000, 8));
+    void'(walk_submit(1, cmd4(OP_INSERT, vrf, 32'h0A40_0000, 10, 20'h0A010)));
+    void'(walk_submit(1, cmd4(OP_DELETE, vrf, 32'h0A00_0000, 8)));
 
     start = cyc;
     do begin
@@ -526,8 +541,8 @@
     end
     reg_expect(preg(1, P_STATUS), 32'h5, 32'h7, "partition 1 STATUS (STOPPED, SLVERR)");
     if (submitted[1].size() != 2) begin
-      fail($sformatf("partition 1: %0d commands left after the read error, expected 2",
-                     submitted[1].size()));
+      fail($sformatf(
+           "partition 1: %0d commands left after the read error, expected 2", submitted[1].size()));
     end else begin
       reg_expect(preg(1, P_CMD_CONS), submitted[1][0].index, 32'hFFFF, "partition 1 CMD_CONS");
     end
@@ -568,8 +583,12 @@
       set_chunk(chunks[k]);
       for (int d = 0; d < 2; d++) begin
         hem_cmd_t covering = cmd4(d ? OP_DELETE : OP_INSERT, vrf, 32'h0A00_0000, 8, 20'(k + 8));
-        string what = $sformatf("B = %0d, %s of 10.0.0.0/8 over %0d routes", chunks[k],
-                                d ? "delete" : "insert", count + 2);
+        string what = $sformatf(
+            "B = %0d, %s of 10.0.0.0/8 over %0d routes",
+            chunks[k],
+            d ? "delete" : "insert",
+            count + 2
+        );
         batch_with_streams(1, '{covering}, '{2}, '{79}, cycles);
         $display("MEASURE %s: walk in %0d cycles, %0d commands of partition 2 meanwhile", what,
                  cycles, stream_latency[2].size());
@@ -629,8 +648,7 @@
       route_key_t  key = {LEN_W'(len), prefix};
       if (walk_taken[family].exists(key)) continue;
       walk_taken[family][key] = 1'b1;
-      return gen.make_cmd(OP_INSERT, family, vrf, to_key(family, prefix, '0), len,
-                          20'($urandom));
+      return gen.make_cmd(OP_INSERT, family, vrf, to_key(family, prefix, '0), len, 20'($urandom));
     end
   endfunction
 
@@ -643,8 +661,16 @@
       if (len < 2) continue;
       shorter = $urandom_range(len - 1, (len > 9) ? len - 8 : 1);
       if (t.routes.exists(t.key_of(key[127:0], shorter))) continue;
-      return gen.make_cmd(OP_INSERT, family, vrf, to_key(family, key[127:0] & len_mask(shorter),
-                                                          '0), shorter, 20'($urandom));
+      return gen.make_cmd(
+          OP_INSERT,
+          family,
+          vrf,
+          to_key(
+              family, key[127:0] & len_mask(shorter), '0
+          ),
+          shorter,
+          20'($urandom)
+      );
     end
   endfunction
 
@@ -659,7 +685,9 @@
     gen.traffic_vrfs = '{vrf};
     for (int f = 0; f < 2; f++) walk_taken[f].delete();
     for (int unsigned i = 0; i < count; i++) begin
-      for (int f = 0; f < 2; f++) walk_submit(1, random_table_insert(vrf, 1'(f)), i % 8 == 7);
+      for (int f = 0; f < 2; f++) begin
+        void'(walk_submit(1, random_table_insert(vrf, 1'(f)), i % 8 == 7));
+      end
       keep_below(1, 100);
     end
     doorbell(1);
@@ -675,11 +703,11 @@
     for (int unsigned i = 0; i < measured; i++) begin
       logic family = 1'(i % 2);
       hem_cmd_t covering = random_cover(vrf, family);
-      walk_submit(1, covering);
+      covering = walk_submit(1, covering);
       wait_stored(1, 400000);
       repeat ($urandom_range(20)) @(posedge clk);
       covering.opcode = OP_DELETE;
-      walk_submit(1, covering);
+      void'(walk_submit(1, covering));
       wait_stored(1, 400000);
       repeat ($urandom_range(20)) @(posedge clk);
       if (i % 16 == 15) check_table(vrf, family);
@@ -711,12 +739,12 @@
     int unsigned i = 0;
     while (walk_flood_on) begin
       while (outstanding(p) >= 12 && walk_flood_on) @(posedge clk);
-      walk_submit(p, cmd4(OP_INSERT, vrf, 32'h0A00_0000, 8, 20'(i + 1)), 1'b0);
+      void'(walk_submit(p, cmd4(OP_INSERT, vrf, 32'h0A00_0000, 8, 20'(i + 1)), 1'b0));
       for (int k = 0; k < 4; k++) begin
-        walk_submit(p, cmd4(OP_INSERT, vrf, 32'h1E00_0000 + 32'((4 * i + k) * 256), 24, 20'(k)),
-                    1'b0);
+        void'(walk_submit(
+              p, cmd4(OP_INSERT, vrf, 32'h1E00_0000 + 32'((4 * i + k) * 256), 24, 20'(k)), 1'b0));
       end
-      walk_submit(p, cmd4(OP_DELETE, vrf, 32'h0A00_0000, 8), 1'b1);
+      void'(walk_submit(p, cmd4(OP_DELETE, vrf, 32'h0A00_0000, 8), 1'b1));
       i++;
     end
   endtask
@@ -728,11 +756,11 @@
     for (int i = 0; i < 30; i++) begin
       int unsigned done_before = cpl_latency[p].size();
       if (i < VICTIM_RESERVED) begin
-        walk_submit(p, cmd4(OP_INSERT, vrf_base + i, 32'h2800_0000, 16, 20'(i + 1)));
+        void'(walk_submit(p, cmd4(OP_INSERT, vrf_base + i, 32'h2800_0000, 16, 20'(i + 1))));
       end else if (i % 2 == 0) begin
-        walk_submit(p, cmd4(OP_INSERT, vrf_base, 32'h2900_0000 + 32'(i * 256), 24, 20'(i)));
+        void'(walk_submit(p, cmd4(OP_INSERT, vrf_base, 32'h2900_0000 + 32'(i * 256), 24, 20'(i))));
       end else begin
-        walk_submit(p, cmd4(OP_DELETE, vrf_base, 32'h2900_0000 + 32'((i - 1) * 256), 24));
+        void'(walk_submit(p, cmd4(OP_DELETE, vrf_base, 32'h2900_0000 + 32'((i - 1) * 256), 24)));
       end
       wait_stored(p, 1000000);
       if (cpl_latency[p].size() > done_before) latency.push_back(cpl_latency[p][$]);
@@ -766,9 +794,8 @@
     held = used[2];
     reserved = held + VICTIM_RESERVED;
     acct_write(2, WALK_LEAF4, WALK_REG_RESERVATION, reserved, 1'b0);
-    acct_write(3, WALK_LEAF4, WALK_REG_RESERVATION,
-               depth(CFG, FAM_V4, CFG.stages - 1) - RESERVE_WORDS - used[0] - used[1] - used[3] -
-                   reserved - VICTIM_POOL, 1'b0);
+    acct_write(3, WALK_LEAF4, WALK_REG_RESERVATION, depth(CFG, FAM_V4, CFG.stages - 1
+               ) - RESERVE_WORDS - used[0] - used[1] - used[3] - reserved - VICTIM_POOL, 1'b0);
     model.refusal_allowed = 1'b1;
 
     walk_flood_on = 1'b1;
@@ -779,22 +806,28 @@
     victim_round(2, 100 + VICTIM_RESERVED, loaded);
     latency_report("victim under a flood of walks and splits, weights 16 and 16", loaded);
     $display("MEASURE isolation with walks: loaded median %0d, unloaded median %0d, %s (%s)",
-             percentile(loaded, 50), percentile(unloaded, 50), "target at most twice",
-             target_text(percentile(loaded, 50) <= 2 * percentile(unloaded, 50)));
+             percentile(loaded, 50), percentile(unloaded, 50), "target at most twice", target_text(
+             percentile(loaded, 50) <= 2 * percentile(unloaded, 50)));
     walk_flood_on = 1'b0;
     doorbell(1);
     wait_commands(2000000);
     foreach (model.refused_cmds[i]) begin
       if (model.refused_cmds[i].vrf >= 100) begin
-        fail($sformatf("victim command refused with status %0d under the flood: %s",
-                       model.refused_status[i], cmd_str(model.refused_cmds[i])));
+        fail($sformatf(
+             "victim command refused with status %0d under the flood: %s",
+             model.refused_status[i],
+             cmd_str(
+                 model.refused_cmds[i]
+             )
+             ));
       end
     end
     note($sformatf("flood commands refused for space: %0d", model.refused_cmds.size()));
     acct_read(2, WALK_LEAF4, WALK_REG_USED, used[2]);
     if (used[2] != reserved) begin
-      fail($sformatf("partition 2 holds %0d IPv4 leaf words after its round, expected %0d",
-                     used[2], reserved));
+      fail($sformatf(
+           "partition 2 holds %0d IPv4 leaf words after its round, expected %0d", used[2], reserved
+           ));
     end else begin
       pass();
     end
