@@ -440,8 +440,9 @@ address and none shares one with a covering route.
    * - ``walk_reset``
      - a walk at B = 1 over 500 routes, reset 200 to 3,000 cycles after its
        command was read
-     - ``WALK_CHUNK`` back at 16, every key of the old routes misses after
-       init, a new load and a walk give the model's values, word accounts
+     - ``WALK_CHUNK`` back at 16, keys on and around every seventh old
+       route miss after init, a new load and a walk give the model's
+       values, word accounts
    * - ``walk_axi_error``
      - a walk at B = 1 over 500 routes while partition 2 runs, then two
        commands behind it, whose read is answered with SLVERR
