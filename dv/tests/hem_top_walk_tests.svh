@@ -582,11 +582,12 @@
       int unsigned cycles;
       set_chunk(chunks[k]);
       for (int d = 0; d < 2; d++) begin
-        hem_cmd_t covering = cmd4(d ? OP_DELETE : OP_INSERT, vrf, 32'h0A00_0000, 8, 20'(k + 8));
+        hem_opcode_e opcode = (d != 0) ? OP_DELETE : OP_INSERT;
+        hem_cmd_t covering = cmd4(opcode, vrf, 32'h0A00_0000, 8, 20'(k + 8));
         string what = $sformatf(
             "B = %0d, %s of 10.0.0.0/8 over %0d routes",
             chunks[k],
-            d ? "delete" : "insert",
+            (d != 0) ? "delete" : "insert",
             count + 2
         );
         batch_with_streams(1, '{covering}, '{2}, '{79}, cycles);
