@@ -163,12 +163,14 @@ module hem_tree_engine
   logic query_pending_q;
   logic map_done_q;
   logic map_ok_q;
+  logic map_faulted_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       query_pending_q <= 1'b0;
       map_done_q      <= 1'b0;
       map_ok_q        <= 1'b0;
+      map_faulted_q   <= 1'b0;
     end else if (state_q == S_PREP) begin
       query_pending_q <= !bad_q;
       map_done_q      <= 1'b0;
@@ -177,6 +179,7 @@ module hem_tree_engine
       query_pending_q <= 1'b0;
       map_done_q      <= 1'b1;
       map_ok_q        <= part_answer_i.ok && part_answer_i.partition == part_q;
+      map_faulted_q   <= part_answer_i.faulted;
     end
   end
 
@@ -394,10 +397,11 @@ module hem_tree_engine
   // the deleted route holds it.
   assign inner_left = inner_len == len_q;
 
-  // BOUNDARY OF A DELETE IN AN INTERNAL NODE
+  // BOUNDARY IN AN INTERNAL NODE
   // A boundary above both leaves sits in a node that lane 0's path shares.
-  // It loses one from its count, or, when it ends no other route, gives its
-  // place to its predecessor, the last entry of lane 0's leaf.
+  // An insert adds one to its count in place. A delete takes one from it,
+  // or, when it ends no other route, gives its place to its predecessor,
+  // the last entry of lane 0's leaf.
   logic                  bound_inner;
   logic [   STAGE_W-1:0] bound_stage;
   logic [   COUNT_W:0]   bound_slot;
@@ -412,7 +416,7 @@ module hem_tree_engine
     for (int unsigned stage = 0; stage < LEAF_STAGE; stage++) begin
       if (path_seen[0][stage] && path_seen[1][stage] && path_match[1][stage] &&
           path_ptr[0][stage] == path_ptr[1][stage]) begin
-        bound_inner = remove_q && bound_valid_q;
+        bound_inner = bound_valid_q;
         bound_stage = STAGE_W'(stage);
         bound_slot  = path_index[1][stage] - 1'b1;
       end
@@ -424,7 +428,7 @@ module hem_tree_engine
     end
   end
 
-  assign bound_last = bound_entry.aux == VALUE_W'(1);
+  assign bound_last = remove_q && bound_entry.aux == VALUE_W'(1);
 
   // The decision rewrites the node in lane 0's buffer, so whether the leaf
   // gave up its last entry is kept from then on.
@@ -487,6 +491,7 @@ module hem_tree_engine
       .held_node_i       (edit_held),
       .remove_i          (remove_q),
       .inner_i           (inner_delete),
+      .bound_above_i     (bound_inner),
       .inner_under_i     (inner_under),
       .start_addr_i      (start_q),
       .bound_addr_i      (bound_q),
@@ -615,6 +620,7 @@ module hem_tree_engine
 
   // OUTCOME
   logic                                     walked_q;  // delete's walk done, entries still to go
+  logic                                     walk_need;
   hem_status_e                              decide_status;
   logic                                     decide_replace;
   logic                                     decide_alloc;
@@ -641,6 +647,7 @@ module hem_tree_engine
       .overflow_i             (overflow_q),
       .remove_i               (remove_q),
       .map_ok_i               (map_ok_q),
+      .faulted_i              (map_faulted_q),
       .family_i               (cmd_q.family),
       .len_i                  (len_q),
       .next_hop_i             (cmd_q.next_hop),
@@ -657,6 +664,7 @@ module hem_tree_engine
       .inner_match_i          (inner_match[0]),
       .inner_left_i           (inner_left),
       .walked_i               (walked_q),
+      .walk_need_i            (walk_need),
       .bound_inner_i          (bound_inner),
       .bound_last_i           (bound_last),
       .rsp_seen_i             (rsp_seen),
@@ -707,7 +715,7 @@ module hem_tree_engine
       end
     end
     bound_kept     = bound_entry;
-    bound_kept.aux = bound_entry.aux - 1'b1;
+    bound_kept.aux = remove_q ? bound_entry.aux - 1'b1 : bound_entry.aux + 1'b1;
 
     new_count   = edited_count;
     new_entries = edited_entries;
@@ -792,9 +800,8 @@ module hem_tree_engine
 
   // The walk rewrites the values of [s, e] that lie outside the leaf the
   // command edits. An insert walks after its own writes and a delete before
-  // them, so that every address changes its answer once. A replace is a walk
-  // only.
-  logic                 walk_need;
+  // them, so that every address changes its answer once. A replace that
+  // reaches beyond its leaf is a walk only.
   logic                 rightmost;  // lane 0's leaf is the last of the tree
   logic                 walk_first;  // decision starts a walk before any write
   logic                 walk_after_q;  // the insert walks once its waves are done
@@ -1744,9 +1751,27 @@ module hem_tree_engine
     end
   end
 
-  // A partly applied command marks its VRF faulted.
-  assign fault_o = '{valid: state_q == S_CPL && state_last_q != S_CPL && status_q == ST_PARTIAL,
-                     vrf: cmd_q.vrf};
+  // A word read uncorrectable marks the VRF faulted, whether or not the
+  // command had written, and so does any partly applied command. A refusal
+  // because of the mark does not mark again.
+  logic mark_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mark_q <= 1'b0;
+    end else if (state_q == S_IDLE) begin
+      mark_q <= 1'b0;
+    end else if (state_q == S_DECIDE && !map_faulted_q &&
+                 (decide_status == ST_ECC_ERROR || (written && decide_status != ST_SUCCESS))) begin
+      mark_q <= 1'b1;
+    end else if (state_q == S_WALK && walk_done && walk_error) begin
+      mark_q <= 1'b1;
+    end else if (state_q == S_ADMIT && adm_done_i && !adm_rsp_i.ok && written) begin
+      mark_q <= 1'b1;
+    end
+  end
+
+  assign fault_o = '{valid: state_q == S_CPL && state_last_q != S_CPL && mark_q, vrf: cmd_q.vrf};
 
   assign route_delta_o = '{valid: step_valid_o && delta_q, vrf: cmd_q.vrf, decrement: remove_q};
 
@@ -1981,7 +2006,8 @@ module hem_tree_engine
   else $error("hem_tree_engine: decision without its plan");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      state_q == S_DECIDE && kind == KIND_TREE && map_ok_q && root[0].valid
+      state_q == S_DECIDE && kind == KIND_TREE && map_ok_q && !map_faulted_q && root[0].valid &&
+      !rsp[0].error && !rsp[1].error
       |-> path_seen[0][LEAF_STAGE] && path_seen[1][LEAF_STAGE])
   else $error("hem_tree_engine: probe of a valid root returned no leaf");
 
