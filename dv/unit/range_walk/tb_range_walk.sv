@@ -717,7 +717,7 @@ module tb;
 
   // A word on the walk's first path is bad in one replica or in both.
   task automatic ecc_walks(logic family, bit both);
-    for (int n = 0; n < 4; n++) begin
+    for (int n = 0; n < 6; n++) begin
       logic [ADDR_W-1:0] addrs[$];
       hem_walk_req_t req;
       hem_walk_rsp_t rsp;
@@ -731,18 +731,29 @@ module tb;
       req.from = addrs[0];
       req.to = addrs[addrs.size()-1];
       chunk_frames = FRAMES_W'(255);
-      // The root, or the leftmost leaf, which the first probe reads.
-      victim = tree_nodes[(n % 2 == 0) ? 0 : 1];
+      // The root or the leftmost leaf, which the first probe reads, or the
+      // second leaf, which lane 1 reads in a later batch.
+      victim = tree_nodes[(n % 3) < tree_nodes.size() ? n % 3 : 0];
       lane = $urandom_range(1, 0);
       bad_word[lane][victim] = 1;
       if (both) bad_word[1-lane][victim] = 1;
       original = node_mem;
       run_walk(req, rsp, chunks, wrote_any);
       if (both) begin
+        hem_node_t rewritten[int];
         check(rsp.error && !rsp.finished, "walk through a word bad in both replicas did not fail");
-        check(!rsp.wrote, "walk failed on its first path yet reports a write");
+        expect_walk(req);
+        rewritten = expect_mem;
         foreach (original[index]) begin
-          check(read_node(index) == original[index], "failed walk changed a word");
+          check(read_node(index) == original[index] || read_node(index) == rewritten[index],
+                "word neither old nor rewritten after a failed walk");
+        end
+        check(read_node(victim) == original[victim], "bad word written");
+        if (n % 3 != 2) begin
+          check(!rsp.wrote, "walk failed on its first path yet reports a write");
+          foreach (original[index]) begin
+            check(read_node(index) == original[index], "failed walk changed a word");
+          end
         end
       end else begin
         check(rsp.finished && !rsp.error, "walk through a word bad in one replica did not finish");
