@@ -399,11 +399,13 @@ Each lane reads its own replica and stops below an uncorrectable word.
 When a batch meets one, its results are dropped and both lanes probe the
 cursor again. Every stage of the path is then taken from lane 0 unless its
 word there is bad or was not read, in which case lane 1's word is used.
-When a stage has no good word in either lane, the walk stops with
-``error``. This also happens when the two replicas are bad in different
-words of one path, because the lane that fails first reads nothing below.
-A maintenance read of the missing word would recover that case, and we have
-not built it.
+
+When the two replicas are bad in different words of one path, a stage can
+be left with no good word because the lane with the good replica stopped
+above it. We then fetch that word with a maintenance read, which shows both
+replicas on the taps, and go down the path one read at a time until every
+stage has a good word. The child pointer of each captured word is kept for
+this. A stage read bad in both replicas stops the walk with ``error``.
 
 Area and timing
 ~~~~~~~~~~~~~~~

@@ -32,15 +32,17 @@ module hem_range_walk
   localparam int unsigned IDS = 1 << WAVE_ID_W;
   localparam int unsigned LANES = 2;
 
-  typedef enum logic [2:0] {
-    S_IDLE    = 3'd0,
-    S_PROBE   = 3'd1,
-    S_CAPTURE = 3'd2,
-    S_JUDGE   = 3'd3,
-    S_BUILD   = 3'd4,
-    S_WRITE   = 3'd5,
-    S_NEXT    = 3'd6,
-    S_DRAIN   = 3'd7
+  typedef enum logic [3:0] {
+    S_IDLE      = 4'd0,
+    S_PROBE     = 4'd1,
+    S_CAPTURE   = 4'd2,
+    S_JUDGE     = 4'd3,
+    S_BUILD     = 4'd4,
+    S_WRITE     = 4'd5,
+    S_NEXT      = 4'd6,
+    S_DRAIN     = 4'd7,
+    S_READ      = 4'd8,
+    S_READ_WAIT = 4'd9
   } state_e;
 
   state_e state_q;
@@ -117,7 +119,9 @@ module hem_range_walk
   logic       [LANES-1:0][MAX_STAGES-1:0]    second_valid;
   logic       [LANES-1:0][MAX_STAGES-1:0][ADDR_W-1:0] second_addr;
   logic       [LANES-1:0][MAX_STAGES-1:0][CODE_W-1:0] second_code;
+  logic       [LANES-1:0][MAX_STAGES-1:0][PTR_W-1:0] child;
   logic                                      probe_accept;
+  logic                                      read_accept;
 
   assign lane_key[0]  = cursor_addr_q;
   assign lane_code[0] = cursor_code_q;
@@ -160,7 +164,8 @@ module hem_range_walk
         .next_code_o   (next_code[lane]),
         .second_valid_o(second_valid[lane]),
         .second_addr_o (second_addr[lane]),
-        .second_code_o (second_code[lane])
+        .second_code_o (second_code[lane]),
+        .child_o       (child[lane])
     );
   end
 
@@ -178,10 +183,10 @@ module hem_range_walk
   logic      [MAX_STAGES-1:0][PTR_W-1:0]  view_ptr;
   hem_node_t [MAX_STAGES-1:0]             view_node;
   logic      [MAX_STAGES-1:0]             view_change;
+  logic      [MAX_STAGES-1:0][PTR_W-1:0]  view_child;
   logic                                   root_good;
   hem_root_t                              view_root;
   logic      [LANES-1:0]                  lane_bad;
-  logic                                   path_bad;
 
   always_comb begin
     good0 = seen[0] & ~bad[0];
@@ -192,6 +197,7 @@ module hem_range_walk
       view_ptr[stage]    = pick1[stage] ? ptr[1][stage] : ptr[0][stage];
       view_node[stage]   = pick1[stage] ? node[1][stage] : node[0][stage];
       view_change[stage] = pick1[stage] ? change[1][stage] : change[0][stage];
+      view_child[stage]  = pick1[stage] ? child[1][stage] : child[0][stage];
     end
     root_good = (root_seen[0] && !root_bad[0]) || (root_seen[1] && !root_bad[1]);
     view_root = (root_seen[0] && !root_bad[0]) ? root[0] : root[1];
@@ -201,15 +207,32 @@ module hem_range_walk
     end
   end
 
-  // A dual probe fails when a stage of the path has no good word in either
-  // replica. A lane stops reading below a bad word, so a second bad word
-  // deeper in the other replica also fails the walk.
+  // MISSING WORDS
+  // A lane stops reading below a bad word. When the two replicas are bad in
+  // different words of one path, the first stage with no good word was read
+  // by one lane at most, and a maintenance read fetches both replicas of it.
+  // A stage read bad in both replicas fails the walk.
+  logic                   path_bad;
+  logic                   double_bad;
+  logic [    STAGE_W-1:0] missing_stage;
+  logic [      PTR_W-1:0] missing_ptr;
+
   always_comb begin
-    path_bad = !root_good;
+    logic found;
+    found         = 1'b0;
+    path_bad      = !root_good;
+    double_bad    = !root_good;
+    missing_stage = '0;
+    missing_ptr   = '0;
     if (root_good && view_root.valid) begin
       for (int unsigned stage = 0; stage < CFG.stages; stage++) begin
-        if (STAGE_W'(stage) >= view_root.stage && !(good0[stage] || good1[stage])) begin
-          path_bad = 1'b1;
+        if (!found && STAGE_W'(stage) >= view_root.stage && !(good0[stage] || good1[stage])) begin
+          found         = 1'b1;
+          path_bad      = 1'b1;
+          double_bad    = seen[0][stage] && seen[1][stage];
+          missing_stage = STAGE_W'(stage);
+          missing_ptr   = (STAGE_W'(stage) == view_root.stage) ? view_root.ptr
+              : view_child[(stage+MAX_STAGES-1)%MAX_STAGES];
         end
       end
     end
@@ -219,7 +242,7 @@ module hem_range_walk
   logic path_fail;
 
   assign lane_retry = !dual_q && lane_bad != '0;
-  assign path_fail  = dual_q && path_bad;
+  assign path_fail  = dual_q && path_bad && double_bad;
 
   // JUDGE
   // Writes still to make, one per node, and the separator after the last
@@ -316,6 +339,21 @@ module hem_range_walk
     end
   end
 
+  // READ WAVE
+  logic [STAGE_W-1:0] read_stage_q;
+  logic [  PTR_W-1:0] read_ptr_q;
+  hem_wave_t          read_wave;
+
+  always_comb begin
+    read_wave = '0;
+    read_wave.ops[0].valid = 1'b1;
+    read_wave.ops[0].op = MNT_READ;
+    read_wave.ops[0].target = TGT_NODE;
+    read_wave.ops[0].family = req_q.family;
+    read_wave.ops[0].stage = read_stage_q;
+    read_wave.ops[0].addr = read_ptr_q;
+  end
+
   // PROBE WAVE
   function automatic logic [KEY_W-1:0] request_key(logic family, logic [ADDR_W-1:0] addr);
     logic [KEY_W-1:0] key;
@@ -389,13 +427,26 @@ module hem_range_walk
   logic leaf_start;
   logic leaf_accept;
 
-  assign walk_valid = leaf_hold_q || (state_q == S_PROBE) || (state_q == S_WRITE);
-  assign walk_wave = leaf_hold_q ? leaf_wave : (state_q == S_WRITE) ? write_wave_q : probe_wave;
+  assign walk_valid = leaf_hold_q || (state_q == S_PROBE) || (state_q == S_WRITE)
+      || (state_q == S_READ);
+  always_comb begin
+    if (leaf_hold_q) begin
+      walk_wave = leaf_wave;
+    end else if (state_q == S_WRITE) begin
+      walk_wave = write_wave_q;
+    end else if (state_q == S_READ) begin
+      walk_wave = read_wave;
+    end else begin
+      walk_wave = probe_wave;
+    end
+  end
   assign wave_accept = walk_valid && wave_ready_i;
   assign probe_accept = wave_accept && !leaf_hold_q && state_q == S_PROBE;
   assign leaf_accept = wave_accept && leaf_hold_q;
+  assign read_accept = wave_accept && !leaf_hold_q && state_q == S_READ;
   assign leaf_start = !leaf_hold_q && leaf_pend_q != '0
-      && (state_q == S_CAPTURE || state_q == S_JUDGE || state_q == S_DRAIN);
+      && (state_q == S_CAPTURE || state_q == S_JUDGE || state_q == S_DRAIN
+      || state_q == S_READ_WAIT);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -403,8 +454,8 @@ module hem_range_walk
       leaf_hold_q <= 1'b0;
       leaf_lane_q <= 1'b0;
     end else begin
-      if (state_q == S_JUDGE && leaf_idle && !lane_retry && !path_fail && view_root.valid
-          && leaves_only) begin
+      if (state_q == S_JUDGE && leaf_idle && !lane_retry && !(dual_q && path_bad)
+          && view_root.valid && leaves_only) begin
         leaf_pend_q <= {pend[1][LEAF_STAGE], pend[0][LEAF_STAGE]};
       end else if (leaf_accept) begin
         leaf_pend_q[leaf_lane_q] <= 1'b0;
@@ -504,6 +555,8 @@ module hem_range_walk
             end else if (path_fail) begin
               state_q <= S_DRAIN;
               error_q <= 1'b1;
+            end else if (dual_q && path_bad) begin
+              state_q <= S_READ;
             end else if (!view_root.valid) begin
               state_q    <= S_DRAIN;
               finished_q <= 1'b1;
@@ -512,6 +565,18 @@ module hem_range_walk
             end else begin
               state_q <= S_NEXT;
             end
+          end
+        end
+        S_READ: begin
+          if (read_accept) begin
+            state_q        <= S_READ_WAIT;
+            capture_live_q <= 1'b1;
+          end
+        end
+        S_READ_WAIT: begin
+          if (capture_live_q && !mine_q[probe_id_q] && busy == '0) begin
+            state_q        <= S_JUDGE;
+            capture_live_q <= 1'b0;
           end
         end
         S_BUILD: begin
@@ -562,8 +627,12 @@ module hem_range_walk
       cursor_addr_q <= walk_i.from;
       cursor_code_q <= '0;
     end
-    if (probe_accept) begin
+    if (probe_accept || read_accept) begin
       probe_id_q <= wave_id_i;
+    end
+    if (state_q == S_JUDGE) begin
+      read_stage_q <= missing_stage;
+      read_ptr_q   <= missing_ptr;
     end
     if (state_q == S_JUDGE) begin
       sep_addr_q        <= sep_addr;

@@ -6,7 +6,7 @@ module hem_walk_rewrite
 ) (
     input  logic                                          clk,
     input  logic                                          rst_n,
-    input  logic                                          clear_i,  // probe wave accepted
+    input  logic                                          clear_i,  // probe wave accepted, not a read
     input  logic                                          enable_i,  // probe wave in flight
     input  logic             [WAVE_ID_W-1:0]              wave_i,
     input  logic                                          family_i,
@@ -36,7 +36,8 @@ module hem_walk_rewrite
     output logic             [MAX_STAGES-1:0][CODE_W-1:0] next_code_o,
     output logic             [MAX_STAGES-1:0]             second_valid_o,  // the entry after it
     output logic             [MAX_STAGES-1:0][ADDR_W-1:0] second_addr_o,
-    output logic             [MAX_STAGES-1:0][CODE_W-1:0] second_code_o
+    output logic             [MAX_STAGES-1:0][CODE_W-1:0] second_code_o,
+    output logic             [MAX_STAGES-1:0][ PTR_W-1:0] child_o  // child the key goes to
 );
 
   // TAP SELECT
@@ -191,6 +192,7 @@ module hem_walk_rewrite
   logic                         second_valid;
   logic       [   ADDR_W-1:0]   second_addr;
   logic       [   CODE_W-1:0]   second_code;
+  logic       [    PTR_W-1:0]   child;
 
   always_comb begin
     rewritten = cmp_node_q;
@@ -211,6 +213,7 @@ module hem_walk_rewrite
     second_valid = 1'b0;
     second_addr  = '0;
     second_code  = '0;
+    child        = '0;
     for (int unsigned i = 0; i < MAX_ENTRIES; i++) begin
       first[i]  = cmp_above_q[i] && (i == 0 || !cmp_above_q[(i+MAX_ENTRIES-1)%MAX_ENTRIES]);
       second[i] = cmp_above_q[i] && i > 0 && first[(i+MAX_ENTRIES-1)%MAX_ENTRIES];
@@ -220,6 +223,10 @@ module hem_walk_rewrite
       second_valid |= second[i];
       second_addr |= {ADDR_W{second[i]}} & cmp_node_q.entries[i].addr;
       second_code |= {CODE_W{second[i]}} & cmp_node_q.entries[i].code;
+      child |= {PTR_W{first[i]}} & cmp_node_q.children[i];
+    end
+    if (!next_valid) begin
+      child = cmp_node_q.children[cmp_node_q.count];
     end
   end
 
@@ -247,6 +254,7 @@ module hem_walk_rewrite
         second_valid_o[stage] <= second_valid;
         second_addr_o[stage]  <= second_addr;
         second_code_o[stage]  <= second_code;
+        child_o[stage]        <= child;
       end
     end
   end

@@ -105,6 +105,7 @@ module tb;
   int writes = 0;
   int redundant_writes = 0;
   int leaf_reads = 0;
+  int mnt_reads = 0;
   int walk_frames = 0;
 
   function automatic int node_index(logic family, int stage, int ptr);
@@ -191,6 +192,35 @@ module tb;
             node_mem[index] = w.ops[op].node;
             bad_word[0].delete(index);
             bad_word[1].delete(index);
+          end
+        end
+        // A read shows each replica's word on its own lane.
+        for (int op = 0; op < WAVE_WRITES; op++) begin
+          if (w.ops[op].valid && w.ops[op].op == MNT_READ && w.ops[op].target == TGT_NODE
+              && phase == off_stage(w.ops[op].stage)) begin
+            int index;
+            index = node_index(w.ops[op].family, w.ops[op].stage, w.ops[op].addr);
+            mnt_reads++;
+            for (int lane = 0; lane < 2; lane++) begin
+              hem_node_t word;
+              word = read_node(index);
+              if (bad_word[lane].exists(index)) word.entries[0].addr = ~word.entries[0].addr;
+              flights[f].held_stage[lane] = w.ops[op].stage;
+              flights[f].held_tap[lane] = '{
+                  valid: 1'b1,
+                  wave: flights[f].id,
+                  ecc: bad_word[lane].exists(index) ? ECC_UNCORRECTABLE : ECC_CLEAN,
+                  ptr: w.ops[op].addr,
+                  node: word
+              };
+            end
+          end
+        end
+        for (int lane = 0; lane < 2; lane++) begin
+          if (!w.probe[lane].valid && flights[f].held_tap[lane].valid
+              && phase != off_stage(flights[f].held_stage[lane])) begin
+            next_node[lane][w.ops[0].family][flights[f].held_stage[lane]] = flights[f].held_tap[lane];
+            flights[f].held_tap[lane] = '0;
           end
         end
         // Probes read the root, then one node per stage.
@@ -763,6 +793,32 @@ module tb;
     end
   endtask
 
+  // Two words of the first path are bad, each in a different replica, so
+  // neither lane reads the whole path.
+  task automatic split_replica_walks(logic family);
+    for (int n = 0; n < 2; n++) begin
+      logic [ADDR_W-1:0] addrs[$];
+      hem_walk_req_t req;
+      hem_walk_rsp_t rsp;
+      int chunks;
+      bit wrote_any;
+      int reads_before;
+      fresh_trees(family, 2, 3, 0, addrs);
+      req = random_req(family, 1, addrs, near_len);
+      req.from = addrs[0];
+      req.to = addrs[addrs.size()-1];
+      chunk_frames = FRAMES_W'(255);
+      bad_word[n][tree_nodes[0]] = 1;
+      bad_word[1-n][tree_nodes[1]] = 1;
+      reads_before = mnt_reads;
+      run_walk(req, rsp, chunks, wrote_any);
+      check(rsp.finished && !rsp.error, "walk with bad words in different replicas did not finish");
+      check(mnt_reads > reads_before, "no maintenance read for a word missing in both lanes");
+      expect_walk(req);
+      check_tables($sformatf("walk with replica %0d bad at the root and %0d at the leaf", n, 1 - n));
+    end
+  endtask
+
   // A word deeper in the range is bad in both replicas: the walk writes up
   // to it, then stops with an error.
   task automatic ecc_late_walk(logic family);
@@ -910,14 +966,17 @@ module tb;
       ecc_walks(family[0], 0);
       case_label = family ? "IPv6 both replicas bad" : "IPv4 both replicas bad";
       ecc_walks(family[0], 1);
+      case_label = family ? "IPv6 bad in different replicas" : "IPv4 bad in different replicas";
+      split_replica_walks(family[0]);
       case_label = family ? "IPv6 late error" : "IPv4 late error";
       ecc_late_walk(family[0]);
       case_label = "pass-through after walks";
       pass_through();
     end
 
-    $display("walk waves %0d, node writes %0d, leaf reads %0d, frames per leaf read %0.2f",
-             walk_waves, writes, leaf_reads, real'(walk_frames) / real'(leaf_reads));
+    $display("walk waves %0d, node writes %0d, maintenance reads %0d, leaf reads %0d",
+             walk_waves, writes, mnt_reads, leaf_reads);
+    $display("frames per leaf read %0.2f", real'(walk_frames) / real'(leaf_reads));
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "range walk testbench failed");
     $finish;
