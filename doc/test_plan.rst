@@ -387,9 +387,13 @@ Commands over two leaves and internal entries
 These tests grow a tree in address order, which leaves every node but the
 rightmost of each stage at its minimum, then read the tree through the
 memories' testbench copies to aim each command at the entries under test.
-Every command they send is one the specification carries out, so a
-completion with status 9 fails them. The tree is checked after every
-command and the VRF is swept after each group of cases.
+A completion with status 9 fails them, except for a delete with both
+entries in internal nodes, which must be refused with status 9. The
+specification still lists an insert or delete whose start entry and
+boundary are searched into two leaves, with the boundary in neither, as
+unsupported. The tests expect those commands carried out, so they stay in
+the known issues until that case is removed. The tree is checked after
+every command and the VRF is swept after each group of cases.
 
 .. list-table:: Two-leaf and internal-entry commands
    :header-rows: 1
@@ -428,16 +432,19 @@ command and the VRF is swept after each group of cases.
        one under a longer route, a delete of an internal boundary that ends
        no other route, one that lowers its count, and a delete from two
        leaves at their minimum repaired by a merge and by a borrow; a delete
-       with both entries internal is counted when met. A delete that must
+       with both entries internal is counted when met and must end with
+       status 9. A delete that must
        move a leaf entry into an internal node from an empty leaf needs a
        leaf minimum of one entry, so it is left to the update-engine test at
        the proof size
    * - ``tree_ecc_partial``
-     - per family, two flipped bits planted in both replicas of a middle
-       leaf under a covering route; a delete searched into the leaf, an
-       insert into the faulted VRF, then (flag cleared) a delete of the
-       covering route; in a second VRF without the covering route, its
-       insert (design review R5)
+     - per family, a route on each of 96 adjacent units, so that the
+       boundary at unit 64 sits in an internal node, a route covering units
+       0 to 63, and two flipped bits planted in both replicas of the leaf of
+       unit 32; a delete searched into the leaf, an insert into the faulted
+       VRF, then (flag cleared) a delete of the covering route; in a second
+       VRF the same table without the covering route, then its insert
+       (design review R5)
      - ECC error (7) for the first two and partly applied (8) for the walks;
        ``FAULT_STATUS``, ``FAULT_LAST``, ``IRQ_STATUS.FAULT`` and ``irq_o``
        when a VRF is newly marked; lookups through the leaf answer error and
