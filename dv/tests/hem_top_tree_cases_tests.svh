@@ -692,7 +692,8 @@
       if (!is_tree_route(family, int'(routes[i][LEN_W+127:128]))) continue;
       place(vrf, family, routes[i], where);
       if (!fits_case(where, IC_DEL_TWO_LEAF, minimum)) continue;
-      if (!leaf_parent(family, where.start_search.leaf, shape, parent, index) || index == 0) continue;
+      if (!leaf_parent(family, where.start_search.leaf, shape, parent, index)) continue;
+      if (index == 0) continue;
       fill_leaf(vrf, family, entry_key(leaf_node(family, parent.children[index-1]), 0), minimum + 2,
                 shape);
       place(vrf, family, routes[i], where);
@@ -760,9 +761,9 @@
   // flipped bits in both replicas. A command whose own searches read that
   // leaf stops before writing (ECC error). A command whose range walk meets
   // it after its first write ends partly applied. Either way the VRF is
-  // faulted and the interrupt raised. Lookups that read the leaf answer error, and
-  // every other key of the VRF gives its answer from before or after the
-  // partial command.
+  // faulted and the interrupt raised. Lookups that read the leaf answer
+  // error, and every other key of the VRF gives its answer from before or
+  // after the partial command.
   localparam int unsigned FAULT_VRF_REG = 'h074;
   localparam int unsigned FAULT_STATUS_REG = 'h078;
   localparam int unsigned FAULT_LAST_REG = 'h07C;
@@ -908,9 +909,18 @@
     planted = 1'b1;
   endtask
 
-  task automatic ecc_case(hem_cmd_t cmd, int status, int unsigned faulted_count, bit newly,
-                          string what);
+  // The count of faulted VRFs is taken before each case, so that one case's
+  // miss does not spread to the next.
+  task automatic fault_count(output int unsigned count);
+    logic [31:0] data;
+    reg_read(FAULT_STATUS_REG, data);
+    count = int'(data[28:16]);
+  endtask
+
+  task automatic ecc_case(hem_cmd_t cmd, int status, bit newly, string what);
     tree_shape_t shape;
+    int unsigned faulted;
+    fault_count(faulted);
     expect_status(cmd, status);
     submit(CASE_PART, cmd);
     wait_stored(CASE_PART);
@@ -926,13 +936,14 @@
         end
       end
     end
-    fault_expect(cmd.vrf, 1'b1, faulted_count, what);
+    fault_expect(cmd.vrf, 1'b1, faulted + int'(newly), what);
     fault_irq_expect(newly, what);
     quiet_sweep('{cmd.vrf}, 8);
   endtask
 
-  task automatic ecc_family(logic family, int unsigned first_vrf, ref int unsigned faulted);
+  task automatic ecc_family(logic family, int unsigned first_vrf);
     tree_shape_t shape;
+    int unsigned faulted;
     bit          planted;
     hem_cmd_t    cmd;
     int unsigned vrf = first_vrf;
@@ -953,21 +964,19 @@
 
     // Searched into the damaged leaf: nothing written
     cmd = route_cmd(OP_DELETE, family, vrf, unit_addr(family, middle), block_len(family), 20'h0);
-    faulted++;
-    ecc_case(cmd, ST_ECC_ERROR, faulted, 1'b1, "delete searched into a damaged leaf");
+    ecc_case(cmd, ST_ECC_ERROR, 1'b1, "delete searched into a damaged leaf");
     cmd = route_cmd(OP_INSERT, family, vrf, unit_addr(family, middle), block_len(family) + 1,
                     20'h1);
-    ecc_case(cmd, ST_ECC_ERROR, faulted, 1'b0, "insert into a faulted VRF");
+    ecc_case(cmd, ST_ECC_ERROR, 1'b0, "insert into a faulted VRF");
+    fault_count(faulted);
     fault_clear(vrf);
-    faulted--;
-    fault_expect(vrf, 1'b0, faulted, "flag cleared");
+    fault_expect(vrf, 1'b0, (faulted == 0) ? 0 : faulted - 1, "flag cleared");
     fault_irq_expect(1'b0, "flag cleared");
 
     // Delete of the covering route: the walk rewrites the covering value of
     // every route under it from the first leaf on, then meets the leaf
     cmd = route_cmd(OP_DELETE, family, vrf, unit_addr(family, 0), cover_len(family), 20'h0);
-    faulted++;
-    ecc_case(cmd, ST_PARTIAL, faulted, 1'b1, "delete whose walk meets a damaged leaf");
+    ecc_case(cmd, ST_PARTIAL, 1'b1, "delete whose walk meets a damaged leaf");
 
     // Insert of the covering route: its start entry is written first, then
     // the walk meets the leaf
@@ -981,20 +990,18 @@
     plant_leaf(family, vrf, middle, planted, shape);
     if (!planted) return;
     cmd = route_cmd(OP_INSERT, family, vrf, unit_addr(family, 0), cover_len(family), 20'h0C0E1);
-    faulted++;
-    ecc_case(cmd, ST_PARTIAL, faulted, 1'b1, "insert whose walk meets a damaged leaf");
+    ecc_case(cmd, ST_PARTIAL, 1'b1, "insert whose walk meets a damaged leaf");
   endtask
 
   task automatic test_tree_ecc_partial();
-    int unsigned faulted = 0;
     start_test();
     tree_test_defaults();
     damaged.delete();
     ecc_setup();
     reg_write(REG_IRQ_ENABLE, FAULT_IRQ_BIT);
     fault_expect(40, 1'b0, 0, "after init");
-    ecc_family(FAM_V4, 40, faulted);
-    ecc_family(FAM_V6, 42, faulted);
+    ecc_family(FAM_V4, 40);
+    ecc_family(FAM_V6, 42);
     damaged.delete();
     if (tb_hem_top.special_status.num() != 0) begin
       fail($sformatf("%0d predicted completions never seen", tb_hem_top.special_status.num()));
