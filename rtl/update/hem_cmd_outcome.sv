@@ -17,6 +17,7 @@ module hem_cmd_outcome
     input logic [ADDR_W-1:0] start_i,
     input logic [ADDR_W-1:0] bound_i,
     input logic bound_valid_i,
+    input logic plain_i,  // boundary pass: {start_i, 0} is a boundary entry
     input logic root_seen_i,
     input logic tree_root_valid_i,
     input logic [STAGE_W-1:0] tree_root_stage_i,
@@ -30,6 +31,7 @@ module hem_cmd_outcome
     input logic walk_need_i,  // [s, e] reaches beyond the leaf or into an internal node
     input logic bound_inner_i,  // boundary held in an internal node on both paths
     input logic bound_last_i,  // that boundary ends no other route
+    input logic bound_adjacent_i,  // lane 0's leaf holds the boundary's predecessor
     input logic [1:0] rsp_seen_i,
     input hem_probe_rsp_t [1:0] rsp_i,
     input logic ovf_seen_i,
@@ -80,7 +82,11 @@ module hem_cmd_outcome
   always_comb begin
     start_entry.addr = start_i;
     start_entry.code = len_i;
-    if (edit_longer_found_i) begin
+    if (plain_i) begin
+      start_entry.value = edit_longer_found_i ? edit_longer_value_i :
+          rsp_i[0].cand_valid ? rsp_i[0].cand : '0;
+      start_entry.aux   = VALUE_W'(1);
+    end else if (edit_longer_found_i) begin
       start_entry.value = edit_longer_value_i;
       start_entry.aux   = edit_longer_under_i;
     end else begin
@@ -184,6 +190,8 @@ module hem_cmd_outcome
         end
       end else if (!leaf_seen_i[0]) begin
         status_o = ST_UNSUPPORTED;
+      end else if (plain_i) begin
+        edit_tree_o = 1'b1;
       end else if (!remove_i && (edit_found_i || inner_match_i)) begin
         // A replace inside one leaf is that leaf's rewrite.
         replace_o   = walk_need_i;
@@ -192,7 +200,7 @@ module hem_cmd_outcome
         status_o = ST_NOT_FOUND;
       end else if (!remove_i && tree_full_i) begin
         status_o = ST_TREE_FULL;
-      end else if (!leaf_shared && !(bound_inner_i && !inner_match_i)) begin
+      end else if (remove_i && !leaf_shared && !(bound_inner_i && !inner_match_i)) begin
         status_o = ST_UNSUPPORTED;
       end else if (!remove_i) begin
         edit_tree_o = 1'b1;
@@ -201,7 +209,8 @@ module hem_cmd_outcome
         // A route without its boundary: leave the damaged leaf alone.
         status_o = ST_UNSUPPORTED;
       end else if ((inner_match_i && (edit_count_i == '0 || (inner_left_i && walked_i))) ||
-                   (bound_inner_i && bound_last_i && edit_count_i == '0)) begin
+                   (bound_inner_i && bound_last_i && (edit_count_i == '0 || !bound_adjacent_i)))
+      begin
         // No successor left in the leaf to take the internal entry's place.
         status_o = ST_UNSUPPORTED;
       end else if (root_is_leaf && edit_count_i == '0) begin

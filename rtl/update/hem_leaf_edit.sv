@@ -11,6 +11,7 @@ module hem_leaf_edit
     input  logic                         remove_i,
     input  logic                         inner_i,             // delete of an entry held above the leaf
     input  logic                         bound_above_i,       // boundary held above the leaf
+    input  logic                         plain_i,             // {s, 0} is a boundary of its own
     input  hem_value_t                   inner_under_i,       // that entry's covering route
     input  logic       [     ADDR_W-1:0] start_addr_i,
     input  logic       [     ADDR_W-1:0] bound_addr_i,
@@ -102,7 +103,10 @@ module hem_leaf_edit
 
         // An insert takes over every interval held by a route of length L or
         // shorter, and a delete hands the intervals of its own length back.
-        if (remove_i) begin
+        if (plain_i) begin
+          value_hit_q[i] <= 1'b0;
+          under_hit_q[i] <= 1'b0;
+        end else if (remove_i) begin
           value_hit_q[i] <= in_range && entry.value.len == len_i;
           under_hit_q[i] <= in_range && entry.code != '0 && entry.aux.len == len_i;
         end else begin
@@ -185,6 +189,9 @@ module hem_leaf_edit
         // The boundary count moves only for a new route or a removed one.
         if (bound_match_q[i] && (remove_i || !found)) begin
           walked_q[i].aux <= bound_count_next;
+        end
+        if (start_match_q[i] && plain_i) begin
+          walked_q[i].aux <= held_node_i.entries[i].aux + 1'b1;
         end
       end
       found_q            <= found;

@@ -159,6 +159,26 @@ module hem_tree_engine
     end
   end
 
+  // TWO-LEAF INSERT
+  // An insert whose start entry and boundary fall in different leaves runs
+  // as two passes over the tree after its first probe. The boundary pass
+  // probes {e+1, 0} on lane 0 and puts the boundary in its leaf as a plain
+  // entry (or counts it up there), splitting as needed. The start pass then
+  // probes again and inserts {s, L} with the boundary already counted. The
+  // first probe's plan counts both passes in order, and the words of both
+  // are admitted at once in the boundary pass and held until the start
+  // pass has popped its own.
+  logic              bound_pass_q;  // boundary pass of a two-leaf insert
+  logic              bound_done_q;  // boundary pass done, start pass runs
+  logic              adm_held_q;  // admitted words kept for the start pass
+  logic [ADDR_W-1:0] key_addr;  // the pass's entry {key_addr, key_len}
+  logic [CODE_W-1:0] key_len;
+  logic              key_bound_valid;
+
+  assign key_addr        = bound_pass_q ? bound_q : start_q;
+  assign key_len         = bound_pass_q ? '0 : len_q;
+  assign key_bound_valid = bound_valid_q && !bound_pass_q;
+
   // PARTITION QUERY
   logic query_pending_q;
   logic map_done_q;
@@ -272,10 +292,10 @@ module hem_tree_engine
   logic           [1:0]                                inner_bound_addr;
   hem_value_t     [1:0]                                inner_bound_value;
 
-  assign probe_key[0]  = start_q;
-  assign probe_code[0] = len_q;
-  assign probe_key[1]  = bound_valid_q ? bound_q : start_q;
-  assign probe_code[1] = bound_valid_q ? '0 : len_q;
+  assign probe_key[0]  = key_addr;
+  assign probe_code[0] = key_len;
+  assign probe_key[1]  = key_bound_valid ? bound_q : key_addr;
+  assign probe_code[1] = key_bound_valid ? '0 : key_len;
 
   // Lane 1 serves the plan and the boundary value only.
   logic unused_lane1;
@@ -297,10 +317,10 @@ module hem_tree_engine
         .family_i       (cmd_q.family),
         .key_i          (probe_key[lane]),
         .code_i         (probe_code[lane]),
-        .start_addr_i   (start_q),
+        .start_addr_i   (key_addr),
         .bound_addr_i   (bound_q),
-        .bound_valid_i  (bound_valid_q),
-        .len_i          (len_q),
+        .bound_valid_i  (key_bound_valid),
+        .len_i          (key_len),
         .tap_root_i     (tap_root_i[lane]),
         .tap_default_i  (tap_default_i[lane]),
         .tap_node_i     (tap_node_i[lane]),
@@ -416,7 +436,7 @@ module hem_tree_engine
     for (int unsigned stage = 0; stage < LEAF_STAGE; stage++) begin
       if (path_seen[0][stage] && path_seen[1][stage] && path_match[1][stage] &&
           path_ptr[0][stage] == path_ptr[1][stage]) begin
-        bound_inner = bound_valid_q;
+        bound_inner = key_bound_valid && !bound_done_q;
         bound_stage = STAGE_W'(stage);
         bound_slot  = path_index[1][stage] - 1'b1;
       end
@@ -429,6 +449,21 @@ module hem_tree_engine
   end
 
   assign bound_last = remove_q && bound_entry.aux == VALUE_W'(1);
+
+  // The last entry of lane 0's leaf is the boundary's predecessor only when
+  // lane 0 takes the child just left of the boundary and then the rightmost
+  // child at every level below it.
+  logic bound_adjacent;
+
+  always_comb begin
+    bound_adjacent = path_index[0][bound_stage] == bound_slot;
+    for (int unsigned stage = 0; stage < LEAF_STAGE; stage++) begin
+      if (STAGE_W'(stage) > bound_stage && path_seen[0][stage] &&
+          path_index[0][stage] != (COUNT_W + 1)'(path_node[0][stage].count)) begin
+        bound_adjacent = 1'b0;
+      end
+    end
+  end
 
   // The decision rewrites the node in lane 0's buffer, so whether the leaf
   // gave up its last entry is kept from then on.
@@ -491,12 +526,13 @@ module hem_tree_engine
       .held_node_i       (edit_held),
       .remove_i          (remove_q),
       .inner_i           (inner_delete),
-      .bound_above_i     (bound_inner),
+      .bound_above_i     (bound_inner || bound_done_q),
       .inner_under_i     (inner_under),
-      .start_addr_i      (start_q),
+      .plain_i           (bound_pass_q),
+      .start_addr_i      (key_addr),
       .bound_addr_i      (bound_q),
-      .bound_valid_i     (bound_valid_q),
-      .len_i             (len_q),
+      .bound_valid_i     (key_bound_valid),
+      .len_i             (key_len),
       .next_hop_i        (cmd_q.next_hop),
       .done_o            (edit_done),
       .found_o           (edit_found),
@@ -541,10 +577,11 @@ module hem_tree_engine
       .tree_i       (kind == KIND_TREE && root_seen[0] && root[0].valid),
       .family_i     (cmd_q.family),
       .root_stage_i (root[0].stage),
-      .same_leaf_i  (leaf_shared || !bound_valid_q),
+      .same_leaf_i  (leaf_shared || !key_bound_valid),
       .leaf_count_i (edit_count),
       .add_start_i  (!remove_q && !edit_found),
-      .add_bound_i  (!remove_q && bound_valid_q && (path_match[1] & path_seen[1]) == '0),
+      .add_bound_i  (!remove_q && key_bound_valid && !bound_done_q &&
+                     (path_match[1] & path_seen[1]) == '0),
       .node_i       (path_node),
       .ptr_i        (path_ptr),
       .valid_o      (plan_valid),
@@ -649,11 +686,12 @@ module hem_tree_engine
       .map_ok_i               (map_ok_q),
       .faulted_i              (map_faulted_q),
       .family_i               (cmd_q.family),
-      .len_i                  (len_q),
+      .len_i                  (key_len),
       .next_hop_i             (cmd_q.next_hop),
-      .start_i                (start_q),
+      .start_i                (key_addr),
       .bound_i                (bound_q),
-      .bound_valid_i          (bound_valid_q),
+      .bound_valid_i          (key_bound_valid),
+      .plain_i                (bound_pass_q),
       .root_seen_i            (root_seen[0]),
       .tree_root_valid_i      (root[0].valid),
       .tree_root_stage_i      (root[0].stage),
@@ -667,6 +705,7 @@ module hem_tree_engine
       .walk_need_i            (walk_need),
       .bound_inner_i          (bound_inner),
       .bound_last_i           (bound_last),
+      .bound_adjacent_i       (bound_adjacent),
       .rsp_seen_i             (rsp_seen),
       .rsp_i                  (rsp),
       .ovf_seen_i             (ovf_seen_q),
@@ -757,7 +796,45 @@ module hem_tree_engine
 
   logic needs_words;
 
-  assign needs_words = decide_alloc || (decide_edit && !remove_q && plan_alloc);
+  logic                        two_leaf;  // first probe of a two-leaf insert
+  logic [NUM_CLASSES-1:0][2:0] total_count_q;  // words of both passes
+  logic [NUM_CLASSES-1:0][2:0] total_shadow_q;
+
+  assign two_leaf = decide_status == ST_SUCCESS && kind == KIND_TREE && !remove_q && decide_edit &&
+      key_bound_valid && !leaf_shared && !bound_inner && !bound_pass_q && !bound_done_q;
+  assign needs_words = decide_alloc ||
+      (decide_edit && !remove_q && (bound_pass_q ? total_count_q != '0 : plan_alloc));
+
+  always_ff @(posedge clk) begin
+    if (state_q == S_DECIDE && two_leaf) begin
+      total_count_q  <= plan_count;
+      total_shadow_q <= plan_shadow;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bound_pass_q <= 1'b0;
+      bound_done_q <= 1'b0;
+      adm_held_q   <= 1'b0;
+    end else if (state_q == S_IDLE) begin
+      bound_pass_q <= 1'b0;
+      bound_done_q <= 1'b0;
+      adm_held_q   <= 1'b0;
+    end else begin
+      if (state_q == S_DECIDE && two_leaf) begin
+        bound_pass_q <= 1'b1;
+      end else if (state_q == S_FREE && state_next == S_PROBE) begin
+        bound_pass_q <= 1'b0;
+        bound_done_q <= 1'b1;
+      end
+      if (state_q == S_ADMIT && adm_done_i && adm_rsp_i.ok && bound_pass_q) begin
+        adm_held_q <= 1'b1;
+      end else if (adm_release_o) begin
+        adm_held_q <= 1'b0;
+      end
+    end
+  end
 
   // SIBLING READS
   // Siblings land in lane 1's path buffer, which a delete no longer needs
@@ -866,7 +943,8 @@ module hem_tree_engine
       suspend_q    <= 1'b0;
     end else begin
       if (state_q == S_DECIDE) begin
-        walk_after_q <= decide_status == ST_SUCCESS && !remove_q && decide_edit && walk_need;
+        walk_after_q <= decide_status == ST_SUCCESS && !remove_q && decide_edit && walk_need &&
+            !two_leaf && !bound_pass_q;
       end
       if (state_q == S_WALK && walk_done) begin
         walked_q  <= walk_finished && walk_phase_q == WALK_DELETE;
@@ -997,7 +1075,7 @@ module hem_tree_engine
           root_valid_q    <= decide_root_valid;
           write_default_q <= decide_default;
           write_ovf_q     <= decide_ovf;
-          delta_q         <= decide_delta && !walk_first;
+          delta_q         <= decide_delta && !walk_first && !two_leaf && !bound_pass_q;
           split_q         <= decide_edit && !remove_q ? plan_split : '0;
           root_split_q    <= decide_edit && !remove_q && plan_root_split;
           joining_q       <= decide_edit && remove_q && merge_read != '0;
@@ -1049,8 +1127,8 @@ module hem_tree_engine
     if (state_q == S_DECIDE) begin
       node_q      <= new_leaf;
       free_one_q  <= '{partition: part_q, class_id: decide_free_class, ptr: decide_free_ptr};
-      count_q     <= plan_count;
-      shadow_q    <= plan_shadow;
+      count_q     <= bound_pass_q ? total_count_q : plan_count;
+      shadow_q    <= bound_pass_q ? total_shadow_q : plan_shadow;
       read_ptr_q  <= sibling_ptr;
     end
     if (state_q == S_JUDGE) begin
@@ -1138,6 +1216,12 @@ module hem_tree_engine
       pop_right_q <= adm_rsp_i.ok ? split_q | borrow_q : '0;
       pop_root_q  <= adm_rsp_i.ok && root_split_q;
       pop_busy_q  <= 1'b0;
+    end else if (state_q == S_DECIDE && state_next == S_POP) begin
+      pop_one_q   <= decide_status == ST_SUCCESS && decide_alloc;
+      pop_left_q  <= decide_status == ST_SUCCESS && decide_edit ? plan_split : '0;
+      pop_right_q <= decide_status == ST_SUCCESS && decide_edit ? plan_split : '0;
+      pop_root_q  <= decide_status == ST_SUCCESS && decide_edit && plan_root_split;
+      pop_busy_q  <= 1'b0;
     end else if (pop_valid_o) begin
       pop_busy_q <= 1'b1;
     end else if (pop_busy_q && pop_done_i) begin
@@ -1180,7 +1264,7 @@ module hem_tree_engine
 
   assign pop_valid_o   = state_q == S_POP && !pop_busy_q && pop_any;
   assign pop_class_o   = pick_class;
-  assign adm_release_o = state_q == S_POP && !pop_busy_q && !pop_any;
+  assign adm_release_o = state_q == S_POP && !pop_busy_q && !pop_any && !bound_pass_q;
 
   // SPLIT CASCADE
   // The leaf after its edit is taken whole. Each overfull node leaves its
@@ -1561,11 +1645,11 @@ module hem_tree_engine
       .remove_i          (remove_q),
       .vrf_i             (cmd_q.vrf),
       .family_i          (cmd_q.family),
-      .len_i             (cmd_q.len),
+      .len_i             (bound_pass_q ? '0 : cmd_q.len),
       .next_hop_i        (cmd_q.next_hop),
-      .start_i           (start_q),
+      .start_i           (key_addr),
       .bound_i           (bound_q),
-      .bound_valid_i     (bound_valid_q),
+      .bound_valid_i     (key_bound_valid),
       .ovf_prefix_i      (ovf_prefix_q),
       .write_node_i      (write_node_q),
       .write_root_i      (write_root_q),
@@ -1650,9 +1734,13 @@ module hem_tree_engine
       S_PLAN:       if (plan_ready) state_next = S_DECIDE;
       S_DECIDE: begin
         if (decide_status != ST_SUCCESS) begin
-          state_next = S_CPL;
+          state_next = adm_held_q ? S_POP : S_CPL;
+        end else if (two_leaf) begin
+          state_next = S_PROBE;
         end else if (walk_first) begin
           state_next = S_WALK;
+        end else if (adm_held_q) begin
+          state_next = S_POP;
         end else if (needs_words) begin
           state_next = S_ADMIT;
         end else if (decide_edit && remove_q && merge_read != '0) begin
@@ -1673,7 +1761,11 @@ module hem_tree_engine
       end
       S_POP: begin
         if (!pop_busy_q && !pop_any) begin
-          state_next = edit_tree_q ? S_BUILD : S_WRITE;
+          if (status_q != ST_SUCCESS) begin
+            state_next = S_CPL;
+          end else begin
+            state_next = edit_tree_q ? S_BUILD : S_WRITE;
+          end
         end
       end
       S_BUILD:      if (build_done) state_next = S_WRITE;
@@ -1685,7 +1777,11 @@ module hem_tree_engine
       S_DRAIN:      if (flight_q == '0) state_next = S_FREE;
       S_FREE: begin
         if (!free_valid_o) begin
-          state_next = walk_after_q ? S_WALK : S_CPL;
+          if (bound_pass_q) begin
+            state_next = S_PROBE;
+          end else begin
+            state_next = walk_after_q ? S_WALK : S_CPL;
+          end
         end
       end
       S_WALK: begin

@@ -417,16 +417,17 @@ module tb;
     add_action(ACT_UNPARK, 0, "merges on the reserve");
 
     // R6 at full fan-out: the start and end+1 land in two full leaves under a
-    // nearly full root, with the separator between them inside the route
+    // nearly full root, with the separator between them inside the route.
+    // The boundary splits its leaf and fills the root, and the start entry
+    // splits the other leaf and the root, all in one command.
     add_action(ACT_PRELOAD, 1, "R6 analogue");
-    add_cmd("R6 analogue", INS, FAM_V4, 11, v4(60, 0, 38, 0), 23, 'hb01, ST_UNSUPPORTED);
-    add_cmd("R6 analogue", INS, FAM_V4, 11, v4(60, 0, 38, 0), 22, 'hb02, ST_UNSUPPORTED);
-
-    // both full leaves split in turn, and the root of 14 entries with them
-    add_cmd("root split", INS, FAM_V4, 11, v4(60, 0, 30, 128), 25, 'hb08, ST_SUCCESS, 0, -1,
-            LEAF_STAGE - 1);
-    add_cmd("root split", INS, FAM_V4, 11, v4(60, 0, 46, 128), 25, 'hb09, ST_SUCCESS, 0, -1,
+    add_cmd("R6 analogue", INS, FAM_V4, 11, v4(60, 0, 38, 0), 23, 'hb01, ST_SUCCESS, 0, -1,
             LEAF_STAGE - 2);
+    add_cmd("R6 analogue", INS, FAM_V4, 11, v4(60, 0, 38, 0), 22, 'hb02);
+
+    // inserts into the leaves the split left
+    add_cmd("root split", INS, FAM_V4, 11, v4(60, 0, 30, 128), 25, 'hb08, ST_SUCCESS);
+    add_cmd("root split", INS, FAM_V4, 11, v4(60, 0, 46, 128), 25, 'hb09, ST_SUCCESS);
     add_cmd("two levels", INS, FAM_V4, 11, v4(60, 0, 58, 128), 25, 'hb03, ST_SUCCESS);
     add_cmd("two levels", INS, FAM_V4, 11, v4(60, 0, 60, 0), 22, 'hb04);
     add_cmd("two levels", DEL, FAM_V4, 11, v4(60, 0, 58, 128), 25, 0, ST_SUCCESS);

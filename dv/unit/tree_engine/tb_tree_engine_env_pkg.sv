@@ -1347,7 +1347,7 @@ package tb_tree_engine_env_pkg;
         end
       end
       if (start_inside && boundary_inside) return "start entry and boundary both internal";
-      if (has_boundary && start_leaf != boundary_leaf && !boundary_inside)
+      if (is_delete && has_boundary && start_leaf != boundary_leaf && !boundary_inside)
         return "start and boundary in two leaves";
 
       // a leaf entry that moves up needs a leaf with an entry left
@@ -1364,6 +1364,27 @@ package tb_tree_engine_env_pkg;
           left++;
         end
         if (left == 0) return "no leaf entry left to move up";
+      end
+
+      // the leaf that gives up its last entry must hold the boundary's
+      // predecessor
+      if (is_delete && boundary_inside && boundary_last) begin
+        hem_entry_t entries[$];
+        int words[$];
+        int found;
+        void'(walk_tree(route.family, route.vrf, 1'b0, entries, words));
+        found = -1;
+        foreach (entries[i]) begin
+          if (entries[i].addr == high && entries[i].code == 0) break;
+          if (entries[i].addr == start && entries[i].code == route.len) continue;
+          found = i;
+        end
+        node = node_read(route.family, LEAF_STAGE, start_leaf % NODE_SPACE);
+        left = 0;
+        for (int i = 0; i < node.count; i++) begin
+          if (found >= 0 && node.entries[i] == entries[found]) left++;
+        end
+        if (left == 0) return "the boundary's predecessor is outside the start entry's leaf";
       end
       return "";
     endfunction
