@@ -258,7 +258,10 @@ most ``F - 1``, where ``F`` is the fan-out of the family.
 - An insert that would split a root already in the top stage of its
   family (stage 2 for IPv4, stage 0 for IPv6) completes as tree full. The
   boundary entry counts before the start entry, so a node that takes both
-  counts both.
+  counts both. An insert whose start entry and boundary go to different
+  leaves places the boundary first, with any splits it causes, and then
+  the start entry. Tree full and the partition's cap are judged for both
+  together before either is written.
 - A delete that leaves a non-root node under its minimum takes its left
   sibling, or its right sibling when it is the parent's first child. When
   the node and the sibling together hold at least ``2 * (ceil(F/2) - 1)``
@@ -295,11 +298,14 @@ once:
 A tree command completes as unsupported, and writes nothing, in each of
 these cases:
 
-- the start entry and the boundary are searched into different leaves,
-  unless the boundary is held in an internal node;
+- a delete whose start entry and boundary are searched into different
+  leaves, unless the boundary is held in an internal node;
 - a delete finds both its start entry and its boundary in internal nodes;
 - a delete must move a leaf entry into an internal node and the leaf has no
-  entry left.
+  entry left;
+- a delete whose boundary is held in an internal node and ends no other
+  route, when the last entry of the start entry's leaf after the delete is
+  not the entry just before the boundary.
 
 A delete is judged before its walk, so an unsupported delete writes
 nothing. A delete refused by the node memory after its walk has written

@@ -352,9 +352,38 @@ VRF whose map answer is already faulted completes as ECC error and does not
 mark it again. Read waves of sibling nodes and the default and overflow
 taps are not checked for uncorrectable words.
 
-We refuse, as unsupported, two probes in different leaves unless the
-boundary is internal, a delete with both its entries internal, and a
-delete that must move a leaf entry up from a leaf left with none.
+Two-leaf insert
+~~~~~~~~~~~~~~~
+
+An insert whose probes reach different leaves, with no boundary held in an
+internal node, runs two passes after its first probe, each with a probe of
+its own:
+
+1. The first probe decides the command. The split plan applies the
+   boundary and then the start entry to both paths, so tree full and the
+   words of both passes (``count`` and ``shadow``) are known before any
+   write.
+2. The boundary pass probes ``{e+1, 0}`` on lane 0 and runs the single-leaf
+   flow on it with the leaf edit in its plain mode. The boundary is
+   inserted with the value at ``e+1`` and a count of one, or an existing
+   boundary in that leaf counts up. No value is rewritten. Admission asks
+   for the words of both passes at once, and the release is held back.
+3. The start pass probes again and inserts ``{s, L}`` with the boundary
+   already counted, whether it stayed in its leaf or the boundary pass
+   moved it up as a median. Its pops draw on the words admitted before,
+   and the release follows them.
+4. The walk over ``[s, e]`` follows as for any insert.
+
+A lookup sees no change from the boundary pass, because the new boundary
+carries the value already in force at ``e+1``.
+
+We refuse, as unsupported, two probes of a delete in different leaves
+unless the boundary is internal, a delete with both its entries internal,
+a delete that must move a leaf entry up from a leaf left with none, and a
+delete whose internal boundary ends no other route when lane 0's leaf does
+not hold its predecessor. Lane 0's leaf holds the predecessor when lane 0
+takes the child just left of the boundary and the rightmost child at every
+level below.
 
 Range rewriter
 --------------
