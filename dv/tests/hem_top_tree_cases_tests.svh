@@ -424,7 +424,8 @@
     IC_SHARED_BOUNDARY,   // insert whose boundary exists in an internal node
     IC_DEL_START_OWN,     // delete, internal start entry holding the value at s
     IC_DEL_START_OTHER,   // delete, internal start entry, a longer route starts at s
-    IC_DEL_BOUNDARY,      // delete, internal boundary ending no other route
+    IC_DEL_BOUNDARY,      // delete, lone internal boundary, predecessor in the start's leaf
+    IC_DEL_BOUNDARY_FAR,  // the same with the predecessor in another leaf (status 9)
     IC_DEL_BOUNDARY_KEPT, // delete, internal boundary shared with another route
     IC_DEL_BOTH,          // delete, start entry and boundary both internal (status 9)
     IC_DEL_TWO_LEAF,      // delete, start and boundary in two leaves at their minimum
@@ -442,6 +443,8 @@
       IC_DEL_START_OWN: return "delete of an internal start entry holding the value at s";
       IC_DEL_START_OTHER: return "delete of an internal start entry under a longer route";
       IC_DEL_BOUNDARY: return "delete of an internal boundary";
+      IC_DEL_BOUNDARY_FAR:
+      return "delete of an internal boundary whose predecessor is in another leaf, refused";
       IC_DEL_BOUNDARY_KEPT: return "delete lowering the count of an internal boundary";
       IC_DEL_BOTH: return "delete with both entries internal, refused as unsupported";
       IC_DEL_TWO_LEAF: return "delete from two leaves at their minimum";
@@ -520,7 +523,30 @@
     bit         end_internal;
     int unsigned start_value_len;
     int unsigned end_count;
+    int          end_pred_leaf;  // leaf holding the entry just below an internal boundary
   } placement_t;
+
+  // Leaf holding the greatest entry below an internal entry: the rightmost
+  // leaf under the child to its left.
+  function automatic int pred_leaf(int unsigned vrf, logic family, order_key_t key);
+    hem_root_t root = mirror_root(0, vrf, family);
+    int unsigned stage = int'(root.stage);
+    int unsigned ptr = int'(root.ptr);
+    if (root.valid !== 1'b1) return -1;
+    while (stage < LAST_STAGE) begin
+      hem_node_t   node = mirror_node(0, family, stage, ptr);
+      int unsigned rank = 0;
+      for (int unsigned i = 0; i < int'(node.count); i++) begin
+        if (entry_key(node, i) == key) begin
+          return int'(edge_leaf(family, stage + 1, node.children[i], 1'b1));
+        end
+        if (entry_key(node, i) < key) rank = i + 1;
+      end
+      ptr   = int'(node.children[rank]);
+      stage = stage + 1;
+    end
+    return -1;
+  endfunction
 
   function automatic hem_entry_t found_entry(int unsigned vrf, logic family, order_key_t key);
     hem_root_t root = mirror_root(0, vrf, family);
@@ -559,11 +585,13 @@
     where.start_value_len = int'(entry.value.len);
     where.end_internal = 1'b0;
     where.end_count = 0;
+    where.end_pred_leaf = -1;
     if (where.has_boundary) begin
       search_tree(vrf, family, end_key, where.end_search);
       where.end_internal = where.end_search.found_stage >= 0 &&
           where.end_search.found_stage < int'(LAST_STAGE);
       where.end_count = int'(found_entry(vrf, family, end_key).aux);
+      where.end_pred_leaf = where.end_internal ? pred_leaf(vrf, family, end_key) : -1;
     end
   endfunction
 
@@ -574,7 +602,12 @@
       return where.start_internal && !where.end_internal && where.start_value_len == where.len;
       IC_DEL_START_OTHER:
       return where.start_internal && !where.end_internal && where.start_value_len != where.len;
-      IC_DEL_BOUNDARY: return !where.start_internal && where.end_internal && where.end_count == 1;
+      IC_DEL_BOUNDARY:
+      return !where.start_internal && where.end_internal && where.end_count == 1 &&
+          where.end_pred_leaf == where.start_search.leaf;
+      IC_DEL_BOUNDARY_FAR:
+      return !where.start_internal && where.end_internal && where.end_count == 1 &&
+          where.end_pred_leaf != where.start_search.leaf;
       IC_DEL_BOUNDARY_KEPT:
       return !where.start_internal && where.end_internal && where.end_count > 1;
       IC_DEL_BOTH: return where.start_internal && where.end_internal;
@@ -634,9 +667,9 @@
       note($sformatf("%s: %s, route %h/%0d, start in stage %0d, boundary in stage %0d", name,
                      internal_case_name(c), where.start, where.len, where.start_search.found_stage,
                      where.end_search.found_stage));
-      // The specification keeps a delete with both entries internal
-      // unsupported, and the status is then checked on its own
-      if (c == IC_DEL_BOTH) begin
+      // The specification keeps these deletes unsupported, and the status
+      // is then checked on its own
+      if (c == IC_DEL_BOTH || c == IC_DEL_BOUNDARY_FAR) begin
         expect_status(cmd, ST_UNSUPPORTED);
         strict_command(cmd, shape);
         internal_cases[family][c]++;
@@ -743,8 +776,8 @@
       for (int c = 0; c < IC_COUNT; c++) begin
         $display("CASES %s %s: %0d", name, internal_case_name(internal_case_e'(c)),
                  internal_cases[f][c]);
-        // Both entries internal is left to chance by the grouped table
-        if (c != IC_DEL_BOTH) begin
+        // Refused deletes are left to chance by the grouped table
+        if (c != IC_DEL_BOTH && c != IC_DEL_BOUNDARY_FAR) begin
           expect_cover($sformatf("%s %s", name, internal_case_name(internal_case_e'(c))),
                        internal_cases[f][c]);
         end
