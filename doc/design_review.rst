@@ -84,14 +84,12 @@ missing.
        an insert that starts at the address of a separator that is a start
        entry, with a shorter length, so that its start entry and boundary
        fall on either side of that separator. The tree checks after the
-       command find a stale boundary or a partial split. The test expects
-       the command completed whole, with both leaves and the parent split,
-       because the root is not in the family's top stage. While the
-       specification lists an insert over two leaves as unsupported, status
-       9 with nothing written is its answer, and the test stays a known
-       issue. A refusal as tree full needs a root in the top stage, which no
-       top-level test reaches at the reduced size. ``tree_two_leaf`` runs
-       the same insert with room in the parent.
+       command find a stale boundary or a partial split. The command must
+       complete whole, with both leaves and the parent split, because the
+       root is not in the family's top stage. A refusal as tree full needs
+       a root in the top stage, which no top-level test reaches at the
+       reduced size. ``tree_two_leaf`` runs the same insert with room in
+       the parent. Both pass in the simulator.
    * - R7
      - A quantum of one frame per weight unit gives a flooding partition
        four steps per turn, so a victim waits more than twice its unloaded

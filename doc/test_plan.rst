@@ -387,13 +387,14 @@ Commands over two leaves and internal entries
 These tests grow a tree in address order, which leaves every node but the
 rightmost of each stage at its minimum, then read the tree through the
 memories' testbench copies to aim each command at the entries under test.
-A completion with status 9 fails them, except for a delete with both
-entries in internal nodes, which must be refused with status 9. The
-specification still lists an insert or delete whose start entry and
-boundary are searched into two leaves, with the boundary in neither, as
-unsupported. The tests expect those commands carried out, so they stay in
-the known issues until that case is removed. The tree is checked after
-every command and the VRF is swept after each group of cases.
+A completion with status 9 fails them, except for the deletes that the
+specification still lists as unsupported and that ``tree_internal`` aims
+at on purpose, which must be refused with status 9. A delete whose start
+entry and boundary are searched into two leaves, with the boundary in
+neither, is one of those cases, but the test expects it carried out, so
+``tree_internal`` stays in the known issues until that case is removed.
+The tree is checked after every command and the VRF is swept after each
+group of cases.
 
 .. list-table:: Two-leaf and internal-entry commands
    :header-rows: 1
@@ -430,10 +431,11 @@ every command and the VRF is swept after each group of cases.
        start entry is internal, an insert sharing an internal boundary, a
        delete of an internal start entry holding the value at its address,
        one under a longer route, a delete of an internal boundary that ends
-       no other route, one that lowers its count, and a delete from two
-       leaves at their minimum repaired by a merge and by a borrow; a delete
-       with both entries internal is counted when met and must end with
-       status 9. A delete that must
+       no other route with its predecessor in the start entry's leaf, one
+       that lowers its count, and a delete from two leaves at their minimum
+       repaired by a merge and by a borrow; a delete with both entries
+       internal, and one of a lone internal boundary whose predecessor sits
+       in another leaf, are counted when met and must end with status 9. A delete that must
        move a leaf entry into an internal node from an empty leaf needs a
        leaf minimum of one entry, so it is left to the update-engine test at
        the proof size
