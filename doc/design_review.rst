@@ -34,7 +34,10 @@ missing.
        probe thousands of leaves while every other partition waits.
      - serious
      - A chunk is bounded by every frame the step holds the engine.
-     - Not yet covered. The range walk over several nodes is not built.
+     - Top-level ``walk_grant``: 10.0.0.0/8 over its two /9 halves and
+       2,000 /24s, at B = 16 and 4, while a second partition's commands are
+       timed against the grant bound. ``walk_chunk`` times two partitions
+       the same way at B from 1 to 255.
    * - R3
      - A partition whose host stops draining completions blocks the engine,
        drops a completion or needs an unbounded buffer.
@@ -59,9 +62,14 @@ missing.
      - Status partly applied, the VRF marked faulted, interrupt raised.
        Before the first write the status is ECC error.
      - Top-level ``ecc_command`` covers ECC error before the first write.
-       Partly applied is not reached, because the engine reads every word
-       of a command before it writes and the range walk over several nodes
-       is not built.
+       ``tree_ecc_partial`` plants two flipped bits in both replicas of a
+       leaf in the middle of a covering route's range, per family. A delete
+       searched into that leaf must end with ECC error and nothing written.
+       A delete and an insert of the covering route, whose range walk meets
+       the leaf after the first write, must end partly applied. Each case
+       checks the faulted flag, ``FAULT_LAST``, the interrupt and the
+       lookups (error through the leaf, the answer from before or after the
+       command elsewhere).
    * - R6
      - At the proof size an insert whose boundary and start entry each split
        a leaf is admitted from separate paths, then needs a root split after
@@ -69,12 +77,19 @@ missing.
      - serious
      - Admission applies both insertions in order to the captured paths and
        decides tree full before any write.
-     - Update-engine unit test. At the top level ``tree_random`` and
-       ``tree_grow_shrink`` judge every command against the specification's
-       unsupported cases on the tree before it, compare every completion
-       with the model and check the tree's structure and entry count, so a
-       stale boundary or a refusal after a write fails them. No top-level
-       test builds the exact tree of the case.
+     - Update-engine unit test at the proof size. At the top level
+       ``tree_shared_parent`` builds the analogue at the reduced size: two
+       full leaves under a parent one entry short of full, once as the root
+       of a two-level tree and once as a parent in a three-level tree, and
+       an insert that starts at the address of a separator that is a start
+       entry, with a shorter length, so that its start entry and boundary
+       fall on either side of that separator. The tree checks after the
+       command find a stale boundary or a partial split. The command must
+       complete whole, with both leaves and the parent split, because the
+       root is not in the family's top stage. A refusal as tree full needs
+       a root in the top stage, which no top-level test reaches at the
+       reduced size. ``tree_two_leaf`` runs the same insert with room in
+       the parent. Both pass in the simulator.
    * - R7
      - A quantum of one frame per weight unit gives a flooding partition
        four steps per turn, so a victim waits more than twice its unloaded
@@ -82,8 +97,10 @@ missing.
      - serious
      - A visit runs at most one step while the deficit is positive. A step
        costs its frames times the largest weight.
-     - Scheduler unit test (flooding partition). The top-level isolation
-       measurement is in the test plan.
+     - Scheduler unit test (flooding partition). The top-level
+       ``isolation`` and ``walk_isolation`` measure the victim median with
+       and without a tenfold flood, the second with walks and splits in
+       the flood and the victim's reservation allocated during it.
    * - R8
      - The grant bound ignores a deficit driven far below zero by a step
        dearer than the quantum, and the scrubber's frames.
@@ -93,7 +110,9 @@ missing.
      - Scheduler unit test checks every grant against the bound in rounds.
        A bounded proof at depth 34 (``make formal``) reaches about three
        steps. Scrubber frames are not modelled, because the scrubber is not
-       built.
+       built. Top-level ``walk_weights`` checks every command of a partition
+       at weight 1 and then 255 against the bound while a partition at the
+       other end of the range walks in chunks of B frames.
    * - R9
      - Seven IPv6 levels fill at about 19K routes in one VRF loaded in
        address order.
@@ -113,15 +132,19 @@ missing.
      - Allocator unit test checks free plus deferred plus allocated equals
        the class depth. A bounded proof at depth 30 (``make formal``) covers
        admission and pops but not a return from deferred free. The
-       top-level tree tests (``tree_grow_shrink``, ``tree_random``) check
+       top-level tree tests (``tree_grow_shrink``, ``tree_random``,
+       ``tree_two_leaf``, ``tree_shared_parent``, ``tree_internal``) check
        that the words of all trees plus ``CLASS_FREE`` plus
-       ``CLASS_DEFERRED`` equal each class depth, and that the free lists
-       are back at their init counts once every route is deleted.
+       ``CLASS_DEFERRED`` equal each class depth, and ``tree_grow_shrink``
+       and ``tree_random`` that the free lists are back at their init
+       counts once every route is deleted.
    * - R11
      - A walk costs about three frames per leaf, not two.
      - minor
      - Budget three frames per leaf, or 1.5 with sibling fetch.
-     - Not yet covered. The range walk is not built.
+     - Top-level ``walk_latency`` prints the median and 99th percentile of
+       covering inserts and deletes on a random table against the update
+       target.
    * - S1
      - An AXI error during a suspended insert drops it. The host sends it
        again, the engine sees the start entry and treats it as a replace,

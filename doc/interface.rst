@@ -237,9 +237,8 @@ A completion is 16 bytes, written in one 128-bit beat.
        The VRF is marked faulted and the interrupt is raised
    * - 9
      - unsupported
-     - the command would have to rewrite or remove an entry held in a node
-       that it does not otherwise rewrite (see Tree commands). Nothing was
-       written
+     - the command is one of the cases that Tree commands lists as
+       unsupported. Nothing was written
 
 A refused command changes no table, no node usage and no route count.
 
@@ -259,7 +258,10 @@ most ``F - 1``, where ``F`` is the fan-out of the family.
 - An insert that would split a root already in the top stage of its
   family (stage 2 for IPv4, stage 0 for IPv6) completes as tree full. The
   boundary entry counts before the start entry, so a node that takes both
-  counts both.
+  counts both. An insert whose start entry and boundary go to different
+  leaves places the boundary first, with any splits it causes, and then
+  the start entry. Tree full and the partition's cap are judged for both
+  together before either is written.
 - A delete that leaves a non-root node under its minimum takes its left
   sibling, or its right sibling when it is the parent's first child. When
   the node and the sibling together hold at least ``2 * (ceil(F/2) - 1)``
@@ -271,26 +273,87 @@ most ``F - 1``, where ``F`` is the fan-out of the family.
   child, and a delete of the last entry of a tree leaves the root invalid.
 - A deleted start entry held in an internal node is replaced by its
   successor, the first entry of the leaf that its search reaches.
-- A delete whose boundary is held in an internal node lowers its count
-  there. When the boundary ends no other route it is replaced by its
-  predecessor, the last entry of the start entry's leaf after the delete.
+- An insert whose boundary is already held in an internal node adds one to
+  its count there. A delete whose boundary is held in an internal node
+  lowers its count there. When the boundary ends no other route it is
+  replaced by its predecessor, the last entry of the start entry's leaf
+  after the delete.
+- A new start entry or boundary takes the value in force at its address,
+  which an entry at the same address in an internal node also carries.
+
+The values of ``[s, e]`` that lie outside the one leaf a command rewrites
+are changed by a range walk (see Range walks). A walk is needed when the
+start entry and the boundary are searched into different leaves, when an
+internal node on the start entry's path holds an entry with an address in
+``[s, e+1]``, and when a route ending at the all-ones address starts in a
+leaf other than the last. The order keeps every address's answer changing
+once:
+
+- an insert writes its entries and splits first and walks after them,
+- a replace (an insert of a route already present) is a walk only, or the
+  rewrite of its one leaf when no walk is needed,
+- a delete walks first, giving the range the deleted route's covering
+  value, then searches again and removes its entries.
 
 A tree command completes as unsupported, and writes nothing, in each of
 these cases:
 
-- the start entry and the boundary are searched into different leaves,
-  except for a delete whose boundary is held in an internal node;
-- an internal node on the path holds an entry with an address in
-  ``[s, e+1]``, other than the start entry or the boundary of a delete;
+- a delete whose start entry and boundary are searched into different
+  leaves, unless the boundary is held in an internal node;
 - a delete finds both its start entry and its boundary in internal nodes;
-- an insert finds its start entry in an internal node (a replace);
-- a delete finds its start entry in an internal node and the entry holds
-  the value at ``s`` (its value length is ``L``);
 - a delete must move a leaf entry into an internal node and the leaf has no
-  entry left.
+  entry left;
+- a delete whose boundary is held in an internal node and ends no other
+  route, when the last entry of the start entry's leaf after the delete is
+  not the entry just before the boundary.
+
+A delete is judged before its walk, so an unsupported delete writes
+nothing. A delete refused by the node memory after its walk has written
+completes as partly applied.
 
 A command is judged in this order: a bad command, the ECC error, not found,
 tree full, unsupported, then the partition's cap and the node memory.
+
+Range walks
+~~~~~~~~~~~
+
+Every tree entry holds the answer for the keys from its own address up to
+the next entry. A command therefore changes the answer of every interval
+inside its range ``[s, e]`` that the route holds, and does so by a *walk*
+over every node, leaf or internal, with an entry whose address is in
+``[s, e]``. For a route of length ``L``:
+
+- An insert of a new route gives ``(next_hop, L)`` to every entry in the
+  range whose value length is below ``L``, and to the covering value of
+  every start entry in the range with a length above ``L`` whose covering
+  value length is below ``L``.
+- An insert of an existing route (a replace) gives ``(next_hop, L)`` to every
+  entry in the range whose value length, or covering value length for a start
+  entry longer than ``L``, equals ``L``. It changes nothing else.
+- A delete gives the same entries the deleted route's own covering value
+  before it removes the route's entries.
+
+A boundary entry keeps its count. Entries that share an address always
+carry the same value. A node that needs no change is not written, and every
+node that does is written whole in one frame, so a lookup sees each node
+either before or after its rewrite. While a walk runs, a key in ``[s, e]``
+can be answered with the old or the new route. Once the completion is
+written, every lookup sees the new table.
+
+A long walk runs in chunks. Each chunk is one step of the partition and
+ends at the first node boundary after the step has held the update engine
+for ``WALK_CHUNK.FRAMES`` frames, counting every frame of the step (probes
+and writes alike). The command is then suspended with its place in the
+range, the partition stays eligible, and other partitions run their steps
+before the walk goes on. A chunk always finishes at least one node, so every
+walk ends. The partition's later commands wait until the walk has completed.
+A chunk that resumes may read again the last node of the previous chunk.
+Such a node is not written again.
+
+A word that reads as uncorrectable in both copies stops the walk. The
+command then completes with ``ECC_ERROR`` when it has written nothing yet,
+and otherwise with ``PARTIAL``. A word bad in one copy only is read from the
+other copy.
 
 Rings
 ~~~~~
@@ -832,6 +895,25 @@ Lookup counter registers
      - RO
      - 0
      - snapshot error count, bits 47:32 in bits 15:0
+
+Walk register
+~~~~~~~~~~~~~
+
+.. list-table:: Walk register
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Description
+   * - 0x0C0
+     - ``WALK_CHUNK``
+     - RW
+     - 16
+     - bits 7:0 ``FRAMES``, the frames a walk chunk holds the update engine
+       before it ends at the next node boundary. A value of 0 acts as 1 and
+       reads back as 0
 
 Partition registers
 ~~~~~~~~~~~~~~~~~~~

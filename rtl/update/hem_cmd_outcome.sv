@@ -10,12 +10,14 @@ module hem_cmd_outcome
     input logic overflow_i,  // IPv6 beyond the tree key
     input logic remove_i,
     input logic map_ok_i,  // VRF mapped to the command's partition
+    input logic faulted_i,  // VRF marked faulted
     input logic family_i,
     input logic [CODE_W-1:0] len_i,
     input logic [NH_W-1:0] next_hop_i,
     input logic [ADDR_W-1:0] start_i,
     input logic [ADDR_W-1:0] bound_i,
     input logic bound_valid_i,
+    input logic plain_i,  // boundary pass: {start_i, 0} is a boundary entry
     input logic root_seen_i,
     input logic tree_root_valid_i,
     input logic [STAGE_W-1:0] tree_root_stage_i,
@@ -23,11 +25,13 @@ module hem_cmd_outcome
     input logic default_present_i,  // default route already set
     input logic [1:0] leaf_seen_i,
     input logic [1:0][PTR_W-1:0] leaf_ptr_i,
-    input logic inner_touch_i,  // internal entry in [s, e+1] other than {s, L}
     input logic inner_match_i,
     input logic inner_left_i,  // an entry at s left of {s, L}, off the path, may need a rewrite
-    input logic bound_inner_i,  // delete whose boundary sits in an internal node on both paths
+    input logic walked_i,  // the range walk of a delete has run
+    input logic walk_need_i,  // [s, e] reaches beyond the leaf or into an internal node
+    input logic bound_inner_i,  // boundary held in an internal node on both paths
     input logic bound_last_i,  // that boundary ends no other route
+    input logic bound_adjacent_i,  // lane 0's leaf holds the boundary's predecessor
     input logic [1:0] rsp_seen_i,
     input hem_probe_rsp_t [1:0] rsp_i,
     input logic ovf_seen_i,
@@ -48,6 +52,7 @@ module hem_cmd_outcome
     output hem_status_e status_o,
     output logic alloc_o,  // needs one word of class_o
     output logic [CLASS_W-1:0] class_o,
+    output logic replace_o,  // route present beyond one leaf, so the insert is a walk only
     output logic write_node_o,  // new tree, leaf and root in one wave
     output logic edit_tree_o,  // leaf rewrite, with the splits it needs
     output logic write_root_o,
@@ -77,7 +82,11 @@ module hem_cmd_outcome
   always_comb begin
     start_entry.addr = start_i;
     start_entry.code = len_i;
-    if (edit_longer_found_i) begin
+    if (plain_i) begin
+      start_entry.value = edit_longer_found_i ? edit_longer_value_i :
+          rsp_i[0].cand_valid ? rsp_i[0].cand : '0;
+      start_entry.aux   = VALUE_W'(1);
+    end else if (edit_longer_found_i) begin
       start_entry.value = edit_longer_value_i;
       start_entry.aux   = edit_longer_under_i;
     end else begin
@@ -119,6 +128,7 @@ module hem_cmd_outcome
     status_o        = ST_SUCCESS;
     alloc_o         = 1'b0;
     class_o         = leaf_class;
+    replace_o       = 1'b0;
     write_node_o    = 1'b0;
     edit_tree_o     = 1'b0;
     write_root_o    = 1'b0;
@@ -132,6 +142,8 @@ module hem_cmd_outcome
 
     if (!map_ok_i) begin
       status_o = ST_BAD_CMD;
+    end else if (faulted_i) begin
+      status_o = ST_ECC_ERROR;
     end else if (default_i) begin
       // DEFAULT ROUTE
       if (!default_seen_i) begin
@@ -176,14 +188,19 @@ module hem_cmd_outcome
           root_valid_o = 1'b1;
           delta_o      = 1'b1;
         end
-      end else if (!leaf_seen_i[0] || (inner_match_i && !remove_i)) begin
+      end else if (!leaf_seen_i[0]) begin
         status_o = ST_UNSUPPORTED;
+      end else if (plain_i) begin
+        edit_tree_o = 1'b1;
+      end else if (!remove_i && (edit_found_i || inner_match_i)) begin
+        // A replace inside one leaf is that leaf's rewrite.
+        replace_o   = walk_need_i;
+        edit_tree_o = !walk_need_i;
       end else if (remove_i && !edit_found_i && !inner_match_i) begin
         status_o = ST_NOT_FOUND;
-      end else if (!remove_i && !edit_found_i && tree_full_i) begin
+      end else if (!remove_i && tree_full_i) begin
         status_o = ST_TREE_FULL;
-      end else if ((!leaf_shared && !(remove_i && bound_inner_i && !inner_match_i)) ||
-                   inner_touch_i) begin
+      end else if (remove_i && !leaf_shared && !(bound_inner_i && !inner_match_i)) begin
         status_o = ST_UNSUPPORTED;
       end else if (!remove_i) begin
         edit_tree_o = 1'b1;
@@ -191,8 +208,9 @@ module hem_cmd_outcome
       end else if (bound_valid_i && !edit_bound_found_i && !bound_inner_i) begin
         // A route without its boundary: leave the damaged leaf alone.
         status_o = ST_UNSUPPORTED;
-      end else if ((inner_match_i && (edit_count_i == '0 || inner_left_i)) ||
-                   (bound_inner_i && bound_last_i && edit_count_i == '0)) begin
+      end else if ((inner_match_i && (edit_count_i == '0 || (inner_left_i && walked_i))) ||
+                   (bound_inner_i && bound_last_i && (edit_count_i == '0 || !bound_adjacent_i)))
+      begin
         // No successor left in the leaf to take the internal entry's place.
         status_o = ST_UNSUPPORTED;
       end else if (root_is_leaf && edit_count_i == '0) begin
@@ -237,6 +255,9 @@ module hem_cmd_outcome
   assert property (@(posedge clk) disable iff (!rst_n)
       write_root_o && root_valid_o |-> write_node_o && alloc_o)
   else $error("hem_cmd_outcome: new root without a new leaf");
+
+  assert property (@(posedge clk) disable iff (!rst_n) replace_o |-> !any_write)
+  else $error("hem_cmd_outcome: replace decided with writes of its own");
 
   assert property (@(posedge clk) disable iff (!rst_n) status_o == ST_NOT_FOUND |-> remove_i)
   else $error("hem_cmd_outcome: insert completed as not found");

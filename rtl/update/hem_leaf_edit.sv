@@ -10,6 +10,8 @@ module hem_leaf_edit
     input  hem_node_t                    held_node_i,         // node_i, held from the next cycle
     input  logic                         remove_i,
     input  logic                         inner_i,             // delete of an entry held above the leaf
+    input  logic                         bound_above_i,       // boundary held above the leaf
+    input  logic                         plain_i,             // {s, 0} is a boundary of its own
     input  hem_value_t                   inner_under_i,       // that entry's covering route
     input  logic       [     ADDR_W-1:0] start_addr_i,
     input  logic       [     ADDR_W-1:0] bound_addr_i,
@@ -22,6 +24,7 @@ module hem_leaf_edit
     output logic                         longer_found_o,
     output hem_value_t                   longer_value_o,
     output hem_value_t                   longer_under_o,
+    output hem_value_t                   own_under_o,         // covering route of {s, L}
     output logic                         bound_addr_found_o,
     output hem_value_t                   bound_value_o,
     output logic       [      COUNT_W:0] new_count_o,
@@ -100,7 +103,10 @@ module hem_leaf_edit
 
         // An insert takes over every interval held by a route of length L or
         // shorter, and a delete hands the intervals of its own length back.
-        if (remove_i) begin
+        if (plain_i) begin
+          value_hit_q[i] <= 1'b0;
+          under_hit_q[i] <= 1'b0;
+        end else if (remove_i) begin
           value_hit_q[i] <= in_range && entry.value.len == len_i;
           under_hit_q[i] <= in_range && entry.code != '0 && entry.aux.len == len_i;
         end else begin
@@ -184,10 +190,13 @@ module hem_leaf_edit
         if (bound_match_q[i] && (remove_i || !found)) begin
           walked_q[i].aux <= bound_count_next;
         end
+        if (start_match_q[i] && plain_i) begin
+          walked_q[i].aux <= held_node_i.entries[i].aux + 1'b1;
+        end
       end
       found_q            <= found;
       bound_found_q      <= bound_found;
-      bound_add_q        <= !remove_i && !found && bound_valid_i && !bound_found;
+      bound_add_q        <= !remove_i && !found && bound_valid_i && !bound_found && !bound_above_i;
       bound_remove_q     <= remove_i && (found || inner_i) && bound_found &&
           bound_count == VALUE_W'(1);
       start_pos_q        <= ones(before_start_q);
@@ -196,6 +205,7 @@ module hem_leaf_edit
       longer_found_o     <= |longer_at_start_q;
       longer_value_o     <= longer_value;
       longer_under_o     <= longer_under;
+      own_under_o        <= own_under;
       bound_addr_found_o <= |at_bound_q;
       bound_value_o      <= bound_value;
     end
