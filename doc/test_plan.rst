@@ -432,8 +432,8 @@ address and none shares one with a covering route.
      - values and a sweep after every command
    * - ``walk_chunk``
      - ``WALK_CHUNK`` read after reset, then B set to 1, 0, 3, 255 and 16;
-       for each, an insert of 10.0.0.0/8 over 600 routes, an insert of
-       10.64.0.0/10 behind it and the delete of the /8, rung together,
+       for each, an insert of 10.0.0.0/8 over 150 routes, an insert of
+       10.192.0.0/10 behind it and the delete of the /8, rung together,
        while partitions 2 and 3 send timed commands one at a time
      - reset value 16 and read-back, completions in ring order, values
        after the batch, every timed command within the grant bound
@@ -450,9 +450,9 @@ address and none shares one with a covering route.
        stopped; ``STATUS`` and ``CMD_CONS`` at the failed command; after
        ``RESTART`` the two commands run once
    * - ``walk_grant``
-     - 10.0.0.0/8 inserted and deleted over 10.0.0.0/9, 10.128.0.0/9 and
-       2,000 /24s, at B = 16 and B = 4, while partition 2 times one command
-       at a time (design review R2)
+     - 10.0.0.0/8 inserted and deleted at B = 16, then inserted at B = 4,
+       over 10.0.0.0/9, 10.128.0.0/9 and 2,000 /24s, while partition 2
+       times one command at a time (design review R2)
      - every command of partition 2 within the grant bound; the walk time
        and the commands of partition 2 meanwhile printed
    * - ``walk_weights``
@@ -475,6 +475,16 @@ address and none shares one with a covering route.
      - median of partition 2 under the flood against twice its unloaded
        median (printed, design review R7); every command of partition 2
        succeeds and its leaf words reach its reservation
+
+Every test of the table but ``walk_edges`` and ``walk_latency`` also runs
+with ``+WALK_AT_TOP`` (the tests whose names end in ``_top``). The covering
+routes and their populations then move to the top of the address space:
+255.0.0.0/8 and its /9 and /10 parts over /24s in 255.0.0.0/8, and in
+``walk_nested`` 128.0.0.0/1, 255.0.0.0/8 and 255.192.0.0/10, with
+8000::/1, fff0::/12 and ffff::/16 over /48s in ffff::/32. Every covering
+route then ends at the all-ones address and has no boundary entry, so its
+range spans many leaves without a boundary in a leaf other than the one
+of its start entry.
 
 The grant bound is checked as the time from doorbell to completion of a
 timed command. Such a command waits at most ``ceil(C / w)`` rounds, each

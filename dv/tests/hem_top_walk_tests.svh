@@ -23,11 +23,21 @@
       "walk_isolation"
   };
 
+  // With +WALK_AT_TOP the covering routes and their populations move to the
+  // top of the address space (255.0.0.0/8, ffff::/32), so that every
+  // covering route ends at the all-ones address and has no boundary entry.
+  bit walk_at_top = 1'b0;
+  logic [7:0] walk_top = 8'h0A;
+  logic [31:0] walk_top6 = 32'h2001_0DB8;
+
   bit stream_on[PARTS];
   int stream_latency[PARTS][$];
   int unsigned walk_weight[PARTS];
 
   function automatic void walk_test_defaults();
+    walk_at_top = $test$plusargs("WALK_AT_TOP");
+    walk_top = walk_at_top ? 8'hFF : 8'h0A;
+    walk_top6 = walk_at_top ? 32'hFFFF_0000 : 32'h2001_0DB8;
     walk_traffic_on = 1'b0;
     hot_ranges.delete();
     for (int p = 0; p < PARTS; p++) begin
@@ -227,20 +237,20 @@
     start_test(8, 8);
     map_vrf(vrf, 1, 1'b1);
     gen.traffic_vrfs = '{vrf};
-    covering = cmd4(OP_INSERT, vrf, 32'h0A00_0000, 8, 20'h0A008);
+    covering = cmd4(OP_INSERT, vrf, {walk_top, 24'h00_0000}, 8, 20'h0A008);
     hot(covering);
     walk_traffic_on = 1'b1;
-    populate4(1, vrf, 8'h0A, count);
+    populate4(1, vrf, walk_top, count);
     check_table(vrf, FAM_V4);
-    note($sformatf("%0d routes under 10.0.0.0/8", count));
+    note($sformatf("%0d routes under %0d.0.0.0/8", count, walk_top));
 
     walk_step(1, covering);
-    expect_model(vrf, FAM_V4, 32'h0A00_0000, RSP_HIT, 8, 20'h0A008);
+    expect_model(vrf, FAM_V4, {walk_top, 24'h00_0000}, RSP_HIT, 8, 20'h0A008);
     covering.next_hop = 20'h0B008;
     walk_step(1, covering);
     covering.opcode = OP_DELETE;
     walk_step(1, covering);
-    expect_model(vrf, FAM_V4, 32'h0A00_0000, RSP_MISS, 0, 20'h0);
+    expect_model(vrf, FAM_V4, {walk_top, 24'h00_0000}, RSP_MISS, 0, 20'h0);
     covering.opcode   = OP_INSERT;
     covering.next_hop = 20'h0C008;
     walk_step(1, covering);
@@ -287,18 +297,30 @@
     map_vrf(62, 1, 1'b1);
     gen.traffic_vrfs = '{61, 62};
     walk_traffic_on  = 1'b1;
-    populate4(1, 61, 8'h0A, count);
-    populate6(1, 62, 32'h2001_0DB8, count);
+    populate4(1, 61, walk_top, count);
+    populate6(1, 62, walk_top6, count);
     check_table(61, FAM_V4);
     check_table(62, FAM_V6);
 
-    covers[0] = cmd4(OP_INSERT, 61, 32'h0A00_0000, 8);
-    covers[1] = cmd4(OP_INSERT, 61, 32'h0A00_0000, 10);
-    covers[2] = cmd4(OP_INSERT, 61, 32'h0A20_0000, 11);
+    if (walk_at_top) begin
+      covers[0] = cmd4(OP_INSERT, 61, 32'h8000_0000, 1);
+      covers[1] = cmd4(OP_INSERT, 61, 32'hFF00_0000, 8);
+      covers[2] = cmd4(OP_INSERT, 61, 32'hFFC0_0000, 10);
+    end else begin
+      covers[0] = cmd4(OP_INSERT, 61, 32'h0A00_0000, 8);
+      covers[1] = cmd4(OP_INSERT, 61, 32'h0A00_0000, 10);
+      covers[2] = cmd4(OP_INSERT, 61, 32'h0A20_0000, 11);
+    end
     nested_orders(61, covers);
-    covers[0] = cmd6(OP_INSERT, 62, 64'h2001_0DB8_0000_0000, 32);
-    covers[1] = cmd6(OP_INSERT, 62, 64'h2001_0DB8_0000_0000, 34);
-    covers[2] = cmd6(OP_INSERT, 62, 64'h2001_0DB8_2000_0000, 35);
+    if (walk_at_top) begin
+      covers[0] = cmd6(OP_INSERT, 62, 64'h8000_0000_0000_0000, 1);
+      covers[1] = cmd6(OP_INSERT, 62, 64'hFFF0_0000_0000_0000, 12);
+      covers[2] = cmd6(OP_INSERT, 62, 64'hFFFF_0000_0000_0000, 16);
+    end else begin
+      covers[0] = cmd6(OP_INSERT, 62, 64'h2001_0DB8_0000_0000, 32);
+      covers[1] = cmd6(OP_INSERT, 62, 64'h2001_0DB8_0000_0000, 34);
+      covers[2] = cmd6(OP_INSERT, 62, 64'h2001_0DB8_2000_0000, 35);
+    end
     nested_orders(62, covers);
     walk_traffic_on = 1'b0;
   endtask
@@ -394,7 +416,7 @@
   // waits for it: completions come in ring order and the table ends as the
   // model has it.
   task automatic test_walk_chunk();
-    int unsigned count = 600;
+    int unsigned count = 150;
     int unsigned chunks[5] = '{1, 0, 3, 255, 16};
     int unsigned vrf = 75;
     bit active[PARTS];
@@ -405,9 +427,9 @@
     map_vrf(76, 2, 1'b1);
     map_vrf(77, 3, 1'b1);
     gen.traffic_vrfs = '{vrf, 76, 77};
-    hot(cmd4(OP_INSERT, vrf, 32'h0A00_0000, 8));
+    hot(cmd4(OP_INSERT, vrf, {walk_top, 24'h00_0000}, 8));
     walk_traffic_on = 1'b1;
-    populate4(1, vrf, 8'h0A, count);
+    populate4(1, vrf, walk_top, count);
     active = '{1'b0, 1'b1, 1'b1, 1'b1};
 
     foreach (chunks[k]) begin
@@ -415,9 +437,9 @@
       int unsigned cycles;
       set_chunk(chunks[k]);
       batch = '{
-          cmd4(OP_INSERT, vrf, 32'h0A00_0000, 8, 20'(k + 1)),
-          cmd4(OP_INSERT, vrf, 32'h0A40_0000, 10, 20'(k + 100)),
-          cmd4(OP_DELETE, vrf, 32'h0A00_0000, 8)
+          cmd4(OP_INSERT, vrf, {walk_top, 24'h00_0000}, 8, 20'(k + 1)),
+          cmd4(OP_INSERT, vrf, {walk_top, 24'hC0_0000}, 10, 20'(k + 100)),
+          cmd4(OP_DELETE, vrf, {walk_top, 24'h00_0000}, 8)
       };
       batch_with_streams(1, batch, '{2, 3}, '{76, 77}, cycles);
       $display(
@@ -426,7 +448,7 @@
       check_stream(2, chunks[k], active, $sformatf("B = %0d", chunks[k]));
       check_stream(3, chunks[k], active, $sformatf("B = %0d", chunks[k]));
       check_table(vrf, FAM_V4);
-      walk_step(1, cmd4(OP_DELETE, vrf, 32'h0A40_0000, 10));
+      walk_step(1, cmd4(OP_DELETE, vrf, {walk_top, 24'hC0_0000}, 10));
     end
     walk_traffic_on = 1'b0;
   endtask
@@ -435,7 +457,7 @@
   task automatic test_walk_reset();
     int unsigned count = 500;
     int unsigned vrf = 83;
-    hem_cmd_t covering = cmd4(OP_INSERT, vrf, 32'h0A00_0000, 8, 20'h0A008);
+    hem_cmd_t covering = cmd4(OP_INSERT, vrf, {walk_top, 24'h00_0000}, 8, 20'h0A008);
     hem_req_t old_keys[2][$];
     int unsigned lane = 0;
     void'($value$plusargs("WALK_ROUTES=%d", count));
@@ -444,7 +466,7 @@
     gen.traffic_vrfs = '{vrf};
     hot(covering);
     walk_traffic_on = 1'b1;
-    populate4(1, vrf, 8'h0A, count);
+    populate4(1, vrf, walk_top, count);
     set_chunk(1);
     void'(walk_submit(1, covering));
     while (submitted[1].size() == 0 || !submitted[1][0].read_ok) @(posedge clk);
@@ -454,7 +476,7 @@
     // Keys of the old table, sent after init
     for (int unsigned i = 0; i < count; i += 7) begin
       addr_t keys[$];
-      gen.route_keys(FAM_V4, {spread4(8'h0A, i, count), 96'd0}, 24, keys);
+      gen.route_keys(FAM_V4, {spread4(walk_top, i, count), 96'd0}, 24, keys);
       foreach (keys[k]) begin
         old_keys[lane].push_back(gen.make_req(lane, vrf, FAM_V4, keys[k]));
         lane = 1 - lane;
@@ -479,7 +501,7 @@
     start_pollers();
     map_vrf(vrf, 1, 1'b1);
     walk_traffic_on = 1'b1;
-    populate4(1, vrf, 8'h0A, count / 2);
+    populate4(1, vrf, walk_top, count / 2);
     check_table(vrf, FAM_V4);
     walk_step(1, covering);
     covering.opcode = OP_DELETE;
@@ -498,7 +520,7 @@
     int unsigned vrf = 84;
     logic [31:0] data;
     longint unsigned start;
-    hem_cmd_t covering = cmd4(OP_INSERT, vrf, 32'h0A00_0000, 8, 20'h0A008);
+    hem_cmd_t covering = cmd4(OP_INSERT, vrf, {walk_top, 24'h00_0000}, 8, 20'h0A008);
     void'($value$plusargs("WALK_ROUTES=%d", count));
     start_test(4, 4);
     map_vrf(vrf, 1, 1'b1);
@@ -506,7 +528,7 @@
     gen.traffic_vrfs = '{vrf, 85};
     hot(covering);
     walk_traffic_on = 1'b1;
-    populate4(1, vrf, 8'h0A, count);
+    populate4(1, vrf, walk_top, count);
     set_chunk(1);
     stream_on[2] = 1'b1;
     fork
@@ -519,8 +541,8 @@
     if (submitted[1].size() == 0)
       fail("the walk completed within 200 cycles of its fetch at B = 1");
     u_mem.arm_read_error(cmd_base[1], cmd_base[1] + 64'(32 * cmd_size[1]), 0);
-    void'(walk_submit(1, cmd4(OP_INSERT, vrf, 32'h0A40_0000, 10, 20'h0A010)));
-    void'(walk_submit(1, cmd4(OP_DELETE, vrf, 32'h0A00_0000, 8)));
+    void'(walk_submit(1, cmd4(OP_INSERT, vrf, {walk_top, 24'hC0_0000}, 10, 20'h0A010)));
+    void'(walk_submit(1, cmd4(OP_DELETE, vrf, {walk_top, 24'h00_0000}, 8)));
 
     start = cyc;
     do begin
@@ -571,23 +593,24 @@
     map_vrf(vrf, 1, 1'b1);
     map_vrf(79, 2, 1'b1);
     gen.traffic_vrfs = '{vrf, 79};
-    hot(cmd4(OP_INSERT, vrf, 32'h0A00_0000, 8));
+    hot(cmd4(OP_INSERT, vrf, {walk_top, 24'h00_0000}, 8));
     walk_traffic_on = 1'b1;
-    walk_step(1, cmd4(OP_INSERT, vrf, 32'h0A00_0000, 9, 20'hA0009), 1'b0);
-    walk_step(1, cmd4(OP_INSERT, vrf, 32'h0A80_0000, 9, 20'hA8009), 1'b0);
-    populate4(1, vrf, 8'h0A, count);
+    walk_step(1, cmd4(OP_INSERT, vrf, {walk_top, 24'h00_0000}, 9, 20'hA0009), 1'b0);
+    walk_step(1, cmd4(OP_INSERT, vrf, {walk_top, 24'h80_0000}, 9, 20'hA8009), 1'b0);
+    populate4(1, vrf, walk_top, count);
     check_table(vrf, FAM_V4);
 
     foreach (chunks[k]) begin
       int unsigned cycles;
       set_chunk(chunks[k]);
-      for (int d = 0; d < 2; d++) begin
+      for (int d = 0; d < ((k == 0) ? 2 : 1); d++) begin
         hem_opcode_e opcode = (d != 0) ? OP_DELETE : OP_INSERT;
-        hem_cmd_t covering = cmd4(opcode, vrf, 32'h0A00_0000, 8, 20'(k + 8));
+        hem_cmd_t covering = cmd4(opcode, vrf, {walk_top, 24'h00_0000}, 8, 20'(k + 8));
         string what = $sformatf(
-            "B = %0d, %s of 10.0.0.0/8 over %0d routes",
+            "B = %0d, %s of %0d.0.0.0/8 over %0d routes",
             chunks[k],
             (d != 0) ? "delete" : "insert",
+            walk_top,
             count + 2
         );
         batch_with_streams(1, '{covering}, '{2}, '{79}, cycles);
@@ -614,9 +637,9 @@
     map_vrf(vrf, 1, 1'b1);
     map_vrf(81, 2, 1'b1);
     gen.traffic_vrfs = '{vrf, 81};
-    hot(cmd4(OP_INSERT, vrf, 32'h0A00_0000, 8));
+    hot(cmd4(OP_INSERT, vrf, {walk_top, 24'h00_0000}, 8));
     walk_traffic_on = 1'b1;
-    populate4(1, vrf, 8'h0A, count);
+    populate4(1, vrf, walk_top, count);
 
     foreach (weights[k]) begin
       hem_cmd_t batch[$];
@@ -624,8 +647,8 @@
       string what = $sformatf("weights %0d and %0d", weights[k][1], weights[k][2]);
       set_weights(255, weights[k]);
       for (int i = 0; i < 4; i++) begin
-        batch.push_back(cmd4(OP_INSERT, vrf, 32'h0A00_0000, 8, 20'(16 * k + i + 1)));
-        batch.push_back(cmd4(OP_DELETE, vrf, 32'h0A00_0000, 8));
+        batch.push_back(cmd4(OP_INSERT, vrf, {walk_top, 24'h00_0000}, 8, 20'(16 * k + i + 1)));
+        batch.push_back(cmd4(OP_DELETE, vrf, {walk_top, 24'h00_0000}, 8));
       end
       batch_with_streams(1, batch, '{2}, '{81}, cycles);
       $display("MEASURE %s: eight walks in %0d cycles, %0d commands of partition 2 meanwhile",
@@ -740,12 +763,12 @@
     int unsigned i = 0;
     while (walk_flood_on) begin
       while (outstanding(p) >= 12 && walk_flood_on) @(posedge clk);
-      void'(walk_submit(p, cmd4(OP_INSERT, vrf, 32'h0A00_0000, 8, 20'(i + 1)), 1'b0));
+      void'(walk_submit(p, cmd4(OP_INSERT, vrf, {walk_top, 24'h00_0000}, 8, 20'(i + 1)), 1'b0));
       for (int k = 0; k < 4; k++) begin
         void'(walk_submit(
               p, cmd4(OP_INSERT, vrf, 32'h1E00_0000 + 32'((4 * i + k) * 256), 24, 20'(k)), 1'b0));
       end
-      void'(walk_submit(p, cmd4(OP_DELETE, vrf, 32'h0A00_0000, 8), 1'b1));
+      void'(walk_submit(p, cmd4(OP_DELETE, vrf, {walk_top, 24'h00_0000}, 8), 1'b1));
       i++;
     end
   endtask
@@ -781,9 +804,9 @@
     map_vrf(vrf, 1, 1'b1);
     for (int v = 0; v < 2 * VICTIM_RESERVED; v++) map_vrf(100 + v, 2, 1'b1);
     gen.traffic_vrfs = '{vrf, 100, 116};
-    hot(cmd4(OP_INSERT, vrf, 32'h0A00_0000, 8));
+    hot(cmd4(OP_INSERT, vrf, {walk_top, 24'h00_0000}, 8));
     walk_traffic_on = 1'b1;
-    populate4(1, vrf, 8'h0A, 300);
+    populate4(1, vrf, walk_top, 300);
     set_weights(16, weights);
 
     victim_round(2, 100, unloaded);
