@@ -83,6 +83,9 @@ Units
    * - Tree update engine
      - ``hem_tree_engine``
      - probes, node edits, splits, merges, completions
+   * - Range rewriter
+     - ``hem_range_walk``
+     - covered-interval walks of a command's range, in chunks
    * - Scrubber
      - ``hem_scrub``
      - background read of every stored word, write-back and repair
@@ -239,6 +242,9 @@ that carry another id (a scrubber read, an older wave) are ignored.
      - merge with a sibling or borrow from it, and the parent rewrite
    * - ``hem_wave_build``
      - probe, read and write waves, packed three operations to a wave
+   * - ``hem_walk_ctrl``
+     - the walk request, its answer, the written flag and the context of
+       an unfinished step
 
 A tree command runs through these steps:
 
@@ -278,18 +284,198 @@ A deleted start entry held in an internal node is replaced by its
 successor. Lane 0's search passes to the right of the entry and then down
 the leftmost children, so the successor is the first entry of lane 0's
 leaf once the edit has removed the boundary. A boundary held in an internal node
-is found by lane 1 in a node that lane 0's path shares. Its count is
-lowered in place, or, when it ends no other route, the last entry of lane
-0's leaf takes its slot. Either way the internal node is rewritten in the
-linking wave unless the merge cascade rebuilds it.
+is found by lane 1 in a node that lane 0's path shares. An insert adds one
+to its count in place. A delete lowers it, or, when the boundary ends no
+other route, the last entry of lane 0's leaf takes its slot. Either way the
+internal node is rewritten in the linking wave unless a cascade rebuilds
+it.
 
-We refuse, as unsupported, every command whose entries in ``[s, e]`` lie in
-nodes the plan does not rewrite: two probes in different leaves (other
-than for an internal boundary), an internal entry in ``[s, e+1]`` on the
-path that the command does not remove, and an internal delete whose
-route holds the value at ``s``, because entries at ``s`` in the left
-subtree, which no probe reads, would keep the old value. These are left to
-the range rewriter.
+A new entry takes the value at its address. The leaf edit finds it in the
+leaf, and each path capture also keeps, at its rank cycle, the value of an
+internal entry at ``s`` with a longer code (lane 0) and of an internal
+entry at ``e+1`` (lane 1). A deeper node lies left of the entries above it,
+so the deepest match is the one taken, and the leaf's own match wins over
+both.
+
+Range walk
+~~~~~~~~~~
+
+The engine hands every value rewrite beyond its one leaf to the range
+rewriter. We need a walk when the probes reach different leaves, when lane
+0's path holds an internal entry in ``[s, e+1]``, and when a route that
+ends at the all-ones address starts in a leaf that is not the last one
+(some child index on the path is below its node's count). The walk is
+offered only with none of the engine's waves in flight, and the engine
+offers no wave while it runs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Command
+     - Order
+     - Walk
+   * - insert, new route
+     - structure, write waves, deferred free, walk
+     - ``below`` set, value ``(L, next_hop)``
+   * - replace
+     - walk only, or the leaf rewrite when no walk is needed
+     - ``below`` clear, value ``(L, next_hop)``
+   * - delete
+     - walk, second probe, structure
+     - ``below`` clear, the covering route of ``{s, L}``
+
+A delete is decided in full before its walk, so only the walk's own chunks
+and the second probe's answer separate the walk from the removal. The
+second probe is needed because the walk may have rewritten nodes of the
+path that the removal writes back. The decision after it skips the walk
+(``walked``), and the delete's internal start entry no longer holds the
+value at ``s``, so its left subtree needs nothing more.
+
+A walk that stops before ``to`` ends the step with ``finished`` clear and
+the context ``{next_key, phase, value}``. The phase code holds the kind of
+walk in bits 1:0 (1 insert, 2 replace, 3 delete) and, in bit 2, whether an
+earlier step of the command wrote. The resume grant skips the probe and
+goes straight to the walk from ``next_key``. A delete continues with its
+second probe once the walk finishes. The route count changes in the step
+that writes the route's entries. The frame count of a step runs from its
+grant to the step and covers the walk.
+
+Uncorrectable words
+~~~~~~~~~~~~~~~~~~~
+
+A probe answer with its error flag set, or a walk that stops with
+``error``, ends the command. It completes as ECC error when nothing was
+written and as partly applied otherwise, and ``fault_o`` names the VRF in
+the cycle the completion is first offered. A partly applied command from a
+refused admission after a delete's walk marks the VRF too. A command of a
+VRF whose map answer is already faulted completes as ECC error and does not
+mark it again. Read waves of sibling nodes and the default and overflow
+taps are not checked for uncorrectable words.
+
+We refuse, as unsupported, two probes in different leaves unless the
+boundary is internal, a delete with both its entries internal, and a
+delete that must move a leaf entry up from a leaf left with none.
+
+Range rewriter
+--------------
+
+The range rewriter (``hem_range_walk``) sits between the engine's wave port
+and the sequencer. While no walk runs it is a wire: the engine's waves go
+to the sequencer unchanged and the engine sees the sequencer's ready. The
+engine offers a walk only with none of its own waves in flight, and from
+acceptance to the done pulse the rewriter owns the slot, so the engine's
+ready is low. The scrubber's write detection watches the rewriter's output,
+so it sees the walk's writes too.
+
+.. list-table:: Ports
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Use
+   * - ``slot_i``
+     - in
+     - frame slot, slot 0 counts a frame
+   * - ``chunk_frames_i``
+     - in
+     - ``WALK_CHUNK.FRAMES`` (B), at least 1
+   * - ``walk_valid_i``, ``walk_ready_o``, ``walk_i``
+     - in, out, in
+     - walk request (``hem_walk_req_t``)
+   * - ``walk_done_o``, ``walk_rsp_o``
+     - out
+     - one-cycle pulse once the walk has stopped and its last wave is done,
+       with ``hem_walk_rsp_t``
+   * - ``engine_wave_valid_i``, ``engine_wave_ready_o``, ``engine_wave_i``
+     - in, out, in
+     - the engine's waves
+   * - ``wave_valid_o``, ``wave_ready_i``, ``wave_o``
+     - out, in, out
+     - to the sequencer
+   * - ``wave_id_i``, ``wave_done_i``, ``wave_done_id_i``
+     - in
+     - wave numbering from the sequencer
+   * - ``tap_root_i``, ``tap_node_i``, ``probe_rsp_i``
+     - in
+     - the lanes' taps and probe answers
+
+Walk
+~~~~
+
+The walk goes through ``[from, to]`` in key order, one *batch* at a time.
+A batch is one probe wave and the write waves it needs:
+
+1. Lane 0 probes the cursor ``{addr, code}``. When the cursor is a separator
+   of the parent of the leaves, lane 1 probes the parent's next separator in
+   the same wave, which reaches the next leaf, so a batch usually covers two
+   leaves.
+2. Each lane captures its path by wave id in ``hem_walk_rewrite``. A node is
+   rewritten as its tap arrives: the tap is registered, the range, length
+   and key compares of all entries run in parallel in the next cycle, and
+   the rewritten word, its change flag and the first entry above the probe
+   key (and the one after it) are registered in the third. The taps of one
+   probe are three cycles apart, so one pipeline serves a lane.
+3. Once both answers are in, every node on either path with a change is
+   queued for writing, once per node. Lane 1's ancestors are lane 0's, so
+   only its leaf is added. The rewriter remembers the pointer it last wrote
+   at each stage, and a later batch of the same request skips that node.
+4. A write wave takes up to three queued nodes of distinct stages from a
+   register that is loaded in the cycle before the offer. The two leaves of
+   a batch share a memory and go in two waves.
+5. The next cursor is the first entry above the last leaf's probe key in
+   the deepest ancestor that has one. The walk ends when there is none or
+   its address is above ``to``.
+
+A probe and a write of the same family cannot share a wave, because the
+probe reads every stage from the root down in the slots the write would
+use. When a batch has writes in its leaves only, we copy the two leaves to a
+small write buffer and probe the next batch first. The leaf writes then go
+in the frames that the probe spends in the lanes. A batch costs four frames
+in either case, so a leaf costs about two frames once the walk runs along a
+parent's children. Writes to an internal node (the first paths of a walk)
+are made before the next probe, so that no probe reads a node with a write
+still queued.
+
+The rewrite of a node is idempotent, and a node is written only when a
+value or covering value actually changes. A resumed walk that reads a
+node again, or a probe that meets an ancestor already rewritten, therefore
+writes nothing.
+
+Chunks
+~~~~~~
+
+The rewriter counts every slot-0 cycle from acceptance to the done pulse on
+top of the frames that the request brings. At each batch boundary it stops
+when that count has reached B, and then waits for its waves to finish. The
+cursor is a full ``{addr, code}`` key, but the engine keeps only the address
+(``next_key``). A resume probes ``{next_key, 0}``, which lands on the leaf
+before the separator, so that leaf is read again. When many entries share
+one address this could repeat without end, so a chunk stops only once the
+cursor's address is above the request's ``from``. A chunk can therefore run
+one batch past B, and more when one address spans several leaves.
+
+Replica errors
+~~~~~~~~~~~~~~
+
+Each lane reads its own replica and stops below an uncorrectable word.
+When a batch meets one, its results are dropped and both lanes probe the
+cursor again. Every stage of the path is then taken from lane 0 unless its
+word there is bad or was not read, in which case lane 1's word is used.
+When a stage has no good word in either lane, the walk stops with
+``error``. This also happens when the two replicas are bad in different
+words of one path, because the lane that fails first reads nothing below.
+A maintenance read of the missing word would recover that case, and we have
+not built it.
+
+Area and timing
+~~~~~~~~~~~~~~~
+
+Each lane keeps a rewritten word, pointer and next entries for every stage,
+plus the tap and compare registers. At full size that is about 23,000
+flops per lane, and the write wave register and leaf buffer add about
+12,000. The deepest cycle is the entry compare: a 64-bit range compare, the
+value compare and a 15-input OR. The select of the rewritten word and of
+the next entry uses one-hot masks over the 15 entries.
 
 Allocator
 ---------
