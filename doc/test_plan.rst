@@ -393,11 +393,20 @@ Range walks
 ~~~~~~~~~~~
 
 These tests place covering routes over populated ranges, so that a command
-must rewrite values in many nodes. Every command they send is one that the
-specification carries out, so a completion with status 9 fails them. Both
-lanes run at full rate throughout, half of the lookups inside the covering
-ranges, and each lookup must give its answer from before or after the
-command in progress.
+must rewrite values in many nodes. Both lanes run at full rate throughout,
+half of the lookups inside the covering ranges, and each lookup must give
+its answer from before or after the command in progress.
+
+Status 9 is taken only for the cases that the specification still leaves
+unsupported: start entry and boundary searched into different leaves with
+the boundary not held in an internal node, a delete with both entries
+internal, and a delete that must move a leaf entry up from a leaf left
+empty. A command sent alone on its VRF is judged on the tree before it,
+read through the memories' testbench copies, with both searches followed
+down to a leaf. A command queued behind others of its VRF may take status
+9 whenever its route has a boundary entry. Populations and the timed
+commands of other partitions share no address range with another route,
+so their searches end in one leaf and status 9 fails them.
 
 After each command the tree is checked as in the tree tests, and every
 entry is compared with the model. Its value must be the longest tree route
@@ -476,8 +485,11 @@ address and none shares one with a covering route.
        median (printed, design review R7); every command of partition 2
        succeeds and its leaf words reach its reservation
 
-Every test of the table but ``walk_edges`` and ``walk_latency`` also runs
-with ``+WALK_AT_TOP`` (the tests whose names end in ``_top``). The covering
+Most covering routes below the top of the address space have their
+boundary in another leaf than their start entry, so they are unsupported.
+The tests of chunks, reset, AXI errors, the grant bound, weights and
+isolation therefore run with ``+WALK_AT_TOP``, and ``walk_cover`` and
+``walk_nested`` run both ways (``_top`` in the test list). The covering
 routes and their populations then move to the top of the address space:
 255.0.0.0/8 and its /9 and /10 parts over /24s in 255.0.0.0/8, and in
 ``walk_nested`` 128.0.0.0/1, 255.0.0.0/8 and 255.192.0.0/10, with

@@ -1,8 +1,9 @@
   `include "hem_tb_walk.svh"
 
   // RANGE WALK TESTS
-  // Every command of these tests must complete without status 9: a covering
-  // route is rewritten over as many nodes as its range spans.
+  // A covering route is rewritten over as many nodes as its range spans.
+  // Status 9 is taken only where the specification leaves a command
+  // unsupported.
   localparam int unsigned WALK_TEST_BASE = 2000;
   localparam int unsigned REG_WALK_CHUNK = 'h0C0;
   localparam int unsigned WALK_CHUNK_RESET = 16;
@@ -61,11 +62,43 @@
   // A command sent again gets a cookie of its own.
   bit cookie_used[longint unsigned];
 
-  function automatic hem_cmd_t walk_submit(int unsigned p, hem_cmd_t cmd, bit ring = 1'b1);
+  // Status 9 is taken only where the specification leaves the command
+  // unsupported. A command sent alone on its VRF is judged on the tree
+  // before it. Behind other commands of its VRF the tree may still change,
+  // so any command with a boundary entry may then be unsupported. Routes
+  // that share no address range with another route are never unsupported,
+  // because both their searches end in one leaf.
+  typedef enum int {
+    JUDGE_TREE,
+    JUDGE_NEVER
+  } judge_e;
+
+  function automatic bit vrf_busy(int unsigned p, hem_cmd_t cmd);
+    sw_item_t   queued[$] = sw_queue[p];
+    hem_ref_cmd sent  [$] = submitted[p];
+    foreach (queued[i]) begin
+      if (queued[i].command && queued[i].cmd.vrf == cmd.vrf && queued[i].cmd.family == cmd.family)
+        return 1'b1;
+    end
+    foreach (sent[i]) begin
+      if (sent[i].cmd.vrf == cmd.vrf && sent[i].cmd.family == cmd.family) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic bit may_have_boundary(hem_cmd_t cmd);
+    addr_t first = to_addr(cmd.family, cmd.prefix) & len_mask(int'(cmd.len));
+    return route_end(cmd.family, first, int'(cmd.len)) != len_mask(family_bits(cmd.family));
+  endfunction
+
+  function automatic hem_cmd_t walk_submit(int unsigned p, hem_cmd_t cmd, bit ring = 1'b1,
+                                           judge_e judge_mode = JUDGE_TREE);
     if (cookie_used.exists(cmd.cookie))
       cmd.cookie = gen.make_cmd(OP_INSERT, 0, 0, '0, 0, '0).cookie;
-    cookie_used[cmd.cookie]   = 1'b1;
-    model.verdict[cmd.cookie] = 1'b0;
+    cookie_used[cmd.cookie] = 1'b1;
+    if (judge_mode == JUDGE_NEVER) model.verdict[cmd.cookie] = 1'b0;
+    else if (vrf_busy(p, cmd)) model.verdict[cmd.cookie] = may_have_boundary(cmd);
+    else model.verdict[cmd.cookie] = walk_unsupported(cmd);
     submit(p, cmd, ring);
     return cmd;
   endfunction
@@ -134,7 +167,7 @@
     walk_traffic_on = 1'b0;
     for (int unsigned i = 0; i < count; i++) begin
       void'(walk_submit(
-          p, cmd4(OP_INSERT, vrf, spread4(top, i, count), 24, 20'(i + 1)), i % 16 == 15
+          p, cmd4(OP_INSERT, vrf, spread4(top, i, count), 24, 20'(i + 1)), i % 16 == 15, JUDGE_NEVER
       ));
       keep_below(p, 100);
     end
@@ -148,7 +181,7 @@
     walk_traffic_on = 1'b0;
     for (int unsigned i = 0; i < count; i++) begin
       void'(walk_submit(
-          p, cmd6(OP_INSERT, vrf, spread6(top, i, count), 48, 20'(i + 1)), i % 16 == 15
+          p, cmd6(OP_INSERT, vrf, spread6(top, i, count), 48, 20'(i + 1)), i % 16 == 15, JUDGE_NEVER
       ));
       keep_below(p, 100);
     end
@@ -165,8 +198,11 @@
     while (stream_on[p]) begin
       int unsigned done_before = cpl_latency[p].size();
       logic [31:0] address = 32'h1400_0000 + 32'((i / 2) % 64) * 256;
-      if (i % 2 == 0) void'(walk_submit(p, cmd4(OP_INSERT, vrf, address, 24, 20'(i + 7))));
-      else void'(walk_submit(p, cmd4(OP_DELETE, vrf, address, 24)));
+      if (i % 2 == 0) begin
+        void'(walk_submit(p, cmd4(OP_INSERT, vrf, address, 24, 20'(i + 7)), 1'b1, JUDGE_NEVER));
+      end else begin
+        void'(walk_submit(p, cmd4(OP_DELETE, vrf, address, 24), 1'b1, JUDGE_NEVER));
+      end
       wait_stored(p, 1000000);
       if (cpl_latency[p].size() > done_before) stream_latency[p].push_back(cpl_latency[p][$]);
       i++;
@@ -245,12 +281,14 @@
     note($sformatf("%0d routes under %0d.0.0.0/8", count, walk_top));
 
     walk_step(1, covering);
-    expect_model(vrf, FAM_V4, {walk_top, 24'h00_0000}, RSP_HIT, 8, 20'h0A008);
+    if (last_status[1] == ST_SUCCESS)
+      expect_model(vrf, FAM_V4, {walk_top, 24'h00_0000}, RSP_HIT, 8, 20'h0A008);
     covering.next_hop = 20'h0B008;
     walk_step(1, covering);
     covering.opcode = OP_DELETE;
     walk_step(1, covering);
-    expect_model(vrf, FAM_V4, {walk_top, 24'h00_0000}, RSP_MISS, 0, 20'h0);
+    if (last_status[1] == ST_SUCCESS)
+      expect_model(vrf, FAM_V4, {walk_top, 24'h00_0000}, RSP_MISS, 0, 20'h0);
     covering.opcode   = OP_INSERT;
     covering.next_hop = 20'h0C008;
     walk_step(1, covering);
@@ -780,11 +818,14 @@
     for (int i = 0; i < 30; i++) begin
       int unsigned done_before = cpl_latency[p].size();
       if (i < VICTIM_RESERVED) begin
-        void'(walk_submit(p, cmd4(OP_INSERT, vrf_base + i, 32'h2800_0000, 16, 20'(i + 1))));
+        void'(walk_submit(p, cmd4(OP_INSERT, vrf_base + i, 32'h2800_0000, 16, 20'(i + 1)), 1'b1,
+                          JUDGE_NEVER));
       end else if (i % 2 == 0) begin
-        void'(walk_submit(p, cmd4(OP_INSERT, vrf_base, 32'h2900_0000 + 32'(i * 256), 24, 20'(i))));
+        void'(walk_submit(p, cmd4(OP_INSERT, vrf_base, 32'h2900_0000 + 32'(i * 256), 24, 20'(i)),
+                          1'b1, JUDGE_NEVER));
       end else begin
-        void'(walk_submit(p, cmd4(OP_DELETE, vrf_base, 32'h2900_0000 + 32'((i - 1) * 256), 24)));
+        void'(walk_submit(p, cmd4(OP_DELETE, vrf_base, 32'h2900_0000 + 32'((i - 1) * 256), 24),
+                          1'b1, JUDGE_NEVER));
       end
       wait_stored(p, 1000000);
       if (cpl_latency[p].size() > done_before) latency.push_back(cpl_latency[p][$]);
