@@ -523,7 +523,7 @@ Design review cases
        with the model.
    * - R2 walk chunk bound
      - ``walk_grant`` (every command of a second partition timed against
-       the grant bound while 10.0.0.0/8 is walked over 2,000 routes), and
+       the grant bound while 255.0.0.0/8 is walked over 2,000 routes), and
        the timed partitions of ``walk_chunk``
    * - R3 full completion ring
      - ``cpl_full``
