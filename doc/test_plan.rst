@@ -472,7 +472,8 @@ address and none shares one with a covering route.
    * - ``walk_latency``
      - 1,000 random routes per family from the benchmark histogram in one
        VRF, then 100 covering routes of random table routes (one to eight
-       bits shorter), each inserted and deleted alone (design review R11)
+       bits shorter, drawn again while unsupported), each inserted and
+       deleted alone (design review R11)
      - values, and ``TARGET`` lines of the median and 99th percentile
        against 100 and 600 cycles
    * - ``walk_isolation``

@@ -714,26 +714,24 @@
     end
   endfunction
 
+  // A covering route of a random table route, one to eight bits shorter,
+  // drawn again while the specification leaves it unsupported, so that
+  // the figures hold commands that complete.
   function automatic hem_cmd_t random_cover(int unsigned vrf, logic family);
     hem_ref_table t = model.get_table(vrf, family);
-    forever begin
+    hem_cmd_t candidate;
+    for (int attempt = 0; attempt < 400; attempt++) begin
       route_key_t  key = t.pick();
       int unsigned len = int'(key[LEN_W+127:128]);
       int unsigned shorter;
       if (len < 2) continue;
       shorter = $urandom_range(len - 1, (len > 9) ? len - 8 : 1);
       if (t.routes.exists(t.key_of(key[127:0], shorter))) continue;
-      return gen.make_cmd(
-          OP_INSERT,
-          family,
-          vrf,
-          to_key(
-              family, key[127:0] & len_mask(shorter), '0
-          ),
-          shorter,
-          20'($urandom)
-      );
+      candidate = gen.make_cmd(OP_INSERT, family, vrf, to_key(
+                               family, key[127:0] & len_mask(shorter), '0), shorter, 20'($urandom));
+      if (!walk_unsupported(candidate)) return candidate;
     end
+    return candidate;
   endfunction
 
   task automatic test_walk_latency();
