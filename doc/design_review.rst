@@ -91,7 +91,10 @@ missing.
      - Scheduler unit test (flooding partition). The top-level
        ``isolation`` and ``walk_isolation`` measure the victim median with
        and without a tenfold flood, the second with walks and splits in
-       the flood and the victim's reservation allocated during it.
+       the flood and the victim's reservation allocated during it. With
+       walks in the flood the target is missed (victim median 301 cycles
+       against 98 alone, simulator, seed 1), because a flood step can be a
+       walk chunk of B = 16 frames. It is listed as a known issue.
    * - R8
      - The grant bound ignores a deficit driven far below zero by a step
        dearer than the quantum, and the scrubber's frames.

@@ -790,7 +790,7 @@
   // Partition 1 keeps its ring full with covering inserts and deletes and
   // inserts that split leaves, at equal weight with partition 2, which
   // sends one command at a time and allocates its whole leaf reservation
-  // while the pool runs dry.
+  // while only a few words of the pool are left to the flood.
   bit walk_flood_on = 1'b0;
   localparam int unsigned VICTIM_RESERVED = 16;
   localparam int unsigned VICTIM_POOL = 8;
