@@ -397,14 +397,16 @@ must rewrite values in many nodes. Both lanes run at full rate throughout,
 half of the lookups inside the covering ranges, and each lookup must give
 its answer from before or after the command in progress.
 
-Status 9 is taken only for the cases that the specification still leaves
-unsupported: start entry and boundary searched into different leaves with
-the boundary not held in an internal node, a delete with both entries
-internal, and a delete that must move a leaf entry up from a leaf left
-empty. A command sent alone on its VRF is judged on the tree before it,
-read through the memories' testbench copies, with both searches followed
-down to a leaf. A command queued behind others of its VRF may take status
-9 whenever its route has a boundary entry. Populations and the timed
+Status 9 is taken only for the deletes that the specification still
+leaves unsupported: start entry and boundary searched into different
+leaves with the boundary not held in an internal node, both entries
+internal, a leaf entry to move up from a leaf left empty, and an internal
+boundary ending no other route whose predecessor is not the last entry of
+the start entry's leaf after the delete. An insert is never unsupported. A
+delete sent alone on its VRF is judged on the tree before it, read through
+the memories' testbench copies, with both searches followed down to a
+leaf. A delete queued behind other commands of its VRF may take status 9
+whenever its route has a boundary entry. Populations and the timed
 commands of other partitions share no address range with another route,
 so their searches end in one leaf and status 9 fails them.
 
@@ -486,11 +488,12 @@ address and none shares one with a covering route.
        median (printed, design review R7); every command of partition 2
        succeeds and its leaf words reach its reservation
 
-Most covering routes below the top of the address space have their
-boundary in another leaf than their start entry, so they are unsupported.
-The tests of chunks, reset, AXI errors, the grant bound, weights and
-isolation therefore run with ``+WALK_AT_TOP``, and ``walk_cover`` and
-``walk_nested`` run both ways (``_top`` in the test list). The covering
+The deletes of most covering routes below the top of the address space
+have their boundary in another leaf than their start entry, so they are
+unsupported. The tests of chunks, reset, AXI errors, the grant bound,
+weights and isolation therefore run with ``+WALK_AT_TOP``, and
+``walk_cover`` and ``walk_nested`` run both ways (``_top`` in the test
+list). The covering
 routes and their populations then move to the top of the address space:
 255.0.0.0/8 and its /9 and /10 parts over /24s in 255.0.0.0/8, and in
 ``walk_nested`` 128.0.0.0/1, 255.0.0.0/8 and 255.192.0.0/10, with

@@ -63,11 +63,12 @@
   bit cookie_used[longint unsigned];
 
   // Status 9 is taken only where the specification leaves the command
-  // unsupported. A command sent alone on its VRF is judged on the tree
-  // before it. Behind other commands of its VRF the tree may still change,
-  // so any command with a boundary entry may then be unsupported. Routes
-  // that share no address range with another route are never unsupported,
-  // because both their searches end in one leaf.
+  // unsupported, which is never for an insert. A delete sent alone on its
+  // VRF is judged on the tree before it. Behind other commands of its VRF
+  // the tree may still change, so any delete with a boundary entry may
+  // then be unsupported. Routes that share no address range with another
+  // route are never unsupported, because both their searches end in one
+  // leaf.
   typedef enum int {
     JUDGE_TREE,
     JUDGE_NEVER
@@ -97,7 +98,8 @@
       cmd.cookie = gen.make_cmd(OP_INSERT, 0, 0, '0, 0, '0).cookie;
     cookie_used[cmd.cookie] = 1'b1;
     if (judge_mode == JUDGE_NEVER) model.verdict[cmd.cookie] = 1'b0;
-    else if (vrf_busy(p, cmd)) model.verdict[cmd.cookie] = may_have_boundary(cmd);
+    else if (vrf_busy(p, cmd))
+      model.verdict[cmd.cookie] = cmd.opcode == OP_DELETE && may_have_boundary(cmd);
     else model.verdict[cmd.cookie] = walk_unsupported(cmd);
     submit(p, cmd, ring);
     return cmd;
@@ -727,8 +729,16 @@
       if (len < 2) continue;
       shorter = $urandom_range(len - 1, (len > 9) ? len - 8 : 1);
       if (t.routes.exists(t.key_of(key[127:0], shorter))) continue;
-      candidate = gen.make_cmd(OP_INSERT, family, vrf, to_key(
-                               family, key[127:0] & len_mask(shorter), '0), shorter, 20'($urandom));
+      candidate = gen.make_cmd(
+          OP_INSERT,
+          family,
+          vrf,
+          to_key(
+              family, key[127:0] & len_mask(shorter), '0
+          ),
+          shorter,
+          20'($urandom)
+      );
       if (!walk_unsupported(candidate)) return candidate;
     end
     return candidate;
@@ -819,8 +829,14 @@
         void'(walk_submit(p, cmd4(OP_INSERT, vrf_base + i, 32'h2800_0000, 16, 20'(i + 1)), 1'b1,
                           JUDGE_NEVER));
       end else if (i % 2 == 0) begin
-        void'(walk_submit(p, cmd4(OP_INSERT, vrf_base, 32'h2900_0000 + 32'(i * 256), 24, 20'(i)),
-                          1'b1, JUDGE_NEVER));
+        void'(walk_submit(
+            p,
+            cmd4(
+                OP_INSERT, vrf_base, 32'h2900_0000 + 32'(i * 256), 24, 20'(i)
+            ),
+            1'b1,
+            JUDGE_NEVER
+        ));
       end else begin
         void'(walk_submit(p, cmd4(OP_DELETE, vrf_base, 32'h2900_0000 + 32'((i - 1) * 256), 24),
                           1'b1, JUDGE_NEVER));
