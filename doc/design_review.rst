@@ -36,11 +36,11 @@ missing.
      - A chunk is bounded by every frame the step holds the engine.
      - Top-level ``walk_grant``: 255.0.0.0/8 over its two /9 halves and
        2,000 /24s, at B = 16 and 4, while a second partition's commands are
-       timed against the grant bound. The case's 10.0.0.0/8 has its
-       boundary in another leaf than its start entry, which the
+       timed against the grant bound. The delete of the case's 10.0.0.0/8
+       has its boundary in another leaf than its start entry, which the
        specification leaves unsupported, so the test moves the case to the
-       top of the address space. ``walk_chunk`` times two partitions the
-       same way at B from 1 to 255.
+       top of the address space, where the insert and the delete both walk.
+       ``walk_chunk`` times two partitions the same way at B from 1 to 255.
    * - R3
      - A partition whose host stops draining completions blocks the engine,
        drops a completion or needs an unbounded buffer.
