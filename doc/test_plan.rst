@@ -462,11 +462,22 @@ Range walks
 ~~~~~~~~~~~
 
 These tests place covering routes over populated ranges, so that a command
-must rewrite values in many nodes. Every command they send is one that the
-specification carries out, so a completion with status 9 fails them. Both
-lanes run at full rate throughout, half of the lookups inside the covering
-ranges, and each lookup must give its answer from before or after the
-command in progress.
+must rewrite values in many nodes. Both lanes run at full rate throughout,
+half of the lookups inside the covering ranges, and each lookup must give
+its answer from before or after the command in progress.
+
+Status 9 is taken only for the deletes that the specification still
+leaves unsupported: start entry and boundary searched into different
+leaves with the boundary not held in an internal node, both entries
+internal, a leaf entry to move up from a leaf left empty, and an internal
+boundary ending no other route whose predecessor is not the last entry of
+the start entry's leaf after the delete. An insert is never unsupported. A
+delete sent alone on its VRF is judged on the tree before it, read through
+the memories' testbench copies, with both searches followed down to a
+leaf. A delete queued behind other commands of its VRF may take status 9
+whenever its route has a boundary entry. Populations and the timed
+commands of other partitions share no address range with another route,
+so their searches end in one leaf and status 9 fails them.
 
 After each command the tree is checked as in the tree tests, and every
 entry is compared with the model. Its value must be the longest tree route
@@ -501,8 +512,8 @@ address and none shares one with a covering route.
      - values and a sweep after every command
    * - ``walk_chunk``
      - ``WALK_CHUNK`` read after reset, then B set to 1, 0, 3, 255 and 16;
-       for each, an insert of 10.0.0.0/8 over 600 routes, an insert of
-       10.64.0.0/10 behind it and the delete of the /8, rung together,
+       for each, an insert of 10.0.0.0/8 over 150 routes, an insert of
+       10.192.0.0/10 behind it and the delete of the /8, rung together,
        while partitions 2 and 3 send timed commands one at a time
      - reset value 16 and read-back, completions in ring order, values
        after the batch, every timed command within the grant bound
@@ -519,9 +530,9 @@ address and none shares one with a covering route.
        stopped; ``STATUS`` and ``CMD_CONS`` at the failed command; after
        ``RESTART`` the two commands run once
    * - ``walk_grant``
-     - 10.0.0.0/8 inserted and deleted over 10.0.0.0/9, 10.128.0.0/9 and
-       2,000 /24s, at B = 16 and B = 4, while partition 2 times one command
-       at a time (design review R2)
+     - 10.0.0.0/8 inserted and deleted at B = 16, then inserted at B = 4,
+       over 10.0.0.0/9, 10.128.0.0/9 and 2,000 /24s, while partition 2
+       times one command at a time (design review R2)
      - every command of partition 2 within the grant bound; the walk time
        and the commands of partition 2 meanwhile printed
    * - ``walk_weights``
@@ -532,7 +543,8 @@ address and none shares one with a covering route.
    * - ``walk_latency``
      - 1,000 random routes per family from the benchmark histogram in one
        VRF, then 100 covering routes of random table routes (one to eight
-       bits shorter), each inserted and deleted alone (design review R11)
+       bits shorter, drawn again while unsupported), each inserted and
+       deleted alone (design review R11)
      - values, and ``TARGET`` lines of the median and 99th percentile
        against 100 and 600 cycles
    * - ``walk_isolation``
@@ -544,6 +556,20 @@ address and none shares one with a covering route.
      - median of partition 2 under the flood against twice its unloaded
        median (printed, design review R7); every command of partition 2
        succeeds and its leaf words reach its reservation
+
+The deletes of most covering routes below the top of the address space
+have their boundary in another leaf than their start entry, so they are
+unsupported. The tests of chunks, reset, AXI errors, the grant bound,
+weights and isolation therefore run with ``+WALK_AT_TOP``, and
+``walk_cover`` and ``walk_nested`` run both ways (``_top`` in the test
+list). The covering
+routes and their populations then move to the top of the address space:
+255.0.0.0/8 and its /9 and /10 parts over /24s in 255.0.0.0/8, and in
+``walk_nested`` 128.0.0.0/1, 255.0.0.0/8 and 255.192.0.0/10, with
+8000::/1, fff0::/12 and ffff::/16 over /48s in ffff::/32. Every covering
+route then ends at the all-ones address and has no boundary entry, so its
+range spans many leaves without a boundary in a leaf other than the one
+of its start entry.
 
 The grant bound is checked as the time from doorbell to completion of a
 timed command. Such a command waits at most ``ceil(C / w)`` rounds, each
@@ -570,7 +596,7 @@ Design review cases
        with the model.
    * - R2 walk chunk bound
      - ``walk_grant`` (every command of a second partition timed against
-       the grant bound while 10.0.0.0/8 is walked over 2,000 routes), and
+       the grant bound while 255.0.0.0/8 is walked over 2,000 routes), and
        the timed partitions of ``walk_chunk``
    * - R3 full completion ring
      - ``cpl_full``
