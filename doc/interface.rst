@@ -320,13 +320,21 @@ written, every lookup sees the new table.
 
 A long walk runs in chunks. Each chunk is one step of the partition and
 ends at the first node boundary after the step has held the update engine
-for ``WALK_CHUNK.FRAMES`` frames, counting every frame of the step (probes
-and writes alike). The command is then suspended with its place in the
-range, the partition stays eligible, and other partitions run their steps
+for ``WALK_CHUNK.FRAMES`` (B) frames, counting every frame of the step
+(probes and writes alike). The command is then suspended with its place in
+the range, the partition stays eligible, and other partitions run their steps
 before the walk goes on. A chunk always finishes at least one node, so every
 walk ends. The partition's later commands wait until the walk has completed.
 A chunk that resumes may read again the last node of the previous chunk.
 Such a node is not written again.
+
+A walk step holds the update engine for at most B + 12 frames, or for the
+frames the step brought in plus 12 when those already reach B. Every frame
+the sequencer gives to another source is added, and so are 4 frames for each
+extra probe or read made to get around an uncorrectable word. This is the
+longest step ``C`` of the partition arbiter for a walk. The rewriter keeps a
+place inside one address for each partition, so the bound holds however many
+entries share an address.
 
 A word that reads as uncorrectable in both copies stops the walk. The
 command then completes with ``ECC_ERROR`` when it has written nothing yet,

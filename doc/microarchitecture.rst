@@ -385,12 +385,31 @@ Chunks
 The rewriter counts every slot-0 cycle from acceptance to the done pulse on
 top of the frames that the request brings. At each batch boundary it stops
 when that count has reached B, and then waits for its waves to finish. The
-cursor is a full ``{addr, code}`` key, but the engine keeps only the address
-(``next_key``). A resume probes ``{next_key, 0}``, which lands on the leaf
-before the separator, so that leaf is read again. When many entries share
-one address this could repeat without end, so a chunk stops only once the
-cursor's address is above the request's ``from``. A chunk can therefore run
-one batch past B, and more when one address spans several leaves.
+last batch and the drain take at most 12 frames at full size: one frame for
+the probe's slot, four until the answers are judged, four write waves and
+three frames for the last wave to pass the leaf stage.
+
+The cursor is a full ``{addr, code}`` key, but the engine keeps only the
+address (``next_key``). A resume probes ``{next_key, 0}``, which lands on the
+leaf before the separator, so that leaf is read again. When many entries
+share one address, a chunk that stopped inside that address would start
+over at its first leaf on every resume and might never get past it. We keep
+the code of such a cursor in a resume table:
+
+- The table has one row per partition, with the VRF, family, address and
+  code. A VRF belongs to one partition and a partition holds one suspended
+  walk at most, so the rows are enough.
+- A request looks up its VRF in the cycle after acceptance. In the next
+  cycle a row whose address equals ``from`` gives the cursor's code, and the
+  row is freed whether it matched or not.
+- A chunk whose next cursor is still at ``from`` stops with
+  ``next_key = from`` and writes the cursor into the row of its VRF, or into
+  a free row.
+- With no row free (only after a suspended walk was dropped), the chunk goes
+  on until the cursor is above ``from``, as the bound above then cannot be
+  kept otherwise.
+
+The lookup adds two cycles to every request.
 
 Replica errors
 ~~~~~~~~~~~~~~
@@ -406,6 +425,13 @@ above it. We then fetch that word with a maintenance read, which shows both
 replicas on the taps, and go down the path one read at a time until every
 stage has a good word. The child pointer of each captured word is kept for
 this. A stage read bad in both replicas stops the walk with ``error``.
+
+Answer wait
+~~~~~~~~~~~
+
+A probe is answered, and a read is done, within the lookup latency of its
+wave. The rewriter asserts that it never waits for an answer longer than the
+lookup latency plus one frame.
 
 Area and timing
 ~~~~~~~~~~~~~~~

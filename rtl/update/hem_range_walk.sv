@@ -42,14 +42,17 @@ module hem_range_walk
     S_NEXT      = 4'd6,
     S_DRAIN     = 4'd7,
     S_READ      = 4'd8,
-    S_READ_WAIT = 4'd9
+    S_READ_WAIT = 4'd9,
+    S_HINT      = 4'd10,
+    S_RESUME    = 4'd11
   } state_e;
 
   state_e state_q;
 
   // REQUEST AND CURSOR
   // The cursor is a full {addr, code} key. A resume only has the address, so
-  // it may see the last node of the previous chunk again.
+  // it may see the last node of the previous chunk again. A chunk that stops
+  // on its own start address keeps the code in the resume table below.
   hem_walk_req_t                  req_q;
   logic          [  ADDR_W-1:0]   cursor_addr_q;
   logic          [  CODE_W-1:0]   cursor_code_q;
@@ -303,6 +306,91 @@ module hem_range_walk
     end
   end
 
+  // RESUME TABLE
+  // One row per partition, keyed by VRF. A VRF belongs to one partition and a
+  // partition holds at most one suspended walk, so the rows never run out
+  // unless a suspended walk is dropped. A chunk that would stop on its start
+  // address and finds no row goes on past that address instead.
+  localparam int unsigned HINTS = CFG.partitions;
+  localparam int unsigned HINT_W = $clog2(HINTS);
+
+  logic      [  HINTS-1:0]             hint_valid_q;
+  logic      [  HINTS-1:0][ VRF_W-1:0] hint_vrf_q;
+  logic      [  HINTS-1:0]             hint_family_q;
+  logic      [  HINTS-1:0][ADDR_W-1:0] hint_addr_q;
+  logic      [  HINTS-1:0][CODE_W-1:0] hint_code_q;
+  logic      [  HINTS-1:0]             hint_match;
+  logic                                hint_hit_q;  // row of this VRF
+  logic      [ HINT_W-1:0]             hint_slot_q;  // that row, else a free one
+  logic                                hint_room_q;  // a row to stop in
+  logic      [ ADDR_W-1:0]             hint_addr_sel_q;
+  logic      [ CODE_W-1:0]             hint_code_sel_q;
+  logic      [ CODE_W-1:0]             start_code_q;
+  logic                                hint_stop;
+  logic                                hint_store;
+
+  always_comb begin
+    for (int unsigned row = 0; row < HINTS; row++) begin
+      hint_match[row] = hint_valid_q[row] && hint_vrf_q[row] == req_q.vrf
+          && hint_family_q[row] == req_q.family;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hint_hit_q  <= 1'b0;
+      hint_room_q <= 1'b0;
+      hint_slot_q <= '0;
+    end else if (state_q == S_HINT) begin
+      hint_hit_q  <= hint_match != '0;
+      hint_room_q <= hint_match != '0 || hint_valid_q != '1;
+      hint_slot_q <= '0;
+      for (int unsigned row = HINTS; row > 0; row--) begin
+        if (!hint_valid_q[row-1]) begin
+          hint_slot_q <= HINT_W'(row - 1);
+        end
+      end
+      for (int unsigned row = 0; row < HINTS; row++) begin
+        if (hint_match[row]) begin
+          hint_slot_q <= HINT_W'(row);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (state_q == S_HINT) begin
+      hint_addr_sel_q <= '0;
+      hint_code_sel_q <= '0;
+      for (int unsigned row = 0; row < HINTS; row++) begin
+        if (hint_match[row]) begin
+          hint_addr_sel_q <= hint_addr_q[row];
+          hint_code_sel_q <= hint_code_q[row];
+        end
+      end
+    end
+  end
+
+  // The row of this VRF is used once, then cleared or written again.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hint_valid_q <= '0;
+    end else if (state_q == S_RESUME && hint_hit_q) begin
+      hint_valid_q[hint_slot_q] <= 1'b0;
+    end else if (hint_store) begin
+      hint_valid_q[hint_slot_q] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (hint_store) begin
+      hint_vrf_q[hint_slot_q]    <= req_q.vrf;
+      hint_family_q[hint_slot_q] <= req_q.family;
+      hint_addr_q[hint_slot_q]   <= sep_addr_q;
+      hint_code_q[hint_slot_q]   <= sep_code_q;
+    end
+  end
+
   // WRITE WAVES
   // Each wave takes up to WAVE_WRITES pending nodes of distinct stages, lane
   // 0 first. Two leaves of one batch share a memory and go in two waves.
@@ -498,6 +586,9 @@ module hem_range_walk
     end
   end
   assign sep_beyond  = !sep_valid_q || sep_addr_q > req_q.to;
+  assign hint_stop   = state_q == S_NEXT && !sep_beyond && chunk_over
+      && sep_addr_q == req_q.from && hint_room_q;
+  assign hint_store  = hint_stop;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -520,7 +611,7 @@ module hem_range_walk
       case (state_q)
         S_IDLE: begin
           if (walk_accept) begin
-            state_q        <= S_PROBE;
+            state_q        <= S_HINT;
             dual_q         <= 1'b0;
             second_valid_q <= 1'b0;
             written_q      <= '0;
@@ -528,6 +619,12 @@ module hem_range_walk
             error_q        <= 1'b0;
             wrote_q        <= 1'b0;
           end
+        end
+        S_HINT: begin
+          state_q <= S_RESUME;
+        end
+        S_RESUME: begin
+          state_q <= S_PROBE;
         end
         S_PROBE: begin
           if (probe_accept) begin
@@ -600,7 +697,7 @@ module hem_range_walk
           if (sep_beyond) begin
             state_q    <= S_DRAIN;
             finished_q <= 1'b1;
-          end else if (chunk_over && sep_addr_q > req_q.from) begin
+          end else if (chunk_over && (sep_addr_q > req_q.from || hint_room_q)) begin
             state_q <= S_DRAIN;
           end else begin
             state_q        <= S_PROBE;
@@ -626,6 +723,13 @@ module hem_range_walk
       req_q         <= walk_i;
       cursor_addr_q <= walk_i.from;
       cursor_code_q <= '0;
+    end
+    if (state_q == S_RESUME) begin
+      start_code_q <= '0;
+      if (hint_hit_q && hint_addr_sel_q == req_q.from) begin
+        cursor_code_q <= hint_code_sel_q;
+        start_code_q  <= hint_code_sel_q;
+      end
     end
     if (probe_accept || read_accept) begin
       probe_id_q <= wave_id_i;
@@ -683,10 +787,29 @@ module hem_range_walk
   assign wave_o = walk_busy ? walk_wave : engine_wave_i;
   assign engine_wave_ready_o = !walk_busy && wave_ready_i;
 
+  // ANSWER WAIT
+  // A probe is answered, and a read is done, within the lookup latency of its
+  // wave. The margin covers the rewrite pipeline and the done report.
+  localparam int unsigned ANSWER_CYCLES = lookup_latency(CFG) + CFG.frame_len;
+  localparam int unsigned ANSWER_W = $clog2(ANSWER_CYCLES + 1);
+
+  logic [ANSWER_W-1:0] answer_wait_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      answer_wait_q <= '0;
+    end else if (!capture_live_q) begin
+      answer_wait_q <= '0;
+    end else if (answer_wait_q != ANSWER_W'(ANSWER_CYCLES)) begin
+      answer_wait_q <= answer_wait_q + 1'b1;
+    end
+  end
+
   logic unused_ok;
   assign unused_ok = ^{rsp[0].valid, rsp[0].wave, rsp[0].root_valid, rsp[0].cand_valid,
                        rsp[0].cand, rsp[1].valid, rsp[1].wave, rsp[1].root_valid,
-                       rsp[1].cand_valid, rsp[1].cand, view_root.ptr, req_q.frames};
+                       rsp[1].cand_valid, rsp[1].cand, view_root.ptr, req_q.frames,
+                       start_code_q};
 
   // ASSERTIONS
   // Lint reads the reset in disable iff as a synchronous use of rst_n.
@@ -716,8 +839,21 @@ module hem_range_walk
 
   assert property (@(posedge clk) disable iff (!rst_n)
       walk_done_o && !walk_rsp_o.finished && !walk_rsp_o.error |->
-      walk_rsp_o.next_key > req_q.from)
+      walk_rsp_o.next_key >= req_q.from)
+  else $error("hem_range_walk: chunk ended before its start");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state_q == S_NEXT && chunk_over && !sep_beyond && sep_addr_q == req_q.from |->
+      hint_store || !hint_room_q)
+  else $error("hem_range_walk: chunk on its start address not kept in the resume table");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hint_store |-> sep_code_q > start_code_q)
   else $error("hem_range_walk: chunk ended without progress");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      capture_live_q |-> answer_wait_q != ANSWER_W'(ANSWER_CYCLES))
+  else $error("hem_range_walk: probe or read answer not seen in time");
 
   assert property (@(posedge clk) disable iff (!rst_n) wave_accept |-> !mine_q[wave_id_i])
   else $error("hem_range_walk: wave id reused while its wave is in flight");

@@ -354,10 +354,14 @@ module tb;
         if (wave_valid && wave_ready) begin
           fl.walk = !engine_phase;
           if (!engine_phase) walk_waves++;
+          if (!engine_phase && (wave.ops[0].valid && wave.ops[0].op == MNT_READ
+              || wave.probe[1].valid && wave.probe[1].key == wave.probe[0].key)) begin
+            recovery_waves++;
+          end
           if (!engine_phase && wave.probe[0].valid) begin
             logic [ADDR_W-1:0] key;
             key = tree_key(walk_req.family, wave.probe[0].key);
-            if (int'(walk_req.frames) + frame_count >= int'(chunk_frames) && key > walk_req.from
+            if (int'(walk_req.frames) + frame_count >= int'(chunk_frames)
                 && key != last_probe_key) begin
               late_probes++;
             end
@@ -387,25 +391,55 @@ module tb;
   end
 
   // FRAME COUNT
-  // Once the count reaches B, a chunk may take at most one more path beyond
-  // its first address: the one it had already chosen. Paths at the first
-  // address itself, and the retry of a path, do not count.
+  // Once the count reaches B, a chunk may take at most one more path: the one
+  // it had already chosen. The retry of a path does not count. Its frames may
+  // pass B by at most CHUNK_OVER, plus RECOVERY_FRAMES for each retry probe
+  // and maintenance read, plus every frame given to another source. Neither
+  // bound holds for a chunk that found the resume table full.
+  localparam int CHUNK_OVER = CFG.stages + 4;
+  localparam int RECOVERY_FRAMES = 4;
+
   bit in_walk = 0;
   int frame_count = 0;
   int late_probes = 0;
+  int recovery_waves = 0;
+  int denied_frames = 0;
+  int max_over = 0;
+  int max_over_full = 0;  // with the resume table full
   logic [ADDR_W-1:0] last_probe_key = '0;
+  int table_stops = 0;  // chunks that stopped on their start address
+  int table_resumes = 0;
+  int table_full = 0;  // chunks that went on past their start address
+  bit chunk_past_start = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && dut.hint_store) table_stops++;
+    if (rst_n && dut.state_q == dut.S_NEXT && dut.chunk_over && !dut.sep_beyond
+        && dut.sep_addr_q == dut.req_q.from && !dut.hint_room_q) begin
+      table_full++;
+      chunk_past_start = 1;
+    end
+    if (rst_n && dut.state_q == dut.S_RESUME && dut.hint_hit_q
+        && dut.hint_addr_sel_q == dut.req_q.from) begin
+      table_resumes++;
+    end
+  end
 
   always @(posedge clk) begin
     if (walk_valid && walk_ready) begin
       in_walk <= 1;
       frame_count <= 0;
       late_probes = 0;
+      recovery_waves = 0;
+      denied_frames = 0;
+      chunk_past_start = 0;
       last_probe_key = '1;
     end else if (in_walk) begin
       if (walk_done) begin
         in_walk <= 0;
       end else if (slot == '0) begin
         frame_count <= frame_count + 1;
+        if (!wave_ready) denied_frames++;
       end
     end
     if (in_walk) begin
@@ -619,13 +653,26 @@ module tb;
     walk_frames += int'(rsp.frames) - int'(req.frames);
     check(rsp.frames == req.frames + FRAMES_W'(frame_count),
           $sformatf("frames %0d, expected %0d", rsp.frames, req.frames + frame_count));
+    begin
+      int over;
+      over = int'(rsp.frames) - (int'(chunk_frames) > int'(req.frames) ? int'(chunk_frames)
+          : int'(req.frames)) - denied_frames - RECOVERY_FRAMES * recovery_waves;
+      if (chunk_past_start) begin
+        if (over > max_over_full) max_over_full = over;
+      end else begin
+        if (over > max_over) max_over = over;
+      end
+      check(chunk_past_start || over <= CHUNK_OVER, $sformatf(
+            "chunk of %0d frames from %0d, B = %0d, %0d denied, %0d recovery waves: %0d over",
+            rsp.frames, req.frames, chunk_frames, denied_frames, recovery_waves, over));
+    end
     if (!rsp.finished && !rsp.error) begin
       check(rsp.frames >= chunk_frames, $sformatf("chunk ended at %0d frames, before B = %0d",
                                                   rsp.frames, chunk_frames));
-      check(late_probes <= 1, $sformatf("chunk took %0d paths after B = %0d frames", late_probes,
+      check(chunk_past_start || late_probes <= 1, $sformatf("chunk took %0d paths after B = %0d frames", late_probes,
                                         chunk_frames));
-      check(rsp.next_key > req.from && rsp.next_key <= req.to,
-            $sformatf("chunk cursor %0h outside (%0h, %0h]", rsp.next_key, req.from, req.to));
+      check(rsp.next_key >= req.from && rsp.next_key <= req.to,
+            $sformatf("chunk cursor %0h outside [%0h, %0h]", rsp.next_key, req.from, req.to));
     end
   endtask
 
@@ -743,6 +790,55 @@ module tb;
       check(redundant_writes == 0, "adjacent walk wrote an unchanged word");
       start = (n % 2 == 0 || req.to == all_ones(family)) ? req.to : req.to + 1'b1;
     end
+  endtask
+
+  // Walks in more VRFs than the resume table has rows, one chunk each in
+  // turn, so that suspended walks share the table.
+  task automatic interleaved_walks(logic family);
+    localparam int WALKS = CFG.partitions + 1;
+    hem_walk_req_t req[WALKS];
+    bit done[WALKS];
+    int nodes[WALKS][int];
+    int chunks;
+    int left;
+    clear_tables();
+    near_len = $urandom_range(width_of(family), 1);
+    for (int w = 0; w < WALKS; w++) begin
+      logic [ADDR_W-1:0] addrs[$];
+      tree_nodes.delete();
+      build_tree(family, w + 1, CFG.stages < 2 ? CFG.stages : 2, 3, 0, near_len, addrs);
+      foreach (tree_nodes[i]) nodes[w][tree_nodes[i]] = 1;
+      req[w] = random_req(family, w + 1, addrs, near_len);
+      req[w].from = addrs[0];
+      req[w].to = addrs[addrs.size()-1];
+      done[w] = 0;
+    end
+    expect_mem = node_mem;
+    for (int w = 0; w < WALKS; w++) begin
+      target_nodes = nodes[w];
+      expect_walk(req[w]);
+    end
+    chunk_frames = FRAMES_W'(1);
+    chunks = 0;
+    left = WALKS;
+    while (left > 0 && chunks < 5000) begin
+      for (int w = 0; w < WALKS; w++) begin
+        hem_walk_rsp_t rsp;
+        if (done[w]) continue;
+        req[w].frames = '0;
+        run_chunk(req[w], rsp);
+        chunks++;
+        if (rsp.finished || rsp.error) begin
+          check(rsp.finished && !rsp.error, "interleaved walk did not finish cleanly");
+          done[w] = 1;
+          left--;
+        end else begin
+          req[w].from = rsp.next_key;
+        end
+      end
+    end
+    check(left == 0, "interleaved walks did not finish in 5000 chunks");
+    check_tables($sformatf("%0d interleaved walks, %0d chunks", WALKS, chunks));
   endtask
 
   // A word on the walk's first path is bad in one replica or in both.
@@ -962,6 +1058,8 @@ module tb;
       random_walks(6, family[0], 2, 3, 1);
       case_label = family ? "IPv6 adjacent" : "IPv4 adjacent";
       adjacent_walks(family[0]);
+      case_label = family ? "IPv6 interleaved" : "IPv4 interleaved";
+      for (int n = 0; n < 4; n++) interleaved_walks(family[0]);
       case_label = family ? "IPv6 one bad replica" : "IPv4 one bad replica";
       ecc_walks(family[0], 0);
       case_label = family ? "IPv6 both replicas bad" : "IPv4 both replicas bad";
@@ -977,6 +1075,10 @@ module tb;
     $display("walk waves %0d, node writes %0d, maintenance reads %0d, leaf reads %0d",
              walk_waves, writes, mnt_reads, leaf_reads);
     $display("frames per leaf read %0.2f", real'(walk_frames) / real'(leaf_reads));
+    $display("largest chunk overrun %0d frames, %0d with the resume table full", max_over,
+             max_over_full);
+    $display("chunks stopped on their start address %0d, resumed from the table %0d, %0d %s",
+             table_stops, table_resumes, table_full, "went on with the table full");
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "range walk testbench failed");
     $finish;
