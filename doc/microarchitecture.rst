@@ -368,11 +368,21 @@ A probe and a write of the same family cannot share a wave, because the
 probe reads every stage from the root down in the slots the write would
 use. When a batch has writes in its leaves only, we copy the two leaves to a
 small write buffer and probe the next batch first. The leaf writes then go
-in the frames that the probe spends in the lanes. A batch costs four frames
-in either case, so a leaf costs about two frames once the walk runs along a
-parent's children. Writes to an internal node (the first paths of a walk)
-are made before the next probe, so that no probe reads a node with a write
-still queued.
+in the frames that the probe spends in the lanes. Writes to an internal node
+(the first paths of a walk) are made before the next probe, so that no probe
+reads a node with a write still queued.
+
+The next cursor comes from the leaf's ancestors, whose taps arrive three
+cycles before the leaf's. We register it and compare it with ``to`` while
+the leaf is still in the rewrite pipeline. A lane whose path reached its
+leaf with no bad word is judged without waiting for its answer. When the
+batch needs no write above the leaves, no bad word was seen and the chunk
+has frames left, the next probe is offered in the cycle after the leaf is
+rewritten, which is in time for the next slot. Such a batch costs three
+frames instead of four. Otherwise the batch goes through the judge and next
+steps and costs four frames or more. In the unit testbench (reduced
+configuration, three seeds, runs of 4 to 16 leaves) a leaf costs 1.7 to 2.5
+frames with no writes and 2.1 to 3.2 frames with every leaf written.
 
 The rewrite of a node is idempotent, and a node is written only when a
 value or covering value actually changes. A resumed walk that reads a
@@ -431,7 +441,8 @@ Answer wait
 
 A probe is answered, and a read is done, within the lookup latency of its
 wave. The rewriter asserts that it never waits for an answer longer than the
-lookup latency plus one frame.
+lookup latency plus one frame, and that an answer coming after its path
+was judged clean carries no error.
 
 Area and timing
 ~~~~~~~~~~~~~~~

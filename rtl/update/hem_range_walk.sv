@@ -29,6 +29,7 @@ module hem_range_walk
 );
 
   localparam int unsigned LEAF_STAGE = CFG.stages - 1;
+  localparam int unsigned PARENT_STAGE = (CFG.stages > 1) ? CFG.stages - 2 : 0;
   localparam int unsigned IDS = 1 << WAVE_ID_W;
   localparam int unsigned LANES = 2;
 
@@ -172,9 +173,20 @@ module hem_range_walk
     );
   end
 
-  logic captured;
+  // A lane whose path reached the leaf with no bad word is judged as soon as
+  // the leaf is rewritten, three cycles before its answer comes, so that the
+  // next probe makes the following slot.
+  logic [LANES-1:0] path_clean;
+  logic             captured;
 
-  assign captured = capture_live_q && (rsp_seen | ~probed_q) == '1 && busy == '0;
+  always_comb begin
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      path_clean[lane] = root_seen[lane] && !root_bad[lane] && root[lane].valid
+          && seen[lane][LEAF_STAGE] && (seen[lane] & bad[lane]) == '0;
+    end
+  end
+
+  assign captured = capture_live_q && (rsp_seen | path_clean | ~probed_q) == '1 && busy == '0;
 
   // PATH VIEW
   // After an error both lanes hold the same path, one replica each. Each
@@ -205,7 +217,8 @@ module hem_range_walk
     root_good = (root_seen[0] && !root_bad[0]) || (root_seen[1] && !root_bad[1]);
     view_root = (root_seen[0] && !root_bad[0]) ? root[0] : root[1];
     for (int unsigned lane = 0; lane < LANES; lane++) begin
-      lane_bad[lane] = probed_q[lane] && (rsp[lane].error || (root_seen[lane] && root_bad[lane])
+      lane_bad[lane] = probed_q[lane] && ((rsp_seen[lane] && rsp[lane].error)
+          || (root_seen[lane] && root_bad[lane])
           || |(seen[lane] & bad[lane]));
     end
   end
@@ -499,6 +512,53 @@ module hem_range_walk
     leaf_wave.ops[0] = leaf_op_q[leaf_lane_q];
   end
 
+  // SEPARATOR AHEAD
+  // The separator comes from the leaf's ancestors, which arrive three cycles
+  // before the leaf. It is registered and compared while the leaf is still in
+  // the rewrite pipeline, so that a batch with no writes above the leaves can
+  // offer the next probe in the cycle after the leaf, in time for the next
+  // slot.
+  logic              upper_done;
+  logic              ahead_stable_q;
+  logic              ahead_cmp_q;
+  logic              ahead_valid_q;
+  logic [ADDR_W-1:0] ahead_addr_q;
+  logic [CODE_W-1:0] ahead_code_q;
+  logic              ahead_second_q;
+  logic [ADDR_W-1:0] ahead_second_addr_q;
+  logic [CODE_W-1:0] ahead_second_code_q;
+  logic              ahead_go_q;  // separator inside the range
+  logic              ahead_second_go_q;
+  logic              fast;
+
+  assign upper_done = CFG.stages > 1 && !dual_q && seen[0][PARENT_STAGE]
+      && (!probed_q[1] || seen[1][PARENT_STAGE]);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ahead_stable_q <= 1'b0;
+      ahead_cmp_q    <= 1'b0;
+    end else begin
+      ahead_stable_q <= capture_live_q && upper_done && !probe_accept;
+      ahead_cmp_q    <= capture_live_q && ahead_stable_q && !probe_accept;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    ahead_valid_q       <= sep_valid;
+    ahead_addr_q        <= sep_addr;
+    ahead_code_q        <= sep_code;
+    ahead_second_q      <= sep_parent && sep_second_valid;
+    ahead_second_addr_q <= sep_second_addr;
+    ahead_second_code_q <= sep_second_code;
+    ahead_go_q          <= ahead_valid_q && ahead_addr_q <= req_q.to;
+    ahead_second_go_q   <= ahead_second_q && ahead_second_addr_q <= req_q.to;
+  end
+
+  assign fast = state_q == S_CAPTURE && captured && ahead_cmp_q && ahead_go_q && !dual_q
+      && lane_bad == '0 && view_root.valid && (pend & ~leaf_mask) == '0 && leaf_idle
+      && !chunk_over;
+
   // CONTROL
   logic                 walk_valid;
   hem_wave_t            walk_wave;
@@ -542,8 +602,8 @@ module hem_range_walk
       leaf_hold_q <= 1'b0;
       leaf_lane_q <= 1'b0;
     end else begin
-      if (state_q == S_JUDGE && leaf_idle && !lane_retry && !(dual_q && path_bad)
-          && view_root.valid && leaves_only) begin
+      if (fast || (state_q == S_JUDGE && leaf_idle && !lane_retry && !(dual_q && path_bad)
+          && view_root.valid && leaves_only)) begin
         leaf_pend_q <= {pend[1][LEAF_STAGE], pend[0][LEAF_STAGE]};
       end else if (leaf_accept) begin
         leaf_pend_q[leaf_lane_q] <= 1'b0;
@@ -558,7 +618,7 @@ module hem_range_walk
   end
 
   always_ff @(posedge clk) begin
-    if (state_q == S_JUDGE && leaf_idle) begin
+    if (fast || (state_q == S_JUDGE && leaf_idle)) begin
       leaf_op_q[0] <= '{
           valid: 1'b1,
           op: MNT_WRITE,
@@ -634,7 +694,14 @@ module hem_range_walk
           end
         end
         S_CAPTURE: begin
-          if (captured) begin
+          if (fast) begin
+            state_q            <= S_PROBE;
+            capture_live_q     <= 1'b0;
+            pend_q             <= '0;
+            sep_valid_q        <= 1'b1;
+            sep_second_valid_q <= ahead_second_q;
+            second_valid_q     <= ahead_second_go_q;
+          end else if (captured) begin
             state_q        <= S_JUDGE;
             capture_live_q <= 1'b0;
           end
@@ -762,6 +829,16 @@ module hem_range_walk
       second_addr_q <= sep_second_addr_q;
       second_code_q <= sep_second_code_q;
     end
+    if (fast) begin
+      cursor_addr_q     <= ahead_addr_q;
+      cursor_code_q     <= ahead_code_q;
+      second_addr_q     <= ahead_second_addr_q;
+      second_code_q     <= ahead_second_code_q;
+      sep_addr_q        <= ahead_addr_q;
+      sep_code_q        <= ahead_code_q;
+      sep_second_addr_q <= ahead_second_addr_q;
+      sep_second_code_q <= ahead_second_code_q;
+    end
   end
 
   // RESPONSE
@@ -854,6 +931,32 @@ module hem_range_walk
   assert property (@(posedge clk) disable iff (!rst_n)
       capture_live_q |-> answer_wait_q != ANSWER_W'(ANSWER_CYCLES))
   else $error("hem_range_walk: probe or read answer not seen in time");
+
+  // An answer that comes after its path was judged clean carries no error.
+  logic [      LANES-1:0] early_q;
+  logic [WAVE_ID_W-1:0]   early_id_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      early_q <= '0;
+    end else if (state_q == S_CAPTURE && captured) begin
+      early_q    <= probed_q & ~rsp_seen;
+      early_id_q <= probe_id_q;
+    end else begin
+      for (int unsigned lane = 0; lane < LANES; lane++) begin
+        if (probe_rsp_i[lane].valid && probe_rsp_i[lane].wave == early_id_q) begin
+          early_q[lane] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_early
+    assert property (@(posedge clk) disable iff (!rst_n)
+        early_q[lane] && probe_rsp_i[lane].valid && probe_rsp_i[lane].wave == early_id_q |->
+        !probe_rsp_i[lane].error)
+    else $error("hem_range_walk: error in the answer of a path judged clean");
+  end
 
   assert property (@(posedge clk) disable iff (!rst_n) wave_accept |-> !mine_q[wave_id_i])
   else $error("hem_range_walk: wave id reused while its wave is in flight");
