@@ -454,6 +454,11 @@ flops per lane, and the write wave register and leaf buffer add about
 value compare and a 15-input OR. The select of the rewritten word and of
 the next entry uses one-hot masks over the 15 entries.
 
+The resume table holds 16 rows of 85 bits at full size, about 1,400 flops.
+Its lookup is split over two cycles: the VRF compare and row select, then
+the 64-bit address compare. The separator registered ahead of the leaf adds
+about 150 flops, and its compare with ``to`` has a cycle of its own.
+
 Allocator
 ---------
 
