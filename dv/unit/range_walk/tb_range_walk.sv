@@ -407,6 +407,11 @@ module tb;
   int max_over = 0;
   int max_over_full = 0;  // with the resume table full
   logic [ADDR_W-1:0] last_probe_key = '0;
+  // State codes of the DUT, by value because Verilator faults on a
+  // hierarchical reference to an enum constant.
+  localparam int DUT_S_NEXT = 6;
+  localparam int DUT_S_RESUME = 11;
+
   int table_stops = 0;  // chunks that stopped on their start address
   int table_resumes = 0;
   int table_full = 0;  // chunks that went on past their start address
@@ -414,12 +419,12 @@ module tb;
 
   always @(posedge clk) begin
     if (rst_n && dut.hint_store) table_stops++;
-    if (rst_n && dut.state_q == dut.S_NEXT && dut.chunk_over && !dut.sep_beyond
+    if (rst_n && int'(dut.state_q) == DUT_S_NEXT && dut.chunk_over && !dut.sep_beyond
         && dut.sep_addr_q == dut.req_q.from && !dut.hint_room_q) begin
       table_full++;
       chunk_past_start = 1;
     end
-    if (rst_n && dut.state_q == dut.S_RESUME && dut.hint_hit_q
+    if (rst_n && int'(dut.state_q) == DUT_S_RESUME && dut.hint_hit_q
         && dut.hint_addr_sel_q == dut.req_q.from) begin
       table_resumes++;
     end
