@@ -469,11 +469,21 @@ A probe and a write of the same family cannot share a wave, because the
 probe reads every stage from the root down in the slots the write would
 use. When a batch has writes in its leaves only, we copy the two leaves to a
 small write buffer and probe the next batch first. The leaf writes then go
-in the frames that the probe spends in the lanes. A batch costs four frames
-in either case, so a leaf costs about two frames once the walk runs along a
-parent's children. Writes to an internal node (the first paths of a walk)
-are made before the next probe, so that no probe reads a node with a write
-still queued.
+in the frames that the probe spends in the lanes. Writes to an internal node
+(the first paths of a walk) are made before the next probe, so that no probe
+reads a node with a write still queued.
+
+The next cursor comes from the leaf's ancestors, whose taps arrive three
+cycles before the leaf's. We register it and compare it with ``to`` while
+the leaf is still in the rewrite pipeline. A lane whose path reached its
+leaf with no bad word is judged without waiting for its answer. When the
+batch needs no write above the leaves, no bad word was seen and the chunk
+has frames left, the next probe is offered in the cycle after the leaf is
+rewritten, which is in time for the next slot. Such a batch costs three
+frames instead of four. Otherwise the batch goes through the judge and next
+steps and costs four frames or more. In the unit testbench (reduced
+configuration, three seeds, runs of 4 to 16 leaves) a leaf costs 1.7 to 2.5
+frames with no writes and 2.1 to 3.2 frames with every leaf written.
 
 The rewrite of a node is idempotent, and a node is written only when a
 value or covering value actually changes. A resumed walk that reads a
@@ -486,12 +496,31 @@ Chunks
 The rewriter counts every slot-0 cycle from acceptance to the done pulse on
 top of the frames that the request brings. At each batch boundary it stops
 when that count has reached B, and then waits for its waves to finish. The
-cursor is a full ``{addr, code}`` key, but the engine keeps only the address
-(``next_key``). A resume probes ``{next_key, 0}``, which lands on the leaf
-before the separator, so that leaf is read again. When many entries share
-one address this could repeat without end, so a chunk stops only once the
-cursor's address is above the request's ``from``. A chunk can therefore run
-one batch past B, and more when one address spans several leaves.
+last batch and the drain take at most 12 frames at full size: one frame for
+the probe's slot, four until the answers are judged, four write waves and
+three frames for the last wave to pass the leaf stage.
+
+The cursor is a full ``{addr, code}`` key, but the engine keeps only the
+address (``next_key``). A resume probes ``{next_key, 0}``, which lands on the
+leaf before the separator, so that leaf is read again. When many entries
+share one address, a chunk that stopped inside that address would start
+over at its first leaf on every resume and might never get past it. We keep
+the code of such a cursor in a resume table:
+
+- The table has one row per partition, with the VRF, family, address and
+  code. A VRF belongs to one partition and a partition holds one suspended
+  walk at most, so the rows are enough.
+- A request looks up its VRF in the cycle after acceptance. In the next
+  cycle a row whose address equals ``from`` gives the cursor's code, and the
+  row is freed whether it matched or not.
+- A chunk whose next cursor is still at ``from`` stops with
+  ``next_key = from`` and writes the cursor into the row of its VRF, or into
+  a free row.
+- With no row free (only after a suspended walk was dropped), the chunk goes
+  on until the cursor is above ``from``, as the bound above then cannot be
+  kept otherwise.
+
+The lookup adds two cycles to every request.
 
 Replica errors
 ~~~~~~~~~~~~~~
@@ -508,6 +537,14 @@ replicas on the taps, and go down the path one read at a time until every
 stage has a good word. The child pointer of each captured word is kept for
 this. A stage read bad in both replicas stops the walk with ``error``.
 
+Answer wait
+~~~~~~~~~~~
+
+A probe is answered, and a read is done, within the lookup latency of its
+wave. The rewriter asserts that it never waits for an answer longer than the
+lookup latency plus one frame, and that an answer coming after its path
+was judged clean carries no error.
+
 Area and timing
 ~~~~~~~~~~~~~~~
 
@@ -517,6 +554,11 @@ flops per lane, and the write wave register and leaf buffer add about
 12,000. The deepest cycle is the entry compare: a 64-bit range compare, the
 value compare and a 15-input OR. The select of the rewritten word and of
 the next entry uses one-hot masks over the 15 entries.
+
+The resume table holds 16 rows of 85 bits at full size, about 1,400 flops.
+Its lookup is split over two cycles: the VRF compare and row select, then
+the 64-bit address compare. The separator registered ahead of the leaf adds
+about 150 flops, and its compare with ``to`` has a cycle of its own.
 
 Allocator
 ---------

@@ -29,6 +29,7 @@ module hem_range_walk
 );
 
   localparam int unsigned LEAF_STAGE = CFG.stages - 1;
+  localparam int unsigned PARENT_STAGE = (CFG.stages > 1) ? CFG.stages - 2 : 0;
   localparam int unsigned IDS = 1 << WAVE_ID_W;
   localparam int unsigned LANES = 2;
 
@@ -42,14 +43,17 @@ module hem_range_walk
     S_NEXT      = 4'd6,
     S_DRAIN     = 4'd7,
     S_READ      = 4'd8,
-    S_READ_WAIT = 4'd9
+    S_READ_WAIT = 4'd9,
+    S_HINT      = 4'd10,
+    S_RESUME    = 4'd11
   } state_e;
 
   state_e state_q;
 
   // REQUEST AND CURSOR
   // The cursor is a full {addr, code} key. A resume only has the address, so
-  // it may see the last node of the previous chunk again.
+  // it may see the last node of the previous chunk again. A chunk that stops
+  // on its own start address keeps the code in the resume table below.
   hem_walk_req_t                  req_q;
   logic          [  ADDR_W-1:0]   cursor_addr_q;
   logic          [  CODE_W-1:0]   cursor_code_q;
@@ -169,9 +173,20 @@ module hem_range_walk
     );
   end
 
-  logic captured;
+  // A lane whose path reached the leaf with no bad word is judged as soon as
+  // the leaf is rewritten, three cycles before its answer comes, so that the
+  // next probe makes the following slot.
+  logic [LANES-1:0] path_clean;
+  logic             captured;
 
-  assign captured = capture_live_q && (rsp_seen | ~probed_q) == '1 && busy == '0;
+  always_comb begin
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      path_clean[lane] = root_seen[lane] && !root_bad[lane] && root[lane].valid
+          && seen[lane][LEAF_STAGE] && (seen[lane] & bad[lane]) == '0;
+    end
+  end
+
+  assign captured = capture_live_q && (rsp_seen | path_clean | ~probed_q) == '1 && busy == '0;
 
   // PATH VIEW
   // After an error both lanes hold the same path, one replica each. Each
@@ -202,7 +217,8 @@ module hem_range_walk
     root_good = (root_seen[0] && !root_bad[0]) || (root_seen[1] && !root_bad[1]);
     view_root = (root_seen[0] && !root_bad[0]) ? root[0] : root[1];
     for (int unsigned lane = 0; lane < LANES; lane++) begin
-      lane_bad[lane] = probed_q[lane] && (rsp[lane].error || (root_seen[lane] && root_bad[lane])
+      lane_bad[lane] = probed_q[lane] && ((rsp_seen[lane] && rsp[lane].error)
+          || (root_seen[lane] && root_bad[lane])
           || |(seen[lane] & bad[lane]));
     end
   end
@@ -300,6 +316,91 @@ module hem_range_walk
         sep_second_addr  = second_addr[lane][stage];
         sep_second_code  = second_code[lane][stage];
       end
+    end
+  end
+
+  // RESUME TABLE
+  // One row per partition, keyed by VRF. A VRF belongs to one partition and a
+  // partition holds at most one suspended walk, so the rows never run out
+  // unless a suspended walk is dropped. A chunk that would stop on its start
+  // address and finds no row goes on past that address instead.
+  localparam int unsigned HINTS = CFG.partitions;
+  localparam int unsigned HINT_W = $clog2(HINTS);
+
+  logic      [  HINTS-1:0]             hint_valid_q;
+  logic      [  HINTS-1:0][ VRF_W-1:0] hint_vrf_q;
+  logic      [  HINTS-1:0]             hint_family_q;
+  logic      [  HINTS-1:0][ADDR_W-1:0] hint_addr_q;
+  logic      [  HINTS-1:0][CODE_W-1:0] hint_code_q;
+  logic      [  HINTS-1:0]             hint_match;
+  logic                                hint_hit_q;  // row of this VRF
+  logic      [ HINT_W-1:0]             hint_slot_q;  // that row, else a free one
+  logic                                hint_room_q;  // a row to stop in
+  logic      [ ADDR_W-1:0]             hint_addr_sel_q;
+  logic      [ CODE_W-1:0]             hint_code_sel_q;
+  logic      [ CODE_W-1:0]             start_code_q;
+  logic                                hint_stop;
+  logic                                hint_store;
+
+  always_comb begin
+    for (int unsigned row = 0; row < HINTS; row++) begin
+      hint_match[row] = hint_valid_q[row] && hint_vrf_q[row] == req_q.vrf
+          && hint_family_q[row] == req_q.family;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hint_hit_q  <= 1'b0;
+      hint_room_q <= 1'b0;
+      hint_slot_q <= '0;
+    end else if (state_q == S_HINT) begin
+      hint_hit_q  <= hint_match != '0;
+      hint_room_q <= hint_match != '0 || hint_valid_q != '1;
+      hint_slot_q <= '0;
+      for (int unsigned row = HINTS; row > 0; row--) begin
+        if (!hint_valid_q[row-1]) begin
+          hint_slot_q <= HINT_W'(row - 1);
+        end
+      end
+      for (int unsigned row = 0; row < HINTS; row++) begin
+        if (hint_match[row]) begin
+          hint_slot_q <= HINT_W'(row);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (state_q == S_HINT) begin
+      hint_addr_sel_q <= '0;
+      hint_code_sel_q <= '0;
+      for (int unsigned row = 0; row < HINTS; row++) begin
+        if (hint_match[row]) begin
+          hint_addr_sel_q <= hint_addr_q[row];
+          hint_code_sel_q <= hint_code_q[row];
+        end
+      end
+    end
+  end
+
+  // The row of this VRF is used once, then cleared or written again.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hint_valid_q <= '0;
+    end else if (state_q == S_RESUME && hint_hit_q) begin
+      hint_valid_q[hint_slot_q] <= 1'b0;
+    end else if (hint_store) begin
+      hint_valid_q[hint_slot_q] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (hint_store) begin
+      hint_vrf_q[hint_slot_q]    <= req_q.vrf;
+      hint_family_q[hint_slot_q] <= req_q.family;
+      hint_addr_q[hint_slot_q]   <= sep_addr_q;
+      hint_code_q[hint_slot_q]   <= sep_code_q;
     end
   end
 
@@ -411,6 +512,53 @@ module hem_range_walk
     leaf_wave.ops[0] = leaf_op_q[leaf_lane_q];
   end
 
+  // SEPARATOR AHEAD
+  // The separator comes from the leaf's ancestors, which arrive three cycles
+  // before the leaf. It is registered and compared while the leaf is still in
+  // the rewrite pipeline, so that a batch with no writes above the leaves can
+  // offer the next probe in the cycle after the leaf, in time for the next
+  // slot.
+  logic              upper_done;
+  logic              ahead_stable_q;
+  logic              ahead_cmp_q;
+  logic              ahead_valid_q;
+  logic [ADDR_W-1:0] ahead_addr_q;
+  logic [CODE_W-1:0] ahead_code_q;
+  logic              ahead_second_q;
+  logic [ADDR_W-1:0] ahead_second_addr_q;
+  logic [CODE_W-1:0] ahead_second_code_q;
+  logic              ahead_go_q;  // separator inside the range
+  logic              ahead_second_go_q;
+  logic              fast;
+
+  assign upper_done = CFG.stages > 1 && !dual_q && seen[0][PARENT_STAGE]
+      && (!probed_q[1] || seen[1][PARENT_STAGE]);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ahead_stable_q <= 1'b0;
+      ahead_cmp_q    <= 1'b0;
+    end else begin
+      ahead_stable_q <= capture_live_q && upper_done && !probe_accept;
+      ahead_cmp_q    <= capture_live_q && ahead_stable_q && !probe_accept;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    ahead_valid_q       <= sep_valid;
+    ahead_addr_q        <= sep_addr;
+    ahead_code_q        <= sep_code;
+    ahead_second_q      <= sep_parent && sep_second_valid;
+    ahead_second_addr_q <= sep_second_addr;
+    ahead_second_code_q <= sep_second_code;
+    ahead_go_q          <= ahead_valid_q && ahead_addr_q <= req_q.to;
+    ahead_second_go_q   <= ahead_second_q && ahead_second_addr_q <= req_q.to;
+  end
+
+  assign fast = state_q == S_CAPTURE && captured && ahead_cmp_q && ahead_go_q && !dual_q
+      && lane_bad == '0 && view_root.valid && (pend & ~leaf_mask) == '0 && leaf_idle
+      && !chunk_over;
+
   // CONTROL
   logic                 walk_valid;
   hem_wave_t            walk_wave;
@@ -454,8 +602,8 @@ module hem_range_walk
       leaf_hold_q <= 1'b0;
       leaf_lane_q <= 1'b0;
     end else begin
-      if (state_q == S_JUDGE && leaf_idle && !lane_retry && !(dual_q && path_bad)
-          && view_root.valid && leaves_only) begin
+      if (fast || (state_q == S_JUDGE && leaf_idle && !lane_retry && !(dual_q && path_bad)
+          && view_root.valid && leaves_only)) begin
         leaf_pend_q <= {pend[1][LEAF_STAGE], pend[0][LEAF_STAGE]};
       end else if (leaf_accept) begin
         leaf_pend_q[leaf_lane_q] <= 1'b0;
@@ -470,7 +618,7 @@ module hem_range_walk
   end
 
   always_ff @(posedge clk) begin
-    if (state_q == S_JUDGE && leaf_idle) begin
+    if (fast || (state_q == S_JUDGE && leaf_idle)) begin
       leaf_op_q[0] <= '{
           valid: 1'b1,
           op: MNT_WRITE,
@@ -498,6 +646,9 @@ module hem_range_walk
     end
   end
   assign sep_beyond  = !sep_valid_q || sep_addr_q > req_q.to;
+  assign hint_stop   = state_q == S_NEXT && !sep_beyond && chunk_over
+      && sep_addr_q == req_q.from && hint_room_q;
+  assign hint_store  = hint_stop;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -520,7 +671,7 @@ module hem_range_walk
       case (state_q)
         S_IDLE: begin
           if (walk_accept) begin
-            state_q        <= S_PROBE;
+            state_q        <= S_HINT;
             dual_q         <= 1'b0;
             second_valid_q <= 1'b0;
             written_q      <= '0;
@@ -528,6 +679,12 @@ module hem_range_walk
             error_q        <= 1'b0;
             wrote_q        <= 1'b0;
           end
+        end
+        S_HINT: begin
+          state_q <= S_RESUME;
+        end
+        S_RESUME: begin
+          state_q <= S_PROBE;
         end
         S_PROBE: begin
           if (probe_accept) begin
@@ -537,7 +694,14 @@ module hem_range_walk
           end
         end
         S_CAPTURE: begin
-          if (captured) begin
+          if (fast) begin
+            state_q            <= S_PROBE;
+            capture_live_q     <= 1'b0;
+            pend_q             <= '0;
+            sep_valid_q        <= 1'b1;
+            sep_second_valid_q <= ahead_second_q;
+            second_valid_q     <= ahead_second_go_q;
+          end else if (captured) begin
             state_q        <= S_JUDGE;
             capture_live_q <= 1'b0;
           end
@@ -600,7 +764,7 @@ module hem_range_walk
           if (sep_beyond) begin
             state_q    <= S_DRAIN;
             finished_q <= 1'b1;
-          end else if (chunk_over && sep_addr_q > req_q.from) begin
+          end else if (chunk_over && (sep_addr_q > req_q.from || hint_room_q)) begin
             state_q <= S_DRAIN;
           end else begin
             state_q        <= S_PROBE;
@@ -626,6 +790,13 @@ module hem_range_walk
       req_q         <= walk_i;
       cursor_addr_q <= walk_i.from;
       cursor_code_q <= '0;
+    end
+    if (state_q == S_RESUME) begin
+      start_code_q <= '0;
+      if (hint_hit_q && hint_addr_sel_q == req_q.from) begin
+        cursor_code_q <= hint_code_sel_q;
+        start_code_q  <= hint_code_sel_q;
+      end
     end
     if (probe_accept || read_accept) begin
       probe_id_q <= wave_id_i;
@@ -658,6 +829,16 @@ module hem_range_walk
       second_addr_q <= sep_second_addr_q;
       second_code_q <= sep_second_code_q;
     end
+    if (fast) begin
+      cursor_addr_q     <= ahead_addr_q;
+      cursor_code_q     <= ahead_code_q;
+      second_addr_q     <= ahead_second_addr_q;
+      second_code_q     <= ahead_second_code_q;
+      sep_addr_q        <= ahead_addr_q;
+      sep_code_q        <= ahead_code_q;
+      sep_second_addr_q <= ahead_second_addr_q;
+      sep_second_code_q <= ahead_second_code_q;
+    end
   end
 
   // RESPONSE
@@ -683,10 +864,29 @@ module hem_range_walk
   assign wave_o = walk_busy ? walk_wave : engine_wave_i;
   assign engine_wave_ready_o = !walk_busy && wave_ready_i;
 
+  // ANSWER WAIT
+  // A probe is answered, and a read is done, within the lookup latency of its
+  // wave. The margin covers the rewrite pipeline and the done report.
+  localparam int unsigned ANSWER_CYCLES = lookup_latency(CFG) + CFG.frame_len;
+  localparam int unsigned ANSWER_W = $clog2(ANSWER_CYCLES + 1);
+
+  logic [ANSWER_W-1:0] answer_wait_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      answer_wait_q <= '0;
+    end else if (!capture_live_q) begin
+      answer_wait_q <= '0;
+    end else if (answer_wait_q != ANSWER_W'(ANSWER_CYCLES)) begin
+      answer_wait_q <= answer_wait_q + 1'b1;
+    end
+  end
+
   logic unused_ok;
   assign unused_ok = ^{rsp[0].valid, rsp[0].wave, rsp[0].root_valid, rsp[0].cand_valid,
                        rsp[0].cand, rsp[1].valid, rsp[1].wave, rsp[1].root_valid,
-                       rsp[1].cand_valid, rsp[1].cand, view_root.ptr, req_q.frames};
+                       rsp[1].cand_valid, rsp[1].cand, view_root.ptr, req_q.frames,
+                       start_code_q};
 
   // ASSERTIONS
   // Lint reads the reset in disable iff as a synchronous use of rst_n.
@@ -716,8 +916,47 @@ module hem_range_walk
 
   assert property (@(posedge clk) disable iff (!rst_n)
       walk_done_o && !walk_rsp_o.finished && !walk_rsp_o.error |->
-      walk_rsp_o.next_key > req_q.from)
+      walk_rsp_o.next_key >= req_q.from)
+  else $error("hem_range_walk: chunk ended before its start");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state_q == S_NEXT && chunk_over && !sep_beyond && sep_addr_q == req_q.from |->
+      hint_store || !hint_room_q)
+  else $error("hem_range_walk: chunk on its start address not kept in the resume table");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hint_store |-> sep_code_q > start_code_q)
   else $error("hem_range_walk: chunk ended without progress");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      capture_live_q |-> answer_wait_q != ANSWER_W'(ANSWER_CYCLES))
+  else $error("hem_range_walk: probe or read answer not seen in time");
+
+  // An answer that comes after its path was judged clean carries no error.
+  logic [      LANES-1:0] early_q;
+  logic [WAVE_ID_W-1:0]   early_id_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      early_q <= '0;
+    end else if (state_q == S_CAPTURE && captured) begin
+      early_q    <= probed_q & ~rsp_seen;
+      early_id_q <= probe_id_q;
+    end else begin
+      for (int unsigned lane = 0; lane < LANES; lane++) begin
+        if (probe_rsp_i[lane].valid && probe_rsp_i[lane].wave == early_id_q) begin
+          early_q[lane] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_early
+    assert property (@(posedge clk) disable iff (!rst_n)
+        early_q[lane] && probe_rsp_i[lane].valid && probe_rsp_i[lane].wave == early_id_q |->
+        !probe_rsp_i[lane].error)
+    else $error("hem_range_walk: error in the answer of a path judged clean");
+  end
 
   assert property (@(posedge clk) disable iff (!rst_n) wave_accept |-> !mine_q[wave_id_i])
   else $error("hem_range_walk: wave id reused while its wave is in flight");
