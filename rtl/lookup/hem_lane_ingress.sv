@@ -22,7 +22,7 @@ module hem_lane_ingress
     output hem_ovf_query_t              ovf_query_o,
     output hem_pipe_t                   pipe_o,
     output logic           [ TAG_W-1:0] tag_o,
-    output hem_ecc_event_t              ecc_event_o  // lookups only
+    output hem_ecc_event_t              ecc_event_o   // lookups only
 );
 
   localparam int unsigned VRF_IDX_W = (CFG.vrfs > 1) ? $clog2(CFG.vrfs) : 1;
@@ -40,13 +40,13 @@ module hem_lane_ingress
   assign accept      = req_valid_i && req_ready_o;
   assign take_probe  = (slot_i == '0) && probe_i.valid;
 
-  logic              acc_valid_q;
-  logic              acc_probe_q;
-  logic [ TAG_W-1:0] acc_tag_q;
-  logic [ VRF_W-1:0] acc_vrf_q;
-  logic              acc_family_q;
-  logic [ KEY_W-1:0] acc_key_q;
-  logic [CODE_W-1:0] acc_code_q;
+  logic                 acc_valid_q;
+  logic                 acc_probe_q;
+  logic [    TAG_W-1:0] acc_tag_q;
+  logic [    VRF_W-1:0] acc_vrf_q;
+  logic                 acc_family_q;
+  logic [    KEY_W-1:0] acc_key_q;
+  logic [   CODE_W-1:0] acc_code_q;
   logic [WAVE_ID_W-1:0] acc_wave_q;
 
   // The bubble keeps its wave id whether or not it carries a probe, so that
@@ -97,14 +97,14 @@ module hem_lane_ingress
   // ROOT TABLE
   // The table is addressed {family, vrf} and holds the check bits above the
   // record. Maintenance uses the bubble cycle, so it never meets a read here.
-  logic                         root_mnt_write;
-  logic                         root_mnt_read;
-  logic                         root_mnt;
-  logic                         root_read;
-  logic      [TABLE_ADDR_W-1:0] root_addr;
-  logic      [ROOT_CHECK_W-1:0] root_wcheck;
-  logic      [ROOT_W+ROOT_CHECK_W-1:0] root_wdata;
-  logic      [ROOT_W+ROOT_CHECK_W-1:0] root_word;
+  logic                           root_mnt_write;
+  logic                           root_mnt_read;
+  logic                           root_mnt;
+  logic                           root_read;
+  logic [       TABLE_ADDR_W-1:0] root_addr;
+  logic [       ROOT_CHECK_W-1:0] root_wcheck;
+  logic [ROOT_W+ROOT_CHECK_W-1:0] root_wdata;
+  logic [ROOT_W+ROOT_CHECK_W-1:0] root_word;
 
   assign root_mnt_write = mnt_root_i.op == MNT_WRITE;
   assign root_mnt_read = mnt_root_i.op == MNT_READ;
@@ -151,15 +151,15 @@ module hem_lane_ingress
   );
 
   // ROOT WAIT
-  logic              wait_valid_q;
-  logic              wait_probe_q;
-  logic [ TAG_W-1:0] wait_tag_q;
-  logic [ VRF_W-1:0] wait_vrf_q;
-  logic              wait_family_q;
-  logic [ADDR_W-1:0] wait_key_q;
-  logic [CODE_W-1:0] wait_code_q;
+  logic                 wait_valid_q;
+  logic                 wait_probe_q;
+  logic [    TAG_W-1:0] wait_tag_q;
+  logic [    VRF_W-1:0] wait_vrf_q;
+  logic                 wait_family_q;
+  logic [   ADDR_W-1:0] wait_key_q;
+  logic [   CODE_W-1:0] wait_code_q;
   logic [WAVE_ID_W-1:0] wait_wave_q;
-  logic              wait_mnt_read_q;
+  logic                 wait_mnt_read_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -193,14 +193,15 @@ module hem_lane_ingress
   hem_pipe_t pipe_next;
 
   // A VRF beyond the table would alias onto a lower one, so it finds no root.
-  logic wait_vrf_ok;
-  logic root_valid;
+  logic      wait_vrf_ok;
+  logic      root_valid;
 
-  assign wait_any    = wait_valid_q || wait_probe_q;
+  assign wait_any = wait_valid_q || wait_probe_q;
   assign wait_vrf_ok = 32'(wait_vrf_q) < CFG.vrfs;
-  assign root_valid  = root_rdata.valid && wait_vrf_ok && root_ecc != ECC_UNCORRECTABLE;
-  assign root_bad    = (root_valid && !has_memory(CFG, wait_family_q, 32'(root_rdata.stage)))
-      || (wait_vrf_ok && root_ecc == ECC_UNCORRECTABLE);
+  assign root_valid = root_rdata.valid && wait_vrf_ok && root_ecc != ECC_UNCORRECTABLE;
+  assign root_bad = (root_valid && !has_memory(
+      CFG, wait_family_q, 32'(root_rdata.stage)
+  )) || (wait_vrf_ok && root_ecc == ECC_UNCORRECTABLE);
 
   always_comb begin
     pipe_next = '0;
@@ -221,13 +222,13 @@ module hem_lane_ingress
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pipe_o     <= '0;
-      tag_o      <= '0;
-      tap_root_o <= '0;
+      pipe_o      <= '0;
+      tag_o       <= '0;
+      tap_root_o  <= '0;
       ecc_event_o <= '0;
     end else begin
-      pipe_o     <= pipe_next;
-      tag_o      <= wait_any ? wait_tag_q : '0;
+      pipe_o <= pipe_next;
+      tag_o <= wait_any ? wait_tag_q : '0;
       tap_root_o <= '{
           valid: wait_probe_q || wait_mnt_read_q,
           wave: wait_wave_q,

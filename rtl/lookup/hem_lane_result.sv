@@ -27,7 +27,7 @@ module hem_lane_result
     output hem_tap_default_t             tap_default_o,
     output logic                         rsp_valid_o,
     output rsp_t                         rsp_o,
-    output hem_ecc_event_t               ecc_event_o  // lookups only
+    output hem_ecc_event_t               ecc_event_o     // lookups only
 );
 
   localparam int unsigned VRF_IDX_W = (CFG.vrfs > 1) ? $clog2(CFG.vrfs) : 1;
@@ -38,14 +38,14 @@ module hem_lane_result
   // DEFAULT TABLE
   // Check bits sit above the record. Maintenance uses the bubble cycle, so it
   // never meets a read here.
-  logic                                      dflt_mnt_write;
-  logic                                      dflt_mnt_read;
-  logic                                      dflt_mnt;
-  logic                                      dflt_read;
-  logic         [TABLE_ADDR_W-1:0]           dflt_addr;
-  logic         [DEFAULT_CHECK_W-1:0]        dflt_wcheck;
-  logic         [DEFAULT_W+DEFAULT_CHECK_W-1:0] dflt_wdata;
-  logic         [DEFAULT_W+DEFAULT_CHECK_W-1:0] dflt_word;
+  logic                                 dflt_mnt_write;
+  logic                                 dflt_mnt_read;
+  logic                                 dflt_mnt;
+  logic                                 dflt_read;
+  logic [             TABLE_ADDR_W-1:0] dflt_addr;
+  logic [          DEFAULT_CHECK_W-1:0] dflt_wcheck;
+  logic [DEFAULT_W+DEFAULT_CHECK_W-1:0] dflt_wdata;
+  logic [DEFAULT_W+DEFAULT_CHECK_W-1:0] dflt_word;
 
   assign dflt_mnt_write = mnt_default_i.op == MNT_WRITE;
   assign dflt_mnt_read = mnt_default_i.op == MNT_READ;
@@ -161,7 +161,7 @@ module hem_lane_result
       merge_ovf_nh_q <= ovf_result_i.next_hop;
       merge_cand_valid_q <= pipe_i.cand_valid;
       merge_cand_q <= pipe_i.cand;
-      merge_dflt_q       <= (pipe_i.valid || pipe_i.probe) && dflt_vrf_ok ? dflt_rdata : '0;
+      merge_dflt_q <= (pipe_i.valid || pipe_i.probe) && dflt_vrf_ok ? dflt_rdata : '0;
     end
   end
 

@@ -6,19 +6,19 @@ module hem_level_mem
     parameter logic FAMILY = FAM_V4,
     parameter int unsigned STAGE = 0
 ) (
-    input  logic                  clk,
-    input  logic                  rst_n,
-    input  logic                  en_i,
-    input  logic                  write_i,
+    input  logic                                 clk,
+    input  logic                                 rst_n,
+    input  logic                                 en_i,
+    input  logic                                 write_i,
     // Pointer and node bits that this class does not store are dropped.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic      [PTR_W-1:0] addr_i,
-    input  hem_node_t             node_i,
+    input  logic      [               PTR_W-1:0] addr_i,
+    input  hem_node_t                            node_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    output hem_node_t             node_o,  // corrected
-    output hem_ecc_e              ecc_o,
-    output logic [SECDED_GRANULE_IDX_W-1:0] granule_o,
-    output logic [SECDED_SYND_W-1:0] syndrome_o
+    output hem_node_t                            node_o,     // corrected
+    output hem_ecc_e                             ecc_o,
+    output logic      [SECDED_GRANULE_IDX_W-1:0] granule_o,
+    output logic      [       SECDED_SYND_W-1:0] syndrome_o
 );
 
   // WORD FORMAT
@@ -38,11 +38,11 @@ module hem_level_mem
   localparam int unsigned DEPTH = depth(CFG, FAMILY, STAGE);
   localparam int unsigned RAM_ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
 
-  logic [DATA_W-1:0] write_data;
+  logic [ DATA_W-1:0] write_data;
   logic [CHECK_W-1:0] write_check;
-  logic [WORD_W-1:0] wdata;
-  logic [WORD_W-1:0] rdata;
-  logic [DATA_W-1:0] read_data;
+  logic [ WORD_W-1:0] wdata;
+  logic [ WORD_W-1:0] rdata;
+  logic [ DATA_W-1:0] read_data;
 
   // PACK
   always_comb begin

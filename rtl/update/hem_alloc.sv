@@ -27,11 +27,11 @@ module hem_alloc
     input  logic         [       31:0] acct_write_value_i,
     output logic                       acct_write_done_o,
     output logic                       acct_write_refused_o,
-    output logic         [ACCT_W-1:0] acct_reservation_o,
-    output logic         [ACCT_W-1:0] acct_cap_o,
-    output logic         [ACCT_W-1:0] acct_used_o,
-    output logic         [ACCT_W-1:0] class_free_o,
-    output logic         [ACCT_W-1:0] class_deferred_o
+    output logic         [ ACCT_W-1:0] acct_reservation_o,
+    output logic         [ ACCT_W-1:0] acct_cap_o,
+    output logic         [ ACCT_W-1:0] acct_used_o,
+    output logic         [ ACCT_W-1:0] class_free_o,
+    output logic         [ ACCT_W-1:0] class_deferred_o
 );
 
   // CLASS GEOMETRY
@@ -316,20 +316,20 @@ module hem_alloc
           end
         end
         ADMIT_PREPARE: admission_state_q <= ADMIT_JUDGE;
-        ADMIT_JUDGE: admission_state_q <= ADMIT_DECIDE;
+        ADMIT_JUDGE:   admission_state_q <= ADMIT_DECIDE;
         ADMIT_DECIDE: begin
           if (any_cap_exceeded || any_no_space || !any_wait) begin
-            adm_done_o        <= 1'b1;
-            adm_rsp_o.ok      <= commit;
+            adm_done_o <= 1'b1;
+            adm_rsp_o.ok <= commit;
             adm_rsp_o.status  <= any_no_space ? ST_NO_SPACE
                 : any_cap_exceeded ? ST_CAP_EXCEEDED : ST_SUCCESS;
-            adm_pending_q     <= 1'b0;
+            adm_pending_q <= 1'b0;
             admission_state_q <= ADMIT_IDLE;
             if (commit) begin
               window_partition_q <= admission_q.partition;
             end
           end else begin
-            retry_q           <= ($clog2(RETRY_CYCLES+1))'(RETRY_CYCLES);
+            retry_q           <= ($clog2(RETRY_CYCLES + 1))'(RETRY_CYCLES);
             admission_state_q <= ADMIT_WAIT;
           end
         end
@@ -344,9 +344,9 @@ module hem_alloc
             admission_state_q <= ACCT_PREPARE;
           end
         end
-        ACCT_PREPARE: admission_state_q <= ACCT_APPLY;
-        ACCT_APPLY: admission_state_q <= ADMIT_IDLE;
-        default: admission_state_q <= ADMIT_IDLE;
+        ACCT_PREPARE:  admission_state_q <= ACCT_APPLY;
+        ACCT_APPLY:    admission_state_q <= ADMIT_IDLE;
+        default:       admission_state_q <= ADMIT_IDLE;
       endcase
     end
   end
@@ -489,12 +489,15 @@ module hem_alloc
       acct_write_done_o <= 1'b0;
       if (admission_state_q == ADMIT_IDLE && acct_pending) begin
         acct_partition_q <= acct_partition_i;
-        acct_class_q     <= acct_class_i;
-        acct_cap_q       <= acct_write_cap_i;
-        acct_value_q     <= set_value_clamp ? count_t'(class_depth(int'(acct_class_i)))
-            : count_t'(acct_write_value_i);
+        acct_class_q <= acct_class_i;
+        acct_cap_q <= acct_write_cap_i;
+        acct_value_q <= set_value_clamp ? count_t'(class_depth(
+            int'(acct_class_i)
+        )) : count_t'(acct_write_value_i);
         acct_outside_q   <= int'(acct_partition_i) >= P || int'(acct_class_i) >= C
-            || (!acct_write_cap_i && acct_write_value_i > 32'(class_depth(int'(acct_class_i))));
+            || (!acct_write_cap_i && acct_write_value_i > 32'(class_depth(
+            int'(acct_class_i)
+        )));
       end
       if (admission_state_q == ACCT_PREPARE) begin
         margin_t held;
@@ -505,9 +508,11 @@ module hem_alloc
             ? margin_t'(class_reservation) - margin_t'(class_used) : '0;
         new_unused = (acct_value_q > class_used)
             ? margin_t'(acct_value_q) - margin_t'(class_used) : '0;
-        acct_spare_q <= margin_t'(class_depth(int'(acct_class_q)))
-            - margin_t'(class_reserve(int'(acct_class_q))) - held + old_unused
-            - (acct_cap_q ? old_unused : new_unused);
+        acct_spare_q <= margin_t'(class_depth(
+            int'(acct_class_q)
+        )) - margin_t'(class_reserve(
+            int'(acct_class_q)
+        )) - held + old_unused - (acct_cap_q ? old_unused : new_unused);
         acct_below_q <= acct_cap_q ? acct_value_q < class_reservation : acct_value_q > class_cap;
       end
       if (admission_state_q == ACCT_APPLY) begin
@@ -518,7 +523,7 @@ module hem_alloc
   end
 
   assign acct_refused = acct_outside_q || acct_below_q || (!acct_cap_q && acct_spare_q < 0);
-  assign set_account = admission_state_q == ACCT_APPLY && !acct_refused;
+  assign set_account  = admission_state_q == ACCT_APPLY && !acct_refused;
 
   // HOST READ
   always_comb begin
@@ -570,7 +575,7 @@ module hem_alloc
   assign free_fire = free_valid_i && free_ready_o;
 
   assign head_due = head_valid_q && (now_q - head_q.stamp) >= stamp_t'(RELEASE_DELAY);
-  assign dequeue  = head_due && !rel_valid_q && !init_q;
+  assign dequeue = head_due && !rel_valid_q && !init_q;
 
   // DEFERRED QUEUE
   // Handovers always write. The head is read ahead into a register, and only
@@ -584,9 +589,9 @@ module hem_alloc
   assign deferred_read = stored_q != '0 && !read_inflight_q && (!head_valid_q || dequeue);
 
   always_comb begin
-    deferred_wdata.class_id  = free_i.class_id;
-    deferred_wdata.ptr       = ptr_t'(free_i.ptr);
-    deferred_wdata.stamp     = now_q;
+    deferred_wdata.class_id = free_i.class_id;
+    deferred_wdata.ptr      = ptr_t'(free_i.ptr);
+    deferred_wdata.stamp    = now_q;
   end
 
   hem_ram_1r1w #(
@@ -774,8 +779,7 @@ module hem_alloc
       adm_release_i |-> !adm_pending_q && !adm_valid_i)
   else $error("hem_alloc: release while an admission is decided");
 
-  assert property (@(posedge clk) disable iff (!rst_n)
-      adm_valid_i |-> int'(adm_i.partition) < P)
+  assert property (@(posedge clk) disable iff (!rst_n) adm_valid_i |-> int'(adm_i.partition) < P)
   else $error("hem_alloc: admission of a partition outside the configuration");
 
   for (genvar c = 0; c < C; c++) begin : g_request_assert

@@ -85,7 +85,7 @@ module hem_cmd_outcome
     if (plain_i) begin
       start_entry.value = edit_longer_found_i ? edit_longer_value_i :
           rsp_i[0].cand_valid ? rsp_i[0].cand : '0;
-      start_entry.aux   = VALUE_W'(1);
+      start_entry.aux = VALUE_W'(1);
     end else if (edit_longer_found_i) begin
       start_entry.value = edit_longer_value_i;
       start_entry.aux   = edit_longer_under_i;
@@ -120,9 +120,9 @@ module hem_cmd_outcome
   logic               root_is_leaf;
   logic               leaf_shared;
 
-  assign leaf_class = family_i ? V6_LEAF_CLASS : V4_LEAF_CLASS;
+  assign leaf_class   = family_i ? V6_LEAF_CLASS : V4_LEAF_CLASS;
   assign root_is_leaf = 32'(tree_root_stage_i) == LEAF_STAGE;
-  assign leaf_shared = leaf_seen_i[0] && leaf_seen_i[1] && leaf_ptr_i[0] == leaf_ptr_i[1];
+  assign leaf_shared  = leaf_seen_i[0] && leaf_seen_i[1] && leaf_ptr_i[0] == leaf_ptr_i[1];
 
   always_comb begin
     status_o        = ST_SUCCESS;

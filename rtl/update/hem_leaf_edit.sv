@@ -2,35 +2,35 @@
 module hem_leaf_edit
   import hem_pkg::*;
 (
-    input  logic                         clk,
-    input  logic                         rst_n,
-    input  logic                         clear_i,
-    input  logic                         start_i,
-    input  hem_node_t                    node_i,              // read at start
-    input  hem_node_t                    held_node_i,         // node_i, held from the next cycle
-    input  logic                         remove_i,
-    input  logic                         inner_i,             // delete of an entry held above the leaf
-    input  logic                         bound_above_i,       // boundary held above the leaf
-    input  logic                         plain_i,             // {s, 0} is a boundary of its own
-    input  hem_value_t                   inner_under_i,       // that entry's covering route
-    input  logic       [     ADDR_W-1:0] start_addr_i,
-    input  logic       [     ADDR_W-1:0] bound_addr_i,
-    input  logic                         bound_valid_i,
-    input  logic       [     CODE_W-1:0] len_i,
-    input  logic       [       NH_W-1:0] next_hop_i,
-    output logic                         done_o,
-    output logic                         found_o,
-    output logic                         bound_found_o,
-    output logic                         longer_found_o,
-    output hem_value_t                   longer_value_o,
-    output hem_value_t                   longer_under_o,
-    output hem_value_t                   own_under_o,         // covering route of {s, L}
-    output logic                         bound_addr_found_o,
-    output hem_value_t                   bound_value_o,
-    output logic       [      COUNT_W:0] new_count_o,
+    input logic clk,
+    input logic rst_n,
+    input logic clear_i,
+    input logic start_i,
+    input hem_node_t node_i,  // read at start
+    input hem_node_t held_node_i,  // node_i, held from the next cycle
+    input logic remove_i,
+    input logic inner_i,  // delete of an entry held above the leaf
+    input logic bound_above_i,  // boundary held above the leaf
+    input logic plain_i,  // {s, 0} is a boundary of its own
+    input hem_value_t inner_under_i,  // that entry's covering route
+    input logic [ADDR_W-1:0] start_addr_i,
+    input logic [ADDR_W-1:0] bound_addr_i,
+    input logic bound_valid_i,
+    input logic [CODE_W-1:0] len_i,
+    input logic [NH_W-1:0] next_hop_i,
+    output logic done_o,
+    output logic found_o,
+    output logic bound_found_o,
+    output logic longer_found_o,
+    output hem_value_t longer_value_o,
+    output hem_value_t longer_under_o,
+    output hem_value_t own_under_o,  // covering route of {s, L}
+    output logic bound_addr_found_o,
+    output hem_value_t bound_value_o,
+    output logic [COUNT_W:0] new_count_o,
     output hem_entry_t [MAX_ENTRIES+1:0] entries_o,  // two beyond a full node before a split
-    output logic       [MAX_ENTRIES+1:0] start_slot_o,
-    output logic       [MAX_ENTRIES+1:0] bound_slot_o
+    output logic [MAX_ENTRIES+1:0] start_slot_o,
+    output logic [MAX_ENTRIES+1:0] bound_slot_o
 );
 
   localparam int unsigned N = MAX_ENTRIES;
@@ -163,8 +163,10 @@ module hem_leaf_edit
     end
   end
 
-  assign walk_value = remove_i ? (inner_i ? inner_under_i : own_under) :
-      hem_value_t'{len: len_i, next_hop: next_hop_i};
+  assign walk_value = remove_i ? (inner_i ? inner_under_i : own_under) : hem_value_t'{
+          len: len_i,
+          next_hop: next_hop_i
+      };
   assign bound_count_next = remove_i ? bound_count - 1'b1 : bound_count + 1'b1;
 
   hem_entry_t [N-1:0] walked_q;
@@ -194,20 +196,19 @@ module hem_leaf_edit
           walked_q[i].aux <= held_node_i.entries[i].aux + 1'b1;
         end
       end
-      found_q            <= found;
-      bound_found_q      <= bound_found;
-      bound_add_q        <= !remove_i && !found && bound_valid_i && !bound_found && !bound_above_i;
-      bound_remove_q     <= remove_i && (found || inner_i) && bound_found &&
-          bound_count == VALUE_W'(1);
-      start_pos_q        <= ones(before_start_q);
-      bound_pos_q        <= ones(before_bound_q);
-      count_q            <= pos_t'(held_node_i.count);
-      longer_found_o     <= |longer_at_start_q;
-      longer_value_o     <= longer_value;
-      longer_under_o     <= longer_under;
-      own_under_o        <= own_under;
+      found_q <= found;
+      bound_found_q <= bound_found;
+      bound_add_q <= !remove_i && !found && bound_valid_i && !bound_found && !bound_above_i;
+      bound_remove_q <= remove_i && (found || inner_i) && bound_found && bound_count == VALUE_W'(1);
+      start_pos_q <= ones(before_start_q);
+      bound_pos_q <= ones(before_bound_q);
+      count_q <= pos_t'(held_node_i.count);
+      longer_found_o <= |longer_at_start_q;
+      longer_value_o <= longer_value;
+      longer_under_o <= longer_under;
+      own_under_o <= own_under;
       bound_addr_found_o <= |at_bound_q;
-      bound_value_o      <= bound_value;
+      bound_value_o <= bound_value;
     end
   end
 

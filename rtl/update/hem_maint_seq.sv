@@ -5,27 +5,27 @@ module hem_maint_seq
     parameter hem_cfg_t CFG = HEM_CFG_FULL,
     localparam int unsigned SLOT_W = $clog2(CFG.frame_len)
 ) (
-    input  logic                                          clk,
-    input  logic                                          rst_n,
-    input  logic             [SLOT_W-1:0]                 slot_i,
-    output logic                                          init_done_o,
-    input  logic                                          wave_valid_i,
-    output logic                                          wave_ready_o,
-    input  hem_wave_t                                     wave_i,
-    output logic             [WAVE_ID_W-1:0]              wave_id_o,
-    output logic                                          wave_done_o,
-    output logic             [WAVE_ID_W-1:0]              wave_done_id_o,
-    input  logic                                          scrub_valid_i,
-    output logic                                          scrub_ready_o,
-    input  hem_wave_t                                     scrub_wave_i,
-    input  logic             [       7:0]                 scrub_period_i,
-    output logic                                          scrub_done_o,
-    output hem_probe_t       [       1:0]                 probe_o,
-    output hem_mnt_root_t                                 mnt_root_o,
-    output hem_mnt_default_t                              mnt_default_o,
-    output hem_mnt_node_t    [       1:0][MAX_STAGES-1:0] mnt_node_o,
-    output hem_mnt_ovf_t                                  mnt_ovf_o,
-    output hem_ovf_probe_t                                ovf_probe_o
+    input  logic                                             clk,
+    input  logic                                             rst_n,
+    input  logic             [   SLOT_W-1:0]                 slot_i,
+    output logic                                             init_done_o,
+    input  logic                                             wave_valid_i,
+    output logic                                             wave_ready_o,
+    input  hem_wave_t                                        wave_i,
+    output logic             [WAVE_ID_W-1:0]                 wave_id_o,
+    output logic                                             wave_done_o,
+    output logic             [WAVE_ID_W-1:0]                 wave_done_id_o,
+    input  logic                                             scrub_valid_i,
+    output logic                                             scrub_ready_o,
+    input  hem_wave_t                                        scrub_wave_i,
+    input  logic             [          7:0]                 scrub_period_i,
+    output logic                                             scrub_done_o,
+    output hem_probe_t       [          1:0]                 probe_o,
+    output hem_mnt_root_t                                    mnt_root_o,
+    output hem_mnt_default_t                                 mnt_default_o,
+    output hem_mnt_node_t    [          1:0][MAX_STAGES-1:0] mnt_node_o,
+    output hem_mnt_ovf_t                                     mnt_ovf_o,
+    output hem_ovf_probe_t                                   ovf_probe_o
 );
 
   localparam int unsigned OPS = WAVE_WRITES;
@@ -264,8 +264,7 @@ module hem_maint_seq
         for (int unsigned i = 0; i < OPS; i++) begin
           source[entry*OPS+i] = held_q[entry][i];
           fire[entry*OPS+i] = busy_q[entry] && held_q[entry][i].valid &&
-              op_offset(held_q[entry][i].target, held_q[entry][i].stage)
-              == 32'(next_phase[entry]);
+              op_offset(held_q[entry][i].target, held_q[entry][i].stage) == 32'(next_phase[entry]);
         end
       end
     end
@@ -450,12 +449,10 @@ module hem_maint_seq
     for (int unsigned entry = 0; entry < FLIGHTS; entry++) begin
       for (int unsigned i = 0; i < OPS; i++) begin
         for (int unsigned family = 0; family < 2; family++) begin
-          node_data[family] |= held_q[entry][i].node
-              & {NODE_W{node_sel_q[family][entry*OPS+i]}};
+          node_data[family] |= held_q[entry][i].node & {NODE_W{node_sel_q[family][entry*OPS+i]}};
         end
         root_data |= held_q[entry][i].root & {$bits(hem_root_t) {root_sel_q[entry*OPS+i]}};
-        default_data |= held_q[entry][i].dflt
-            & {$bits(hem_default_t) {default_sel_q[entry*OPS+i]}};
+        default_data |= held_q[entry][i].dflt & {$bits(hem_default_t) {default_sel_q[entry*OPS+i]}};
         ovf_data |= held_q[entry][i].ovf & {$bits(hem_ovf_entry_t) {ovf_sel_q[entry*OPS+i]}};
       end
     end
@@ -527,12 +524,10 @@ module hem_maint_seq
       accept |-> !busy_q[next_entry_q] || ending[next_entry_q])
   else $error("hem_maint_seq: wave taken into an entry still in flight");
 
-  assert property (@(posedge clk) disable iff (!rst_n)
-      accept |-> ##DONE wave_done_o)
+  assert property (@(posedge clk) disable iff (!rst_n) accept |-> ##DONE wave_done_o)
   else $error("hem_maint_seq: wave done missing");
 
-  assert property (@(posedge clk) disable iff (!rst_n)
-      accept_scrub |-> ##DONE scrub_done_o)
+  assert property (@(posedge clk) disable iff (!rst_n) accept_scrub |-> ##DONE scrub_done_o)
   else $error("hem_maint_seq: scrubber wave done missing");
 
   assert property (@(posedge clk) disable iff (!rst_n) scrub_done_o |-> wave_done_o)
@@ -550,9 +545,17 @@ module hem_maint_seq
   // One source per port group and cycle.
   always @(posedge clk) begin
     if (rst_n && !init_run_q) begin
-      if ($countones(root_sel_d) > 1 || $countones(default_sel_d) > 1
-          || $countones(ovf_sel_d) > 1 || $countones(node_sel_d[0]) > 1
-          || $countones(node_sel_d[1]) > 1) begin
+      if ($countones(
+              root_sel_d
+          ) > 1 || $countones(
+              default_sel_d
+          ) > 1 || $countones(
+              ovf_sel_d
+          ) > 1 || $countones(
+              node_sel_d[0]
+          ) > 1 || $countones(
+              node_sel_d[1]
+          ) > 1) begin
         $error("hem_maint_seq: two wave operations on one port in one cycle");
       end
     end

@@ -67,7 +67,7 @@ module hem_path_capture
       tap_hit[stage] = enable_i && tap_node_i[family_i][stage].valid &&
           tap_node_i[family_i][stage].wave == wave_i;
       if (tap_hit[stage]) begin
-        any_tap = 1'b1;
+        any_tap   = 1'b1;
         tap_stage = STAGE_W'(stage);
         tap_word |= tap_node_i[family_i][stage];
       end
@@ -141,8 +141,8 @@ module hem_path_capture
   // The rank is taken one cycle after the tap from a copy of the word, so the
   // compare has a cycle of its own, as in a level stage.
   logic                         rank_valid_q;
-  logic       [  STAGE_W-1:0]   rank_stage_q;
-  logic       [  COUNT_W-1:0]   rank_count_q;
+  logic       [    STAGE_W-1:0] rank_stage_q;
+  logic       [    COUNT_W-1:0] rank_count_q;
   hem_entry_t [MAX_ENTRIES-1:0] rank_entries_q;
   logic       [MAX_ENTRIES-1:0] not_above;
   logic       [MAX_ENTRIES-1:0] equal;
@@ -198,12 +198,12 @@ module hem_path_capture
   // Entries that share the address of a new start entry or boundary carry
   // the value the new entry takes. A deeper node lies left of the entries
   // above it, so its entry at s is the lower one and replaces theirs.
-  logic [MAX_ENTRIES-1:0] longer_hit;
-  logic [MAX_ENTRIES-1:0] longer_pick;
-  logic [MAX_ENTRIES-1:0] at_bound;
-  hem_entry_t             longer_entry;
-  hem_value_t             at_bound_value;
-  logic                   inner_rank;
+  logic       [MAX_ENTRIES-1:0] longer_hit;
+  logic       [MAX_ENTRIES-1:0] longer_pick;
+  logic       [MAX_ENTRIES-1:0] at_bound;
+  hem_entry_t                   longer_entry;
+  hem_value_t                   at_bound_value;
+  logic                         inner_rank;
 
   assign inner_rank = rank_valid_q && 32'(rank_stage_q) != LEAF_STAGE;
 
@@ -257,7 +257,7 @@ module hem_path_capture
     always_comb begin
       for (int unsigned i = 0; i < MAX_ENTRIES; i++) begin
         logic [ADDR_W-1:0] addr;
-        addr     = rank_entries_q[i].addr;
+        addr = rank_entries_q[i].addr;
         touch[i] = used[i] && addr >= start_addr_i && (!bound_valid_i || addr <= bound_addr_i);
         match[i] = used[i] && addr == start_addr_i && rank_entries_q[i].code == len_i;
         bound_match[i] = used[i] && bound_valid_i && addr == bound_addr_i &&

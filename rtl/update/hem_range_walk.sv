@@ -5,27 +5,27 @@ module hem_range_walk
     parameter hem_cfg_t CFG = HEM_CFG_FULL,
     localparam int unsigned SLOT_W = $clog2(CFG.frame_len)
 ) (
-    input  logic                                            clk,
-    input  logic                                            rst_n,
-    input  logic           [   SLOT_W-1:0]                  slot_i,
-    input  logic           [ FRAMES_W-1:0]                  chunk_frames_i,
-    input  logic                                            walk_valid_i,
-    output logic                                            walk_ready_o,
-    input  hem_walk_req_t                                   walk_i,
-    output logic                                            walk_done_o,
-    output hem_walk_rsp_t                                   walk_rsp_o,
-    input  logic                                            engine_wave_valid_i,
-    output logic                                            engine_wave_ready_o,
-    input  hem_wave_t                                       engine_wave_i,
-    output logic                                            wave_valid_o,
-    input  logic                                            wave_ready_i,
-    output hem_wave_t                                       wave_o,
-    input  logic           [WAVE_ID_W-1:0]                  wave_id_i,
-    input  logic                                            wave_done_i,
-    input  logic           [WAVE_ID_W-1:0]                  wave_done_id_i,
-    input  hem_tap_root_t  [          1:0]                  tap_root_i,
+    input  logic                                                clk,
+    input  logic                                                rst_n,
+    input  logic           [   SLOT_W-1:0]                      slot_i,
+    input  logic           [ FRAMES_W-1:0]                      chunk_frames_i,
+    input  logic                                                walk_valid_i,
+    output logic                                                walk_ready_o,
+    input  hem_walk_req_t                                       walk_i,
+    output logic                                                walk_done_o,
+    output hem_walk_rsp_t                                       walk_rsp_o,
+    input  logic                                                engine_wave_valid_i,
+    output logic                                                engine_wave_ready_o,
+    input  hem_wave_t                                           engine_wave_i,
+    output logic                                                wave_valid_o,
+    input  logic                                                wave_ready_i,
+    output hem_wave_t                                           wave_o,
+    input  logic           [WAVE_ID_W-1:0]                      wave_id_i,
+    input  logic                                                wave_done_i,
+    input  logic           [WAVE_ID_W-1:0]                      wave_done_id_i,
+    input  hem_tap_root_t  [          1:0]                      tap_root_i,
     input  hem_tap_node_t  [          1:0][1:0][MAX_STAGES-1:0] tap_node_i,
-    input  hem_probe_rsp_t [          1:0]                  probe_rsp_i
+    input  hem_probe_rsp_t [          1:0]                      probe_rsp_i
 );
 
   localparam int unsigned LEAF_STAGE = CFG.stages - 1;
@@ -48,23 +48,23 @@ module hem_range_walk
     S_RESUME    = 4'd11
   } state_e;
 
-  state_e state_q;
+  state_e                        state_q;
 
   // REQUEST AND CURSOR
   // The cursor is a full {addr, code} key. A resume only has the address, so
   // it may see the last node of the previous chunk again. A chunk that stops
   // on its own start address keeps the code in the resume table below.
-  hem_walk_req_t                  req_q;
-  logic          [  ADDR_W-1:0]   cursor_addr_q;
-  logic          [  CODE_W-1:0]   cursor_code_q;
-  logic                           second_valid_q;  // lane 1 probes the next sibling
-  logic          [  ADDR_W-1:0]   second_addr_q;
-  logic          [  CODE_W-1:0]   second_code_q;
-  logic                           dual_q;  // both lanes probe the cursor after an error
-  logic          [WAVE_ID_W-1:0]  probe_id_q;
-  logic          [     LANES-1:0] probed_q;
-  logic                           walk_accept;
-  logic                           wave_accept;
+  hem_walk_req_t                 req_q;
+  logic          [   ADDR_W-1:0] cursor_addr_q;
+  logic          [   CODE_W-1:0] cursor_code_q;
+  logic                          second_valid_q;  // lane 1 probes the next sibling
+  logic          [   ADDR_W-1:0] second_addr_q;
+  logic          [   CODE_W-1:0] second_code_q;
+  logic                          dual_q;  // both lanes probe the cursor after an error
+  logic          [WAVE_ID_W-1:0] probe_id_q;
+  logic          [    LANES-1:0] probed_q;
+  logic                          walk_accept;
+  logic                          wave_accept;
 
   assign walk_ready_o = state_q == S_IDLE;
   assign walk_accept  = walk_valid_i && walk_ready_o;
@@ -103,29 +103,29 @@ module hem_range_walk
   end
 
   // LANE CAPTURE
-  logic                                      capture_live_q;
-  logic       [LANES-1:0][  ADDR_W-1:0]      lane_key;
-  logic       [LANES-1:0][  CODE_W-1:0]      lane_code;
-  logic       [LANES-1:0]                    busy;
-  logic       [LANES-1:0]                    root_seen;
-  logic       [LANES-1:0]                    root_bad;
-  hem_root_t  [LANES-1:0]                    root;
-  logic       [LANES-1:0]                    rsp_seen;
-  hem_probe_rsp_t [LANES-1:0]                rsp;
-  logic       [LANES-1:0][MAX_STAGES-1:0]    seen;
-  logic       [LANES-1:0][MAX_STAGES-1:0]    bad;
-  logic       [LANES-1:0][MAX_STAGES-1:0][PTR_W-1:0] ptr;
-  hem_node_t  [LANES-1:0][MAX_STAGES-1:0]    node;
-  logic       [LANES-1:0][MAX_STAGES-1:0]    change;
-  logic       [LANES-1:0][MAX_STAGES-1:0]    next_valid;
-  logic       [LANES-1:0][MAX_STAGES-1:0][ADDR_W-1:0] next_addr;
-  logic       [LANES-1:0][MAX_STAGES-1:0][CODE_W-1:0] next_code;
-  logic       [LANES-1:0][MAX_STAGES-1:0]    second_valid;
-  logic       [LANES-1:0][MAX_STAGES-1:0][ADDR_W-1:0] second_addr;
-  logic       [LANES-1:0][MAX_STAGES-1:0][CODE_W-1:0] second_code;
-  logic       [LANES-1:0][MAX_STAGES-1:0][PTR_W-1:0] child;
-  logic                                      probe_accept;
-  logic                                      read_accept;
+  logic                                                   capture_live_q;
+  logic           [LANES-1:0][    ADDR_W-1:0]             lane_key;
+  logic           [LANES-1:0][    CODE_W-1:0]             lane_code;
+  logic           [LANES-1:0]                             busy;
+  logic           [LANES-1:0]                             root_seen;
+  logic           [LANES-1:0]                             root_bad;
+  hem_root_t      [LANES-1:0]                             root;
+  logic           [LANES-1:0]                             rsp_seen;
+  hem_probe_rsp_t [LANES-1:0]                             rsp;
+  logic           [LANES-1:0][MAX_STAGES-1:0]             seen;
+  logic           [LANES-1:0][MAX_STAGES-1:0]             bad;
+  logic           [LANES-1:0][MAX_STAGES-1:0][ PTR_W-1:0] ptr;
+  hem_node_t      [LANES-1:0][MAX_STAGES-1:0]             node;
+  logic           [LANES-1:0][MAX_STAGES-1:0]             change;
+  logic           [LANES-1:0][MAX_STAGES-1:0]             next_valid;
+  logic           [LANES-1:0][MAX_STAGES-1:0][ADDR_W-1:0] next_addr;
+  logic           [LANES-1:0][MAX_STAGES-1:0][CODE_W-1:0] next_code;
+  logic           [LANES-1:0][MAX_STAGES-1:0]             second_valid;
+  logic           [LANES-1:0][MAX_STAGES-1:0][ADDR_W-1:0] second_addr;
+  logic           [LANES-1:0][MAX_STAGES-1:0][CODE_W-1:0] second_code;
+  logic           [LANES-1:0][MAX_STAGES-1:0][ PTR_W-1:0] child;
+  logic                                                   probe_accept;
+  logic                                                   read_accept;
 
   assign lane_key[0]  = cursor_addr_q;
   assign lane_code[0] = cursor_code_q;
@@ -191,17 +191,17 @@ module hem_range_walk
   // PATH VIEW
   // After an error both lanes hold the same path, one replica each. Each
   // stage is taken from lane 0 unless its word there is missing or bad.
-  logic      [MAX_STAGES-1:0]             good0;
-  logic      [MAX_STAGES-1:0]             good1;
-  logic      [MAX_STAGES-1:0]             pick1;
-  logic      [MAX_STAGES-1:0]             view_seen;
-  logic      [MAX_STAGES-1:0][PTR_W-1:0]  view_ptr;
-  hem_node_t [MAX_STAGES-1:0]             view_node;
-  logic      [MAX_STAGES-1:0]             view_change;
-  logic      [MAX_STAGES-1:0][PTR_W-1:0]  view_child;
-  logic                                   root_good;
-  hem_root_t                              view_root;
-  logic      [LANES-1:0]                  lane_bad;
+  logic      [MAX_STAGES-1:0]            good0;
+  logic      [MAX_STAGES-1:0]            good1;
+  logic      [MAX_STAGES-1:0]            pick1;
+  logic      [MAX_STAGES-1:0]            view_seen;
+  logic      [MAX_STAGES-1:0][PTR_W-1:0] view_ptr;
+  hem_node_t [MAX_STAGES-1:0]            view_node;
+  logic      [MAX_STAGES-1:0]            view_change;
+  logic      [MAX_STAGES-1:0][PTR_W-1:0] view_child;
+  logic                                  root_good;
+  hem_root_t                             view_root;
+  logic      [     LANES-1:0]            lane_bad;
 
   always_comb begin
     good0 = seen[0] & ~bad[0];
@@ -228,10 +228,10 @@ module hem_range_walk
   // different words of one path, the first stage with no good word was read
   // by one lane at most, and a maintenance read fetches both replicas of it.
   // A stage read bad in both replicas fails the walk.
-  logic                   path_bad;
-  logic                   double_bad;
-  logic [    STAGE_W-1:0] missing_stage;
-  logic [      PTR_W-1:0] missing_ptr;
+  logic               path_bad;
+  logic               double_bad;
+  logic [STAGE_W-1:0] missing_stage;
+  logic [  PTR_W-1:0] missing_ptr;
 
   always_comb begin
     logic found;
@@ -243,9 +243,9 @@ module hem_range_walk
     if (root_good && view_root.valid) begin
       for (int unsigned stage = 0; stage < CFG.stages; stage++) begin
         if (!found && STAGE_W'(stage) >= view_root.stage && !(good0[stage] || good1[stage])) begin
-          found         = 1'b1;
-          path_bad      = 1'b1;
-          double_bad    = seen[0][stage] && seen[1][stage];
+          found = 1'b1;
+          path_bad = 1'b1;
+          double_bad = seen[0][stage] && seen[1][stage];
           missing_stage = STAGE_W'(stage);
           missing_ptr   = (STAGE_W'(stage) == view_root.stage) ? view_root.ptr
               : view_child[(stage+MAX_STAGES-1)%MAX_STAGES];
@@ -263,24 +263,24 @@ module hem_range_walk
   // JUDGE
   // Writes still to make, one per node, and the separator after the last
   // leaf: the next entry in the lowest ancestor that has one.
-  logic [     MAX_STAGES-1:0]              written_q;  // node already rewritten by this walk
-  logic [     MAX_STAGES-1:0][PTR_W-1:0]   written_ptr_q;
-  logic [LANES-1:0][MAX_STAGES-1:0]        pend_q;
-  logic [LANES-1:0][MAX_STAGES-1:0]        pend;
-  logic                                    last_lane;
-  logic                                    sep_valid;
-  logic [ADDR_W-1:0]                       sep_addr;
-  logic [CODE_W-1:0]                       sep_code;
-  logic                                    sep_parent;
-  logic                                    sep_second_valid;
-  logic [ADDR_W-1:0]                       sep_second_addr;
-  logic [CODE_W-1:0]                       sep_second_code;
-  logic                                    sep_valid_q;
-  logic [ADDR_W-1:0]                       sep_addr_q;
-  logic [CODE_W-1:0]                       sep_code_q;
-  logic                                    sep_second_valid_q;
-  logic [ADDR_W-1:0]                       sep_second_addr_q;
-  logic [CODE_W-1:0]                       sep_second_code_q;
+  logic [MAX_STAGES-1:0]                 written_q;  // node already rewritten by this walk
+  logic [MAX_STAGES-1:0][     PTR_W-1:0] written_ptr_q;
+  logic [     LANES-1:0][MAX_STAGES-1:0] pend_q;
+  logic [     LANES-1:0][MAX_STAGES-1:0] pend;
+  logic                                  last_lane;
+  logic                                  sep_valid;
+  logic [    ADDR_W-1:0]                 sep_addr;
+  logic [    CODE_W-1:0]                 sep_code;
+  logic                                  sep_parent;
+  logic                                  sep_second_valid;
+  logic [    ADDR_W-1:0]                 sep_second_addr;
+  logic [    CODE_W-1:0]                 sep_second_code;
+  logic                                  sep_valid_q;
+  logic [    ADDR_W-1:0]                 sep_addr_q;
+  logic [    CODE_W-1:0]                 sep_code_q;
+  logic                                  sep_second_valid_q;
+  logic [    ADDR_W-1:0]                 sep_second_addr_q;
+  logic [    CODE_W-1:0]                 sep_second_code_q;
 
   always_comb begin
     for (int unsigned stage = 0; stage < MAX_STAGES; stage++) begin
@@ -327,20 +327,20 @@ module hem_range_walk
   localparam int unsigned HINTS = CFG.partitions;
   localparam int unsigned HINT_W = $clog2(HINTS);
 
-  logic      [  HINTS-1:0]             hint_valid_q;
-  logic      [  HINTS-1:0][ VRF_W-1:0] hint_vrf_q;
-  logic      [  HINTS-1:0]             hint_family_q;
-  logic      [  HINTS-1:0][ADDR_W-1:0] hint_addr_q;
-  logic      [  HINTS-1:0][CODE_W-1:0] hint_code_q;
-  logic      [  HINTS-1:0]             hint_match;
-  logic                                hint_hit_q;  // row of this VRF
-  logic      [ HINT_W-1:0]             hint_slot_q;  // that row, else a free one
-  logic                                hint_room_q;  // a row to stop in
-  logic      [ ADDR_W-1:0]             hint_addr_sel_q;
-  logic      [ CODE_W-1:0]             hint_code_sel_q;
-  logic      [ CODE_W-1:0]             start_code_q;
-  logic                                hint_stop;
-  logic                                hint_store;
+  logic [ HINTS-1:0]             hint_valid_q;
+  logic [ HINTS-1:0][ VRF_W-1:0] hint_vrf_q;
+  logic [ HINTS-1:0]             hint_family_q;
+  logic [ HINTS-1:0][ADDR_W-1:0] hint_addr_q;
+  logic [ HINTS-1:0][CODE_W-1:0] hint_code_q;
+  logic [ HINTS-1:0]             hint_match;
+  logic                          hint_hit_q;  // row of this VRF
+  logic [HINT_W-1:0]             hint_slot_q;  // that row, else a free one
+  logic                          hint_room_q;  // a row to stop in
+  logic [ADDR_W-1:0]             hint_addr_sel_q;
+  logic [CODE_W-1:0]             hint_code_sel_q;
+  logic [CODE_W-1:0]             start_code_q;
+  logic                          hint_stop;
+  logic                          hint_store;
 
   always_comb begin
     for (int unsigned row = 0; row < HINTS; row++) begin
@@ -407,10 +407,10 @@ module hem_range_walk
   // WRITE WAVES
   // Each wave takes up to WAVE_WRITES pending nodes of distinct stages, lane
   // 0 first. Two leaves of one batch share a memory and go in two waves.
-  hem_wave_t                        write_wave_q;
-  logic [LANES-1:0][MAX_STAGES-1:0] picked_q;
-  logic [LANES-1:0][MAX_STAGES-1:0] picked;
-  hem_wave_t                        write_wave;
+  hem_wave_t                             write_wave_q;
+  logic      [LANES-1:0][MAX_STAGES-1:0] picked_q;
+  logic      [LANES-1:0][MAX_STAGES-1:0] picked;
+  hem_wave_t                             write_wave;
 
   always_comb begin
     int unsigned taken;
@@ -441,9 +441,9 @@ module hem_range_walk
   end
 
   // READ WAVE
-  logic [STAGE_W-1:0] read_stage_q;
-  logic [  PTR_W-1:0] read_ptr_q;
-  hem_wave_t          read_wave;
+  logic      [STAGE_W-1:0] read_stage_q;
+  logic      [  PTR_W-1:0] read_ptr_q;
+  hem_wave_t               read_wave;
 
   always_comb begin
     read_wave = '0;
@@ -488,14 +488,14 @@ module hem_range_walk
   // and the next batch is probed first. Their writes follow in the frames
   // that the next probe spends in the lanes, so a leaf costs about two frames
   // instead of three.
-  logic         [LANES-1:0] leaf_pend_q;
-  hem_wave_op_t [LANES-1:0] leaf_op_q;
-  logic                     leaf_hold_q;  // a leaf write is on offer
-  logic                     leaf_lane_q;
+  logic         [LANES-1:0]                 leaf_pend_q;
+  hem_wave_op_t [LANES-1:0]                 leaf_op_q;
+  logic                                     leaf_hold_q;  // a leaf write is on offer
+  logic                                     leaf_lane_q;
   logic         [LANES-1:0][MAX_STAGES-1:0] leaf_mask;
-  logic                     leaves_only;
-  logic                     leaf_idle;
-  hem_wave_t                leaf_wave;
+  logic                                     leaves_only;
+  logic                                     leaf_idle;
+  hem_wave_t                                leaf_wave;
 
   always_comb begin
     leaf_mask = '0;
@@ -505,7 +505,7 @@ module hem_range_walk
   end
 
   assign leaves_only = pend != '0 && (pend & ~leaf_mask) == '0;
-  assign leaf_idle = leaf_pend_q == '0 && !leaf_hold_q;
+  assign leaf_idle   = leaf_pend_q == '0 && !leaf_hold_q;
 
   always_comb begin
     leaf_wave = '0;
@@ -560,20 +560,20 @@ module hem_range_walk
       && !chunk_over;
 
   // CONTROL
-  logic                 walk_valid;
-  hem_wave_t            walk_wave;
-  logic                 done_q;
-  hem_walk_rsp_t        rsp_q;
-  logic                 finished_q;
-  logic                 error_q;
-  logic                 wrote_q;
-  logic                 sep_beyond;
+  logic          walk_valid;
+  hem_wave_t     walk_wave;
+  logic          done_q;
+  hem_walk_rsp_t rsp_q;
+  logic          finished_q;
+  logic          error_q;
+  logic          wrote_q;
+  logic          sep_beyond;
 
   // An offered wave is held until taken. A leaf write is put on offer only
   // while the probe waits in the lanes, so the probe of the next batch goes
   // ahead of it.
-  logic leaf_start;
-  logic leaf_accept;
+  logic          leaf_start;
+  logic          leaf_accept;
 
   assign walk_valid = leaf_hold_q || (state_q == S_PROBE) || (state_q == S_WRITE)
       || (state_q == S_READ);
@@ -645,26 +645,26 @@ module hem_range_walk
       };
     end
   end
-  assign sep_beyond  = !sep_valid_q || sep_addr_q > req_q.to;
+  assign sep_beyond = !sep_valid_q || sep_addr_q > req_q.to;
   assign hint_stop   = state_q == S_NEXT && !sep_beyond && chunk_over
       && sep_addr_q == req_q.from && hint_room_q;
-  assign hint_store  = hint_stop;
+  assign hint_store = hint_stop;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q        <= S_IDLE;
-      capture_live_q <= 1'b0;
-      dual_q         <= 1'b0;
-      second_valid_q <= 1'b0;
-      probed_q       <= '0;
-      pend_q         <= '0;
-      picked_q       <= '0;
-      written_q      <= '0;
-      finished_q     <= 1'b0;
-      error_q        <= 1'b0;
-      wrote_q        <= 1'b0;
-      done_q         <= 1'b0;
-      sep_valid_q    <= 1'b0;
+      state_q            <= S_IDLE;
+      capture_live_q     <= 1'b0;
+      dual_q             <= 1'b0;
+      second_valid_q     <= 1'b0;
+      probed_q           <= '0;
+      pend_q             <= '0;
+      picked_q           <= '0;
+      written_q          <= '0;
+      finished_q         <= 1'b0;
+      error_q            <= 1'b0;
+      wrote_q            <= 1'b0;
+      done_q             <= 1'b0;
+      sep_valid_q        <= 1'b0;
       sep_second_valid_q <= 1'b0;
     end else begin
       done_q <= 1'b0;
@@ -898,8 +898,7 @@ module hem_range_walk
   ))
   else $error("hem_range_walk: walk request withdrawn or changed before it was accepted");
 
-  assert property (@(posedge clk) disable iff (!rst_n)
-      walk_valid_i |-> !engine_wave_valid_i)
+  assert property (@(posedge clk) disable iff (!rst_n) walk_valid_i |-> !engine_wave_valid_i)
   else $error("hem_range_walk: walk offered with an engine wave pending");
 
   assert property (@(posedge clk) disable iff (!rst_n) walk_busy |-> !engine_wave_ready_o)
@@ -924,8 +923,7 @@ module hem_range_walk
       hint_store || !hint_room_q)
   else $error("hem_range_walk: chunk on its start address not kept in the resume table");
 
-  assert property (@(posedge clk) disable iff (!rst_n)
-      hint_store |-> sep_code_q > start_code_q)
+  assert property (@(posedge clk) disable iff (!rst_n) hint_store |-> sep_code_q > start_code_q)
   else $error("hem_range_walk: chunk ended without progress");
 
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -933,8 +931,8 @@ module hem_range_walk
   else $error("hem_range_walk: probe or read answer not seen in time");
 
   // An answer that comes after its path was judged clean carries no error.
-  logic [      LANES-1:0] early_q;
-  logic [WAVE_ID_W-1:0]   early_id_q;
+  logic [    LANES-1:0] early_q;
+  logic [WAVE_ID_W-1:0] early_id_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -390,12 +390,12 @@ module hem_scrub
       // goes back to the word after the one being written.
       if (read_take) begin
         entry_valid_q[wave_id_i] <= 1'b1;
-        entry_live_q[wave_id_i]  <= !writeback_q;
+        entry_live_q[wave_id_i] <= !writeback_q;
         entry_dirty_q[wave_id_i] <= 1'b0;
-        entry_addr_q[wave_id_i]  <= offer_position_q.addr;
+        entry_addr_q[wave_id_i] <= offer_position_q.addr;
         entry_last_q[wave_id_i]  <= MEM_NEXT[offer_position_q.mem] == MEM_FIRST
             && offer_position_q.addr == MEM_LAST[offer_position_q.mem];
-        active_mem_q             <= offer_position_q.mem;
+        active_mem_q <= offer_position_q.mem;
       end
 
       if (tap_hit) begin

@@ -5,50 +5,50 @@ module hem_tree_engine
     parameter hem_cfg_t CFG = HEM_CFG_FULL,
     localparam int unsigned SLOT_W = $clog2(CFG.frame_len)
 ) (
-    input  logic                                                  clk,
-    input  logic                                                  rst_n,
-    input  logic               [   SLOT_W-1:0]                    slot_i,
-    input  logic                                                  grant_valid_i,
-    output logic                                                  grant_ready_o,
-    input  hem_grant_t                                            grant_i,
-    output logic                                                  step_valid_o,
-    output hem_step_t                                             step_o,
-    output logic                                                  cpl_valid_o,
-    input  logic                                                  cpl_ready_i,
-    output hem_cpl_req_t                                          cpl_o,
-    output hem_map_req_t                                          part_query_o,
-    input  hem_map_rsp_t                                          part_answer_i,
-    output hem_route_delta_t                                      route_delta_o,
-    output hem_vrf_use_t                                          engine_vrf_o,
-    output logic                                                  adm_valid_o,
-    output hem_adm_req_t                                          adm_o,
-    input  logic                                                  adm_done_i,
-    input  hem_adm_rsp_t                                          adm_rsp_i,
-    output logic                                                  adm_release_o,
-    output logic                                                  pop_valid_o,
-    output logic               [  CLASS_W-1:0]                    pop_class_o,
-    input  logic                                                  pop_done_i,
-    input  logic               [    PTR_W-1:0]                    pop_ptr_i,
-    output logic                                                  free_valid_o,
-    input  logic                                                  free_ready_i,
-    output hem_free_t                                             free_o,
-    output logic                                                  wave_valid_o,
-    input  logic                                                  wave_ready_i,
-    output hem_wave_t                                             wave_o,
-    input  logic               [WAVE_ID_W-1:0]                    wave_id_i,
-    input  logic                                                  wave_done_i,
-    input  logic               [WAVE_ID_W-1:0]                    wave_done_id_i,
-    input  hem_tap_root_t      [          1:0]                    tap_root_i,
-    input  hem_tap_default_t   [          1:0]                    tap_default_i,
+    input  logic                                                    clk,
+    input  logic                                                    rst_n,
+    input  logic               [   SLOT_W-1:0]                      slot_i,
+    input  logic                                                    grant_valid_i,
+    output logic                                                    grant_ready_o,
+    input  hem_grant_t                                              grant_i,
+    output logic                                                    step_valid_o,
+    output hem_step_t                                               step_o,
+    output logic                                                    cpl_valid_o,
+    input  logic                                                    cpl_ready_i,
+    output hem_cpl_req_t                                            cpl_o,
+    output hem_map_req_t                                            part_query_o,
+    input  hem_map_rsp_t                                            part_answer_i,
+    output hem_route_delta_t                                        route_delta_o,
+    output hem_vrf_use_t                                            engine_vrf_o,
+    output logic                                                    adm_valid_o,
+    output hem_adm_req_t                                            adm_o,
+    input  logic                                                    adm_done_i,
+    input  hem_adm_rsp_t                                            adm_rsp_i,
+    output logic                                                    adm_release_o,
+    output logic                                                    pop_valid_o,
+    output logic               [  CLASS_W-1:0]                      pop_class_o,
+    input  logic                                                    pop_done_i,
+    input  logic               [    PTR_W-1:0]                      pop_ptr_i,
+    output logic                                                    free_valid_o,
+    input  logic                                                    free_ready_i,
+    output hem_free_t                                               free_o,
+    output logic                                                    wave_valid_o,
+    input  logic                                                    wave_ready_i,
+    output hem_wave_t                                               wave_o,
+    input  logic               [WAVE_ID_W-1:0]                      wave_id_i,
+    input  logic                                                    wave_done_i,
+    input  logic               [WAVE_ID_W-1:0]                      wave_done_id_i,
+    input  hem_tap_root_t      [          1:0]                      tap_root_i,
+    input  hem_tap_default_t   [          1:0]                      tap_default_i,
     input  hem_tap_node_t      [          1:0][1:0][MAX_STAGES-1:0] tap_node_i,
-    input  hem_probe_rsp_t     [          1:0]                    probe_rsp_i,
-    input  hem_ovf_probe_rsp_t                                    ovf_probe_rsp_i,
-    output logic                                                  walk_valid_o,
-    input  logic                                                  walk_ready_i,
-    output hem_walk_req_t                                         walk_o,
-    input  logic                                                  walk_done_i,
-    input  hem_walk_rsp_t                                         walk_rsp_i,
-    output hem_vrf_use_t                                          fault_o
+    input  hem_probe_rsp_t     [          1:0]                      probe_rsp_i,
+    input  hem_ovf_probe_rsp_t                                      ovf_probe_rsp_i,
+    output logic                                                    walk_valid_o,
+    input  logic                                                    walk_ready_i,
+    output hem_walk_req_t                                           walk_o,
+    input  logic                                                    walk_done_i,
+    input  hem_walk_rsp_t                                           walk_rsp_i,
+    output hem_vrf_use_t                                            fault_o
 );
 
   localparam int unsigned LEAF_STAGE = CFG.stages - 1;
@@ -89,9 +89,9 @@ module hem_tree_engine
     KIND_OVF     = 2'd2
   } kind_e;
 
-  state_e                state_q;
-  state_e                state_next;
-  state_e                state_last_q;
+  state_e state_q;
+  state_e state_next;
+  state_e state_last_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -208,10 +208,10 @@ module hem_tree_engine
   // WAVES IN FLIGHT
   // Waves leave in the order they were taken, so a done names the oldest of
   // ours or a wave of another source.
-  logic                                      wave_accept;
-  logic                                      wave_retire;
-  logic [ FLIGHT_W-1:0]                      flight_q;
-  logic [MAX_WAVES-1:0][WAVE_ID_W-1:0]       flight_id_q;
+  logic                                wave_accept;
+  logic                                wave_retire;
+  logic [ FLIGHT_W-1:0]                flight_q;
+  logic [MAX_WAVES-1:0][WAVE_ID_W-1:0] flight_id_q;
 
   assign wave_accept = wave_valid_o && wave_ready_i;
   assign wave_retire = wave_done_i && flight_q != '0 && wave_done_id_i == flight_id_q[0];
@@ -264,33 +264,33 @@ module hem_tree_engine
   // Lane 0 follows {s, L} and lane 1 the boundary {e+1, 0}. Taps of the
   // wave's last cycle are still taken, since its done may coincide with the
   // last tap.
-  logic           [1:0]                                root_seen;
-  hem_root_t      [1:0]                                root;
-  logic           [1:0]                                default_seen;
-  hem_default_t   [1:0]                                dflt;
-  logic           [1:0]                                leaf_tap;
-  hem_node_t      [1:0]                                leaf_tap_node;
-  logic           [1:0][MAX_STAGES-1:0]                path_seen;
-  hem_node_t      [1:0][MAX_STAGES-1:0]                path_node;
-  logic           [1:0][MAX_STAGES-1:0][  PTR_W-1:0]   path_ptr;
-  logic           [1:0][MAX_STAGES-1:0][  COUNT_W:0]   path_index;
-  logic           [1:0][MAX_STAGES-1:0]                path_match;
-  logic           [1:0]                                path_busy;
-  logic           [1:0]                                inner_touch;
-  logic           [1:0]                                inner_match;
-  logic           [1:0]                                inner_other;
-  logic           [1:0]                                rsp_seen;
-  hem_probe_rsp_t [1:0]                                rsp;
-  logic           [1:0][ ADDR_W-1:0]                   probe_key;
-  logic           [1:0][ CODE_W-1:0]                   probe_code;
-  logic           [1:0]                                store;
-  logic           [1:0][STAGE_W-1:0]                   store_stage;
-  hem_node_t      [1:0]                                store_node;
-  logic           [1:0]                                inner_longer;
-  hem_value_t     [1:0]                                inner_longer_value;
-  hem_value_t     [1:0]                                inner_longer_under;
-  logic           [1:0]                                inner_bound_addr;
-  hem_value_t     [1:0]                                inner_bound_value;
+  logic           [1:0]                            root_seen;
+  hem_root_t      [1:0]                            root;
+  logic           [1:0]                            default_seen;
+  hem_default_t   [1:0]                            dflt;
+  logic           [1:0]                            leaf_tap;
+  hem_node_t      [1:0]                            leaf_tap_node;
+  logic           [1:0][MAX_STAGES-1:0]            path_seen;
+  hem_node_t      [1:0][MAX_STAGES-1:0]            path_node;
+  logic           [1:0][MAX_STAGES-1:0][PTR_W-1:0] path_ptr;
+  logic           [1:0][MAX_STAGES-1:0][COUNT_W:0] path_index;
+  logic           [1:0][MAX_STAGES-1:0]            path_match;
+  logic           [1:0]                            path_busy;
+  logic           [1:0]                            inner_touch;
+  logic           [1:0]                            inner_match;
+  logic           [1:0]                            inner_other;
+  logic           [1:0]                            rsp_seen;
+  hem_probe_rsp_t [1:0]                            rsp;
+  logic           [1:0][    ADDR_W-1:0]            probe_key;
+  logic           [1:0][    CODE_W-1:0]            probe_code;
+  logic           [1:0]                            store;
+  logic           [1:0][   STAGE_W-1:0]            store_stage;
+  hem_node_t      [1:0]                            store_node;
+  logic           [1:0]                            inner_longer;
+  hem_value_t     [1:0]                            inner_longer_value;
+  hem_value_t     [1:0]                            inner_longer_under;
+  logic           [1:0]                            inner_bound_addr;
+  hem_value_t     [1:0]                            inner_bound_value;
 
   assign probe_key[0]  = key_addr;
   assign probe_code[0] = key_len;
@@ -383,12 +383,12 @@ module hem_tree_engine
   // A deleted start entry held above the leaf is replaced by its successor,
   // the first entry of the leaf that lane 0 reaches, since the probe passes
   // to the right of it and then down the leftmost children.
-  logic                      inner_delete;
-  logic [     STAGE_W-1:0]   inner_stage;
-  logic [     COUNT_W:0]     inner_slot;
-  hem_value_t                inner_under;  // covering route of the deleted entry
-  logic [     CODE_W-1:0]    inner_len;  // value length of the deleted entry
-  logic                      inner_left;
+  logic                     inner_delete;
+  logic       [STAGE_W-1:0] inner_stage;
+  logic       [  COUNT_W:0] inner_slot;
+  hem_value_t               inner_under;  // covering route of the deleted entry
+  logic       [ CODE_W-1:0] inner_len;  // value length of the deleted entry
+  logic                     inner_left;
 
   assign inner_delete = remove_q && inner_match[0];
 
@@ -422,11 +422,11 @@ module hem_tree_engine
   // An insert adds one to its count in place. A delete takes one from it,
   // or, when it ends no other route, gives its place to its predecessor,
   // the last entry of lane 0's leaf.
-  logic                  bound_inner;
-  logic [   STAGE_W-1:0] bound_stage;
-  logic [   COUNT_W:0]   bound_slot;
-  hem_entry_t            bound_entry;
-  logic                  bound_last;
+  logic                     bound_inner;
+  logic       [STAGE_W-1:0] bound_stage;
+  logic       [  COUNT_W:0] bound_slot;
+  hem_entry_t               bound_entry;
+  logic                     bound_last;
 
   always_comb begin
     bound_inner = 1'b0;
@@ -550,17 +550,17 @@ module hem_tree_engine
   );
 
   // SPLIT PLAN
-  logic                              plan_ready;
-  logic                              plan_start;
-  logic                              plan_valid;
-  logic                              leaf_shared;
-  logic        [    MAX_STAGES-1:0] plan_split;
-  logic        [    MAX_STAGES-1:0] plan_bound_split;
-  logic                              plan_root_split;
-  logic                              plan_tree_full;
-  logic                              plan_alloc;
-  logic        [NUM_CLASSES-1:0][2:0] plan_count;
-  logic        [NUM_CLASSES-1:0][2:0] plan_shadow;
+  logic                        plan_ready;
+  logic                        plan_start;
+  logic                        plan_valid;
+  logic                        leaf_shared;
+  logic [ MAX_STAGES-1:0]      plan_split;
+  logic [ MAX_STAGES-1:0]      plan_bound_split;
+  logic                        plan_root_split;
+  logic                        plan_tree_full;
+  logic                        plan_alloc;
+  logic [NUM_CLASSES-1:0][2:0] plan_count;
+  logic [NUM_CLASSES-1:0][2:0] plan_shadow;
 
   assign plan_ready = map_done_q && (kind != KIND_TREE ||
       (edit_started_q && edit_done && path_busy == '0));
@@ -571,38 +571,38 @@ module hem_tree_engine
   hem_split_plan #(
       .CFG(CFG)
   ) u_split_plan (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .start_i      (plan_start),
-      .tree_i       (kind == KIND_TREE && root_seen[0] && root[0].valid),
-      .family_i     (cmd_q.family),
-      .root_stage_i (root[0].stage),
-      .same_leaf_i  (leaf_shared || !key_bound_valid),
-      .leaf_count_i (edit_count),
-      .add_start_i  (!remove_q && !edit_found),
+      .clk(clk),
+      .rst_n(rst_n),
+      .start_i(plan_start),
+      .tree_i(kind == KIND_TREE && root_seen[0] && root[0].valid),
+      .family_i(cmd_q.family),
+      .root_stage_i(root[0].stage),
+      .same_leaf_i(leaf_shared || !key_bound_valid),
+      .leaf_count_i(edit_count),
+      .add_start_i(!remove_q && !edit_found),
       .add_bound_i  (!remove_q && key_bound_valid && !bound_done_q &&
                      (path_match[1] & path_seen[1]) == '0),
-      .node_i       (path_node),
-      .ptr_i        (path_ptr),
-      .valid_o      (plan_valid),
-      .split_o      (plan_split),
+      .node_i(path_node),
+      .ptr_i(path_ptr),
+      .valid_o(plan_valid),
+      .split_o(plan_split),
       .bound_split_o(plan_bound_split),
-      .root_split_o (plan_root_split),
-      .tree_full_o  (plan_tree_full),
-      .alloc_o      (plan_alloc),
-      .count_o      (plan_count),
-      .shadow_o     (plan_shadow)
+      .root_split_o(plan_root_split),
+      .tree_full_o(plan_tree_full),
+      .alloc_o(plan_alloc),
+      .count_o(plan_count),
+      .shadow_o(plan_shadow)
   );
 
   // MERGE PLAN
-  logic       [    COUNT_W:0]   new_count;  // leaf after the edit, successor taken out
-  hem_entry_t [MAX_ENTRIES+1:0] new_entries;
-  hem_node_t                    inner_node;
-  logic [MAX_STAGES-1:0]             merge_read;
-  logic [MAX_STAGES-1:0]             merge_borrow;
-  logic [MAX_STAGES-1:0]             merge_merge;
+  logic       [      COUNT_W:0]      new_count;  // leaf after the edit, successor taken out
+  hem_entry_t [MAX_ENTRIES+1:0]      new_entries;
+  hem_node_t                         inner_node;
+  logic       [ MAX_STAGES-1:0]      merge_read;
+  logic       [ MAX_STAGES-1:0]      merge_borrow;
+  logic       [ MAX_STAGES-1:0]      merge_merge;
   logic                              merge_shrink;
-  logic [NUM_CLASSES-1:0][2:0]       merge_count;
+  logic       [NUM_CLASSES-1:0][2:0] merge_count;
 
   hem_merge_plan #(
       .CFG(CFG)
@@ -656,24 +656,24 @@ module hem_tree_engine
   assign bound_addr_value = edit_bound_addr_found ? edit_bound_value : inner_bound_value[1];
 
   // OUTCOME
-  logic                                     walked_q;  // delete's walk done, entries still to go
-  logic                                     walk_need;
-  hem_status_e                              decide_status;
-  logic                                     decide_replace;
-  logic                                     decide_alloc;
-  logic        [      CLASS_W-1:0]          decide_class;
-  logic                                     decide_node;
-  logic                                     decide_edit;
-  logic                                     decide_root;
-  logic                                     decide_root_valid;
-  logic                                     decide_default;
-  logic                                     decide_ovf;
-  logic                                     decide_free;
-  logic        [      CLASS_W-1:0]          decide_free_class;
-  logic        [        PTR_W-1:0]          decide_free_ptr;
-  logic                                     decide_delta;
-  logic        [        COUNT_W:0]          edited_count;
-  hem_entry_t  [    MAX_ENTRIES+1:0]        edited_entries;
+  logic                          walked_q;  // delete's walk done, entries still to go
+  logic                          walk_need;
+  hem_status_e                   decide_status;
+  logic                          decide_replace;
+  logic                          decide_alloc;
+  logic        [    CLASS_W-1:0] decide_class;
+  logic                          decide_node;
+  logic                          decide_edit;
+  logic                          decide_root;
+  logic                          decide_root_valid;
+  logic                          decide_default;
+  logic                          decide_ovf;
+  logic                          decide_free;
+  logic        [    CLASS_W-1:0] decide_free_class;
+  logic        [      PTR_W-1:0] decide_free_ptr;
+  logic                          decide_delta;
+  logic        [      COUNT_W:0] edited_count;
+  hem_entry_t  [MAX_ENTRIES+1:0] edited_entries;
 
   hem_cmd_outcome #(
       .CFG(CFG)
@@ -756,13 +756,12 @@ module hem_tree_engine
     bound_kept     = bound_entry;
     bound_kept.aux = remove_q ? bound_entry.aux - 1'b1 : bound_entry.aux + 1'b1;
 
-    new_count   = edited_count;
-    new_entries = edited_entries;
+    new_count      = edited_count;
+    new_entries    = edited_entries;
     if (inner_delete) begin
       new_count = edited_count - 1'b1;
       for (int unsigned j = 0; j < MAX_ENTRIES + 2; j++) begin
-        new_entries[j] = j + 1 < MAX_ENTRIES + 2 ? edited_entries[j+1 < MAX_ENTRIES + 2 ? j + 1 : 0] :
-            '0;
+        new_entries[j] = j + 1 < MAX_ENTRIES + 2 ? edited_entries[j+1<MAX_ENTRIES+2?j+1 : 0] : '0;
       end
     end else if (take_last) begin
       new_count = edited_count - 1'b1;
@@ -773,7 +772,7 @@ module hem_tree_engine
       end
     end
 
-    inner_node = path_node[0][inner_delete ? inner_stage : bound_stage];
+    inner_node = path_node[0][inner_delete?inner_stage : bound_stage];
     for (int unsigned j = 0; j < MAX_ENTRIES; j++) begin
       if (inner_delete && (COUNT_W + 1)'(j) == inner_slot) begin
         inner_node.entries[j] = edited_entries[0];
@@ -794,7 +793,7 @@ module hem_tree_engine
     end
   end
 
-  logic needs_words;
+  logic                        needs_words;
 
   logic                        two_leaf;  // first probe of a two-leaf insert
   logic [NUM_CLASSES-1:0][2:0] total_count_q;  // words of both passes
@@ -873,29 +872,29 @@ module hem_tree_engine
   end
 
   // RANGE WALK
-  logic [FRAMES_W-1:0] frames_q;
+  logic       [FRAMES_W-1:0] frames_q;
 
   // The walk rewrites the values of [s, e] that lie outside the leaf the
   // command edits. An insert walks after its own writes and a delete before
   // them, so that every address changes its answer once. A replace that
   // reaches beyond its leaf is a walk only.
-  logic                 rightmost;  // lane 0's leaf is the last of the tree
-  logic                 walk_first;  // decision starts a walk before any write
-  logic                 walk_after_q;  // the insert walks once its waves are done
-  logic                 walk_enter;
-  logic                 walk_launch;
-  logic                 walk_from_start_q;
-  logic [PHASE_W-1:0]   walk_phase_q;
-  hem_value_t           walk_value_q;
-  logic                 walk_done;
-  logic                 walk_finished;
-  logic                 walk_error;
-  logic                 walk_busy;
-  logic                 written;
-  logic                 resume;
-  logic [PHASE_W-1:0]   resume_phase;
-  hem_ctx_t             walk_ctx;
-  logic                 suspend_q;
+  logic                      rightmost;  // lane 0's leaf is the last of the tree
+  logic                      walk_first;  // decision starts a walk before any write
+  logic                      walk_after_q;  // the insert walks once its waves are done
+  logic                      walk_enter;
+  logic                      walk_launch;
+  logic                      walk_from_start_q;
+  logic       [ PHASE_W-1:0] walk_phase_q;
+  hem_value_t                walk_value_q;
+  logic                      walk_done;
+  logic                      walk_finished;
+  logic                      walk_error;
+  logic                      walk_busy;
+  logic                      written;
+  logic                      resume;
+  logic       [ PHASE_W-1:0] resume_phase;
+  hem_ctx_t                  walk_ctx;
+  logic                      suspend_q;
 
   always_comb begin
     rightmost = 1'b1;
@@ -986,27 +985,27 @@ module hem_tree_engine
   );
 
   // DECISION
-  hem_status_e                 status_q;
-  logic        [  CLASS_W-1:0] alloc_class_q;
-  logic                        alloc_one_q;
-  logic                        write_node_q;
-  logic                        edit_tree_q;
-  logic                        write_root_q;
-  logic                        root_valid_q;
-  logic                        write_default_q;
-  logic                        write_ovf_q;
-  logic        [    PTR_W-1:0] node_ptr_q;
-  hem_node_t                   node_q;
-  logic        [OVF_IDX_W-1:0] ovf_index_q;
-  hem_free_t                   free_one_q;
-  logic                        delta_q;
-  logic                        cpl_taken_q;
-  logic        [MAX_STAGES-1:0] split_q;  // insert: nodes that split
-  logic                        root_split_q;
-  logic        [MAX_STAGES-1:0] borrow_q;  // delete: levels that borrow
-  logic        [MAX_STAGES-1:0] merge_q;  // delete: levels that merge
-  logic                        shrink_q;
-  logic                        joining_q;  // delete that leaves its leaf underfull
+  hem_status_e                        status_q;
+  logic        [    CLASS_W-1:0]      alloc_class_q;
+  logic                               alloc_one_q;
+  logic                               write_node_q;
+  logic                               edit_tree_q;
+  logic                               write_root_q;
+  logic                               root_valid_q;
+  logic                               write_default_q;
+  logic                               write_ovf_q;
+  logic        [      PTR_W-1:0]      node_ptr_q;
+  hem_node_t                          node_q;
+  logic        [  OVF_IDX_W-1:0]      ovf_index_q;
+  hem_free_t                          free_one_q;
+  logic                               delta_q;
+  logic                               cpl_taken_q;
+  logic        [ MAX_STAGES-1:0]      split_q;  // insert: nodes that split
+  logic                               root_split_q;
+  logic        [ MAX_STAGES-1:0]      borrow_q;  // delete: levels that borrow
+  logic        [ MAX_STAGES-1:0]      merge_q;  // delete: levels that merge
+  logic                               shrink_q;
+  logic                               joining_q;  // delete that leaves its leaf underfull
   logic        [NUM_CLASSES-1:0][2:0] count_q;
   logic        [NUM_CLASSES-1:0][2:0] shadow_q;
 
@@ -1096,11 +1095,11 @@ module hem_tree_engine
             end else begin
               status_q <= adm_rsp_i.status;
             end
-            write_node_q    <= 1'b0;
-            edit_tree_q     <= 1'b0;
-            write_root_q    <= 1'b0;
-            write_ovf_q     <= 1'b0;
-            delta_q         <= 1'b0;
+            write_node_q <= 1'b0;
+            edit_tree_q  <= 1'b0;
+            write_root_q <= 1'b0;
+            write_ovf_q  <= 1'b0;
+            delta_q      <= 1'b0;
           end
         end
 
@@ -1125,11 +1124,11 @@ module hem_tree_engine
 
   always_ff @(posedge clk) begin
     if (state_q == S_DECIDE) begin
-      node_q      <= new_leaf;
-      free_one_q  <= '{partition: part_q, class_id: decide_free_class, ptr: decide_free_ptr};
-      count_q     <= bound_pass_q ? total_count_q : plan_count;
-      shadow_q    <= bound_pass_q ? total_shadow_q : plan_shadow;
-      read_ptr_q  <= sibling_ptr;
+      node_q     <= new_leaf;
+      free_one_q <= '{partition: part_q, class_id: decide_free_class, ptr: decide_free_ptr};
+      count_q    <= bound_pass_q ? total_count_q : plan_count;
+      shadow_q   <= bound_pass_q ? total_shadow_q : plan_shadow;
+      read_ptr_q <= sibling_ptr;
     end
     if (state_q == S_JUDGE) begin
       count_q  <= merge_count;
@@ -1145,26 +1144,26 @@ module hem_tree_engine
   // WORD POPS
   // Pops go one at a time: the single word of a new leaf or overflow entry,
   // then both halves of every split, then the new root.
-  logic                                  pop_one_q;
-  logic [MAX_STAGES-1:0]                 pop_left_q;
-  logic [MAX_STAGES-1:0]                 pop_right_q;
-  logic                                  pop_root_q;
-  logic                                  pop_busy_q;
-  logic [MAX_STAGES-1:0][PTR_W-1:0]      left_ptr_q;
-  logic [MAX_STAGES-1:0][PTR_W-1:0]      right_ptr_q;
-  logic [   PTR_W-1:0]                   new_root_ptr_q;
-  logic                                  pop_any;
-  logic [ STAGE_W-1:0]                   new_root_stage;
+  logic                             pop_one_q;
+  logic [MAX_STAGES-1:0]            pop_left_q;
+  logic [MAX_STAGES-1:0]            pop_right_q;
+  logic                             pop_root_q;
+  logic                             pop_busy_q;
+  logic [MAX_STAGES-1:0][PTR_W-1:0] left_ptr_q;
+  logic [MAX_STAGES-1:0][PTR_W-1:0] right_ptr_q;
+  logic [     PTR_W-1:0]            new_root_ptr_q;
+  logic                             pop_any;
+  logic [   STAGE_W-1:0]            new_root_stage;
 
   assign pop_any = pop_one_q || pop_left_q != '0 || pop_right_q != '0 || pop_root_q;
   assign new_root_stage = root[0].stage - 1'b1;
 
   // Pick of the next pop, in a fixed order.
-  logic                         pick_one;
-  logic [MAX_STAGES-1:0]        pick_left;
-  logic [MAX_STAGES-1:0]        pick_right;
-  logic                         pick_root;
-  logic [   CLASS_W-1:0]        pick_class;
+  logic                  pick_one;
+  logic [MAX_STAGES-1:0] pick_left;
+  logic [MAX_STAGES-1:0] pick_right;
+  logic                  pick_root;
+  logic [   CLASS_W-1:0] pick_class;
 
   always_comb begin
     logic found;
@@ -1270,21 +1269,21 @@ module hem_tree_engine
   // The leaf after its edit is taken whole. Each overfull node leaves its
   // halves in the path buffers (left in lane 0's, right in lane 1's) and
   // sends its median to the parent, up to a node that keeps it or a new root.
-  logic                    build_start_q;
-  logic                    build_insert_q;
-  logic [   STAGE_W-1:0]   build_stage_q;
-  hem_entry_t              carry_q;
-  logic [     PTR_W-1:0]   carry_left_q;
-  logic [     PTR_W-1:0]   carry_right_q;
-  logic                    split_done;
-  logic                    split_fits;
-  hem_node_t               split_whole;
-  hem_node_t               split_left;
-  hem_node_t               split_right;
-  hem_entry_t              split_median;
-  logic                    build_enter;
-  logic                    build_at_root;
-  logic                    build_split;
+  logic                     build_start_q;
+  logic                     build_insert_q;
+  logic       [STAGE_W-1:0] build_stage_q;
+  hem_entry_t               carry_q;
+  logic       [  PTR_W-1:0] carry_left_q;
+  logic       [  PTR_W-1:0] carry_right_q;
+  logic                     split_done;
+  logic                     split_fits;
+  hem_node_t                split_whole;
+  hem_node_t                split_left;
+  hem_node_t                split_right;
+  hem_entry_t               split_median;
+  logic                     build_enter;
+  logic                     build_at_root;
+  logic                     build_split;
 
   assign build_enter   = state_q != S_BUILD && state_next == S_BUILD;
   assign build_at_root = build_stage_q == root[0].stage;
@@ -1333,16 +1332,18 @@ module hem_tree_engine
   hem_node_t               join_second;
   hem_node_t               join_parent;
   hem_node_t               carry_node_q;
-  logic [   STAGE_W-1:0]   parent_stage;
+  logic      [STAGE_W-1:0] parent_stage;
   logic                    parent_is_root;
   logic                    join_carry;
 
-  assign build_join     = state_q == S_BUILD && joining_q;
-  assign parent_stage   = build_stage_q - 1'b1;
+  assign build_join = state_q == S_BUILD && joining_q;
+  assign parent_stage = build_stage_q - 1'b1;
   assign parent_is_root = parent_stage == root[0].stage;
-  assign join_node      = 32'(build_stage_q) == LEAF_STAGE ? new_leaf : carry_node_q;
+  assign join_node = 32'(build_stage_q) == LEAF_STAGE ? new_leaf : carry_node_q;
   assign join_carry     = merge_q[build_stage_q] && !parent_is_root &&
-      32'(join_parent.count) < min_entries(CFG, cmd_q.family);
+      32'(join_parent.count) < min_entries(
+      CFG, cmd_q.family
+  );
 
   hem_node_join #(
       .CFG(CFG)
@@ -1405,10 +1406,10 @@ module hem_tree_engine
         decide_status == ST_SUCCESS;
     store_stage[0] = state_q == S_DECIDE ? (inner_delete ? inner_stage : bound_stage) :
         build_stage_q;
-    store_node[0]  = state_q == S_DECIDE ? inner_node : split_fits ? split_whole : split_left;
-    store[1]       = 1'b0;
+    store_node[0] = state_q == S_DECIDE ? inner_node : split_fits ? split_whole : split_left;
+    store[1] = 1'b0;
     store_stage[1] = build_stage_q;
-    store_node[1]  = split_right;
+    store_node[1] = split_right;
     if (build_split && split_done) begin
       store[0] = 1'b1;
       store[1] = !split_fits;
@@ -1437,18 +1438,18 @@ module hem_tree_engine
   // DEFERRED FREE
   // Replaced words are handed over one per cycle once every wave of the
   // command is done. The engine holds a word until the allocator takes it.
-  logic [MAX_STAGES-1:0] free_split_q;  // old words of the rebuilt path nodes
-  logic [MAX_STAGES-1:0] free_sibling_q;  // old words of the rebuilt siblings
-  logic                  free_one_pending_q;
-  logic [MAX_STAGES-1:0] free_pick;
-  logic [MAX_STAGES-1:0] free_sibling_pick;
-  hem_free_t             free_split;
+  logic      [MAX_STAGES-1:0] free_split_q;  // old words of the rebuilt path nodes
+  logic      [MAX_STAGES-1:0] free_sibling_q;  // old words of the rebuilt siblings
+  logic                       free_one_pending_q;
+  logic      [MAX_STAGES-1:0] free_pick;
+  logic      [MAX_STAGES-1:0] free_sibling_pick;
+  hem_free_t                  free_split;
 
   always_comb begin
     logic found;
-    free_pick  = '0;
-    free_split = '{partition: part_q, class_id: '0, ptr: '0};
-    found      = 1'b0;
+    free_pick         = '0;
+    free_split        = '{partition: part_q, class_id: '0, ptr: '0};
+    found             = 1'b0;
     free_sibling_pick = '0;
     for (int stage = MAX_STAGES - 1; stage >= 0; stage--) begin
       if (!found && free_split_q[stage]) begin
@@ -1470,30 +1471,30 @@ module hem_tree_engine
 
   assign free_valid_o = state_q == S_FREE &&
       (free_one_pending_q || free_split_q != '0 || free_sibling_q != '0);
-  assign free_o       = free_one_pending_q ? free_one_q : free_split;
+  assign free_o = free_one_pending_q ? free_one_q : free_split;
 
   // WRITE SET
-  logic                  simple_pending_q;
-  logic [MAX_STAGES-1:0] left_pending_q;
-  logic [MAX_STAGES-1:0] right_pending_q;
-  logic                  new_root_pending_q;
-  logic                  link_pending_q;
-  logic                  link_root_q;
-  logic [   STAGE_W-1:0] top_stage_q;
-  logic [   STAGE_W-1:0] root_link_stage_q;  // root table entry of the link
-  logic [     PTR_W-1:0] root_link_ptr_q;
-  hem_node_t             new_root_q;
-  logic [MAX_STAGES-1:0] left_pick_q;
-  logic [MAX_STAGES-1:0] right_pick_q;
-  logic                  new_root_pick_q;
-  logic                  link_pick_q;
-  logic                  tree_accept;
-  logic                  inner_q;  // internal entry rewritten with the link
-  logic [   STAGE_W-1:0] inner_stage_q;
-  logic                  inner_done_q;
-  logic                  inner_pending;
-  logic                  inner_pick;
-  logic                  inner_pick_q;
+  logic                       simple_pending_q;
+  logic      [MAX_STAGES-1:0] left_pending_q;
+  logic      [MAX_STAGES-1:0] right_pending_q;
+  logic                       new_root_pending_q;
+  logic                       link_pending_q;
+  logic                       link_root_q;
+  logic      [   STAGE_W-1:0] top_stage_q;
+  logic      [   STAGE_W-1:0] root_link_stage_q;  // root table entry of the link
+  logic      [     PTR_W-1:0] root_link_ptr_q;
+  hem_node_t                  new_root_q;
+  logic      [MAX_STAGES-1:0] left_pick_q;
+  logic      [MAX_STAGES-1:0] right_pick_q;
+  logic                       new_root_pick_q;
+  logic                       link_pick_q;
+  logic                       tree_accept;
+  logic                       inner_q;  // internal entry rewritten with the link
+  logic      [   STAGE_W-1:0] inner_stage_q;
+  logic                       inner_done_q;
+  logic                       inner_pending;
+  logic                       inner_pick;
+  logic                       inner_pick_q;
 
   // The rewritten node goes in the linking wave unless the cascade rebuilt
   // it, or rewrote it as the link itself.
@@ -1564,9 +1565,9 @@ module hem_tree_engine
       end else if (build_join && join_parent_done && !join_carry) begin
         link_pending_q <= 1'b1;
         if (merge_q[build_stage_q] && parent_is_root && shrink_q) begin
-          link_root_q                 <= 1'b1;
-          root_link_stage_q           <= build_stage_q;
-          free_split_q[parent_stage]  <= 1'b1;
+          link_root_q                <= 1'b1;
+          root_link_stage_q          <= build_stage_q;
+          free_split_q[parent_stage] <= 1'b1;
         end else begin
           link_root_q <= 1'b0;
           top_stage_q <= parent_stage;
@@ -1618,15 +1619,15 @@ module hem_tree_engine
   end
 
   // WAVES
-  logic                  tree_pending;
-  logic                  want_offer;
-  logic                  offer_q;
-  hem_wave_t             wave_build;
-  hem_wave_t             wave_q;
-  logic [MAX_STAGES-1:0] left_pick;
-  logic [MAX_STAGES-1:0] right_pick;
-  logic                  new_root_pick;
-  logic                  link_pick;
+  logic                       tree_pending;
+  logic                       want_offer;
+  logic                       offer_q;
+  hem_wave_t                  wave_build;
+  hem_wave_t                  wave_q;
+  logic      [MAX_STAGES-1:0] left_pick;
+  logic      [MAX_STAGES-1:0] right_pick;
+  logic                       new_root_pick;
+  logic                       link_pick;
 
   assign tree_pending = left_pending_q != '0 || right_pending_q != '0 || new_root_pending_q ||
       link_pending_q;
@@ -1951,12 +1952,13 @@ module hem_tree_engine
   endfunction
 
   // A non-root node written by a tree wave holds at least the minimum fill.
-  function automatic bit fill_ok(hem_wave_t wave, logic [STAGE_W-1:0] root_stage,
-                                 logic new_root);
+  function automatic bit fill_ok(hem_wave_t wave, logic [STAGE_W-1:0] root_stage, logic new_root);
     for (int unsigned a = 0; a < WAVE_WRITES; a++) begin
       if (wave.ops[a].valid && wave.ops[a].target == TGT_NODE &&
           wave.ops[a].stage != (new_root ? root_stage - 1'b1 : root_stage) &&
-          32'(wave.ops[a].node.count) < min_entries(CFG, wave.ops[a].family)) begin
+          32'(wave.ops[a].node.count) < min_entries(
+              CFG, wave.ops[a].family
+          )) begin
         return 1'b0;
       end
     end
@@ -2028,8 +2030,7 @@ module hem_tree_engine
   ))
   else $error("hem_tree_engine: wave writes a word that goes to deferred free");
 
-  assert property (@(posedge clk) disable iff (!rst_n)
-      free_valid_o |-> flight_q == '0 && !offer_q)
+  assert property (@(posedge clk) disable iff (!rst_n) free_valid_o |-> flight_q == '0 && !offer_q)
   else $error("hem_tree_engine: word freed while a wave of the command may still write");
 
   assert property (@(posedge clk) disable iff (!rst_n)

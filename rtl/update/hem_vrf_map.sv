@@ -5,27 +5,27 @@ module hem_vrf_map
     parameter hem_cfg_t CFG = HEM_CFG_FULL,
     localparam int unsigned P = CFG.partitions
 ) (
-    input  logic                                          clk,
-    input  logic                                          rst_n,
-    input  hem_map_req_t                                  map_wr_i,
-    output hem_map_rsp_t                                  map_wr_o,
+    input  logic                                              clk,
+    input  logic                                              rst_n,
+    input  hem_map_req_t                                      map_wr_i,
+    output hem_map_rsp_t                                      map_wr_o,
     // The partition field of a read or a query carries nothing.
     // verilator lint_off UNUSEDSIGNAL
-    input  hem_map_req_t                                  map_rd_i,
-    output hem_map_rsp_t                                  map_rd_o,
-    input  hem_map_req_t                                  part_query_i,
+    input  hem_map_req_t                                      map_rd_i,
+    output hem_map_rsp_t                                      map_rd_o,
+    input  hem_map_req_t                                      part_query_i,
     // verilator lint_on UNUSEDSIGNAL
-    output hem_map_rsp_t                                  part_answer_o,
-    input  hem_route_delta_t                              route_delta_i,
-    input  hem_vrf_use_t     [P-1:0][CFG.queue_depth-1:0] queue_vrf_i,
-    input  hem_vrf_use_t     [P-1:0]                      suspended_vrf_i,
-    input  hem_vrf_use_t                                  engine_vrf_i,
-    input  hem_vrf_use_t                                  fault_set_i,
-    input  hem_vrf_use_t                                  fault_clear_i,
-    input  logic             [VRF_W-1:0]                  fault_select_i,
-    output logic                                          fault_selected_o,
-    output logic             [VRF_W:0]                    fault_count_o,
-    output hem_vrf_use_t                                  fault_event_o
+    output hem_map_rsp_t                                      part_answer_o,
+    input  hem_route_delta_t                                  route_delta_i,
+    input  hem_vrf_use_t     [    P-1:0][CFG.queue_depth-1:0] queue_vrf_i,
+    input  hem_vrf_use_t     [    P-1:0]                      suspended_vrf_i,
+    input  hem_vrf_use_t                                      engine_vrf_i,
+    input  hem_vrf_use_t                                      fault_set_i,
+    input  hem_vrf_use_t                                      fault_clear_i,
+    input  logic             [VRF_W-1:0]                      fault_select_i,
+    output logic                                              fault_selected_o,
+    output logic             [  VRF_W:0]                      fault_count_o,
+    output hem_vrf_use_t                                      fault_event_o
 );
 
   // WORD FORMAT
@@ -320,8 +320,7 @@ module hem_vrf_map
 
   assign set_in_range = 32'(fault_set_i.vrf) < V;
   assign clear_in_range = 32'(fault_clear_i.vrf) < V;
-  assign set_new = fault_set_i.valid && set_in_range
-      && !faulted_q[fault_set_i.vrf[VRF_IDX_W-1:0]];
+  assign set_new = fault_set_i.valid && set_in_range && !faulted_q[fault_set_i.vrf[VRF_IDX_W-1:0]];
   assign clear_old = fault_clear_i.valid && clear_in_range
       && faulted_q[fault_clear_i.vrf[VRF_IDX_W-1:0]]
       && !(fault_set_i.valid && fault_set_i.vrf == fault_clear_i.vrf);
@@ -368,7 +367,12 @@ module hem_vrf_map
           partition: 32'(op_vrf_q) < V ? ram_rdata.partition : '0,
           faulted: read_done && op_faulted
       };
-      map_wr_o <= '{valid: write_done, ok: write_ok, partition: write_partition_q, faulted: 1'b0};
+      map_wr_o <= '{
+          valid: write_done,
+          ok: write_ok,
+          partition: write_partition_q,
+          faulted: 1'b0
+      };
     end
   end
 
@@ -410,7 +414,9 @@ module hem_vrf_map
   else $error("hem_vrf_map: %0d faulted VRFs counted", fault_count_o);
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      fault_set_i.valid && set_in_range |=> faulted_q[$past(fault_set_i.vrf[VRF_IDX_W-1:0])])
+      fault_set_i.valid && set_in_range |=> faulted_q[$past(
+      fault_set_i.vrf[VRF_IDX_W-1:0]
+  )])
   else $error("hem_vrf_map: fault set did not stick");
 `endif
   // verilator lint_on SYNCASYNCNET

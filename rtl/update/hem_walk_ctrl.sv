@@ -4,44 +4,44 @@ module hem_walk_ctrl
 #(
     localparam int unsigned PHASE_W = 2  // phase code, opaque here
 ) (
-    input  logic                        clk,
-    input  logic                        rst_n,
-    input  logic                        grant_i,        // command granted this cycle
-    input  hem_ctx_t                    grant_ctx_i,
-    input  logic                        launch_i,       // offer a walk from the next cycle
-    input  logic                        launch_first_i, // from s, else from the resume key
-    input  logic        [PHASE_W-1:0] launch_phase_i,
-    input  logic                        launch_below_i,
-    input  hem_value_t                  launch_value_i,
-    input  logic        [      VRF_W-1:0] vrf_i,
-    input  logic                        family_i,
-    input  logic        [     ADDR_W-1:0] start_i,
-    input  logic        [     ADDR_W-1:0] end_i,
-    input  logic        [     CODE_W-1:0] len_i,
-    input  logic        [   FRAMES_W-1:0] frames_i,
-    input  logic                        wrote_i,        // the command wrote a word outside a walk
-    output logic                        walk_valid_o,
-    input  logic                        walk_ready_i,
-    output hem_walk_req_t               walk_o,
-    input  logic                        walk_done_i,
-    input  hem_walk_rsp_t               walk_rsp_i,
-    output logic                        resume_o,       // the granted command resumes a walk
-    output logic        [PHASE_W-1:0] resume_phase_o,
-    output logic                        busy_o,         // walk offered or running
-    output logic                        done_o,         // walk_done_i of our walk
-    output logic                        finished_o,
-    output logic                        error_o,
-    output logic                        written_o,      // the command has written a word
-    output hem_ctx_t                    ctx_o           // context of an unfinished step
+    input  logic                         clk,
+    input  logic                         rst_n,
+    input  logic                         grant_i,         // command granted this cycle
+    input  hem_ctx_t                     grant_ctx_i,
+    input  logic                         launch_i,        // offer a walk from the next cycle
+    input  logic                         launch_first_i,  // from s, else from the resume key
+    input  logic          [ PHASE_W-1:0] launch_phase_i,
+    input  logic                         launch_below_i,
+    input  hem_value_t                   launch_value_i,
+    input  logic          [   VRF_W-1:0] vrf_i,
+    input  logic                         family_i,
+    input  logic          [  ADDR_W-1:0] start_i,
+    input  logic          [  ADDR_W-1:0] end_i,
+    input  logic          [  CODE_W-1:0] len_i,
+    input  logic          [FRAMES_W-1:0] frames_i,
+    input  logic                         wrote_i,         // the command wrote a word outside a walk
+    output logic                         walk_valid_o,
+    input  logic                         walk_ready_i,
+    output hem_walk_req_t                walk_o,
+    input  logic                         walk_done_i,
+    input  hem_walk_rsp_t                walk_rsp_i,
+    output logic                         resume_o,        // the granted command resumes a walk
+    output logic          [ PHASE_W-1:0] resume_phase_o,
+    output logic                         busy_o,          // walk offered or running
+    output logic                         done_o,          // walk_done_i of our walk
+    output logic                         finished_o,
+    output logic                         error_o,
+    output logic                         written_o,       // the command has written a word
+    output hem_ctx_t                     ctx_o            // context of an unfinished step
 );
 
   // RESUME CONTEXT
   // Phase bit 2 keeps whether an earlier step of the command wrote a word.
-  logic                      resume_q;
-  logic [PHASE_W-1:0]   resume_phase_q;
-  logic [      ADDR_W-1:0]   resume_key_q;
-  hem_value_t                resume_value_q;
-  logic                      written_q;
+  logic                     resume_q;
+  logic       [PHASE_W-1:0] resume_phase_q;
+  logic       [ ADDR_W-1:0] resume_key_q;
+  hem_value_t               resume_value_q;
+  logic                     written_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -104,9 +104,9 @@ module hem_walk_ctrl
   assign busy_o       = offer_q || running_q;
 
   // OUTCOME
-  logic          done_q;
-  hem_walk_rsp_t rsp_q;
-  logic [PHASE_W-1:0] phase_q;
+  logic                        done_q;
+  hem_walk_rsp_t               rsp_q;
+  logic          [PHASE_W-1:0] phase_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -138,12 +138,12 @@ module hem_walk_ctrl
   assign written_o  = written_q;
 
   always_comb begin
-    ctx_o                      = '0;
-    ctx_o.valid                = 1'b1;
-    ctx_o.next_key             = rsp_q.next_key;
+    ctx_o                    = '0;
+    ctx_o.valid              = 1'b1;
+    ctx_o.next_key           = rsp_q.next_key;
     ctx_o.phase[PHASE_W-1:0] = phase_q;
-    ctx_o.phase[PHASE_W]  = written_q;
-    ctx_o.value                = request_q.value;
+    ctx_o.phase[PHASE_W]     = written_q;
+    ctx_o.value              = request_q.value;
   end
 
   // The engine keeps its own frame count, which covers the walk, and its own

@@ -4,40 +4,40 @@ module hem_walk_rewrite
 #(
     parameter hem_cfg_t CFG = HEM_CFG_FULL
 ) (
-    input  logic                                          clk,
-    input  logic                                          rst_n,
-    input  logic                                          clear_i,  // probe wave accepted, not a read
-    input  logic                                          enable_i,  // probe wave in flight
-    input  logic             [WAVE_ID_W-1:0]              wave_i,
-    input  logic                                          family_i,
-    input  logic             [   ADDR_W-1:0]              key_i,  // probe key and code
-    input  logic             [   CODE_W-1:0]              code_i,
-    input  logic             [   ADDR_W-1:0]              from_i,
-    input  logic             [   ADDR_W-1:0]              to_i,
-    input  logic                                          below_i,
-    input  logic             [   CODE_W-1:0]              len_i,
-    input  hem_value_t                                    value_i,
-    input  hem_tap_root_t                                 tap_root_i,
-    input  hem_tap_node_t    [          1:0][MAX_STAGES-1:0] tap_node_i,
-    input  hem_probe_rsp_t                                probe_rsp_i,
-    output logic                                          busy_o,  // a tap still in the pipeline
-    output logic                                          root_seen_o,
-    output logic                                          root_bad_o,
-    output hem_root_t                                     root_o,
-    output logic                                          rsp_seen_o,
-    output hem_probe_rsp_t                                rsp_o,
-    output logic             [MAX_STAGES-1:0]             seen_o,
-    output logic             [MAX_STAGES-1:0]             bad_o,  // uncorrectable word
-    output logic             [MAX_STAGES-1:0][PTR_W-1:0]  ptr_o,
-    output hem_node_t        [MAX_STAGES-1:0]             node_o,  // rewritten word
-    output logic             [MAX_STAGES-1:0]             change_o,
-    output logic             [MAX_STAGES-1:0]             next_valid_o,  // entry above the key
-    output logic             [MAX_STAGES-1:0][ADDR_W-1:0] next_addr_o,
-    output logic             [MAX_STAGES-1:0][CODE_W-1:0] next_code_o,
-    output logic             [MAX_STAGES-1:0]             second_valid_o,  // the entry after it
-    output logic             [MAX_STAGES-1:0][ADDR_W-1:0] second_addr_o,
-    output logic             [MAX_STAGES-1:0][CODE_W-1:0] second_code_o,
-    output logic             [MAX_STAGES-1:0][ PTR_W-1:0] child_o  // child the key goes to
+    input logic clk,
+    input logic rst_n,
+    input logic clear_i,  // probe wave accepted, not a read
+    input logic enable_i,  // probe wave in flight
+    input logic [WAVE_ID_W-1:0] wave_i,
+    input logic family_i,
+    input logic [ADDR_W-1:0] key_i,  // probe key and code
+    input logic [CODE_W-1:0] code_i,
+    input logic [ADDR_W-1:0] from_i,
+    input logic [ADDR_W-1:0] to_i,
+    input logic below_i,
+    input logic [CODE_W-1:0] len_i,
+    input hem_value_t value_i,
+    input hem_tap_root_t tap_root_i,
+    input hem_tap_node_t [1:0][MAX_STAGES-1:0] tap_node_i,
+    input hem_probe_rsp_t probe_rsp_i,
+    output logic busy_o,  // a tap still in the pipeline
+    output logic root_seen_o,
+    output logic root_bad_o,
+    output hem_root_t root_o,
+    output logic rsp_seen_o,
+    output hem_probe_rsp_t rsp_o,
+    output logic [MAX_STAGES-1:0] seen_o,
+    output logic [MAX_STAGES-1:0] bad_o,  // uncorrectable word
+    output logic [MAX_STAGES-1:0][PTR_W-1:0] ptr_o,
+    output hem_node_t [MAX_STAGES-1:0] node_o,  // rewritten word
+    output logic [MAX_STAGES-1:0] change_o,
+    output logic [MAX_STAGES-1:0] next_valid_o,  // entry above the key
+    output logic [MAX_STAGES-1:0][ADDR_W-1:0] next_addr_o,
+    output logic [MAX_STAGES-1:0][CODE_W-1:0] next_code_o,
+    output logic [MAX_STAGES-1:0] second_valid_o,  // the entry after it
+    output logic [MAX_STAGES-1:0][ADDR_W-1:0] second_addr_o,
+    output logic [MAX_STAGES-1:0][CODE_W-1:0] second_code_o,
+    output logic [MAX_STAGES-1:0][PTR_W-1:0] child_o  // child the key goes to
 );
 
   // TAP SELECT
@@ -56,7 +56,7 @@ module hem_walk_rewrite
       tap_hit[stage] = enable_i && tap_node_i[family_i][stage].valid &&
           tap_node_i[family_i][stage].wave == wave_i;
       if (tap_hit[stage]) begin
-        any_tap = 1'b1;
+        any_tap   = 1'b1;
         tap_stage = STAGE_W'(stage);
         tap_word |= tap_node_i[family_i][stage];
       end
@@ -98,11 +98,11 @@ module hem_walk_rewrite
   end
 
   // TAP REGISTER
-  logic                 tap_valid_q;
-  logic [  STAGE_W-1:0] tap_stage_q;
-  logic [    PTR_W-1:0] tap_ptr_q;
-  logic                 tap_bad_q;
-  hem_node_t            tap_node_q;
+  logic                    tap_valid_q;
+  logic      [STAGE_W-1:0] tap_stage_q;
+  logic      [  PTR_W-1:0] tap_ptr_q;
+  logic                    tap_bad_q;
+  hem_node_t               tap_node_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -139,25 +139,25 @@ module hem_walk_rewrite
   always_comb begin
     for (int unsigned i = 0; i < MAX_ENTRIES; i++) begin
       hem_entry_t entry;
-      entry        = tap_node_q.entries[i];
-      used[i]      = COUNT_W'(i) < tap_node_q.count;
-      in_range[i]  = used[i] && entry.addr >= from_i && entry.addr <= to_i;
+      entry = tap_node_q.entries[i];
+      used[i] = COUNT_W'(i) < tap_node_q.count;
+      in_range[i] = used[i] && entry.addr >= from_i && entry.addr <= to_i;
       value_hit[i] = in_range[i] && length_hit(entry.value.len, below_i, len_i);
-      aux_hit[i]   = in_range[i] && entry.code > len_i && length_hit(entry.aux.len, below_i, len_i);
-      above[i]     = used[i] && {entry.addr, entry.code} > {key_i, code_i};
-      differs[i]   = (value_hit[i] && entry.value != value_i) || (aux_hit[i] && entry.aux != value_i);
+      aux_hit[i] = in_range[i] && entry.code > len_i && length_hit(entry.aux.len, below_i, len_i);
+      above[i] = used[i] && {entry.addr, entry.code} > {key_i, code_i};
+      differs[i] = (value_hit[i] && entry.value != value_i) || (aux_hit[i] && entry.aux != value_i);
     end
   end
 
-  logic                         cmp_valid_q;
-  logic       [  STAGE_W-1:0]   cmp_stage_q;
-  logic       [    PTR_W-1:0]   cmp_ptr_q;
-  logic                         cmp_bad_q;
-  hem_node_t                    cmp_node_q;
-  logic       [MAX_ENTRIES-1:0] cmp_value_hit_q;
-  logic       [MAX_ENTRIES-1:0] cmp_aux_hit_q;
-  logic       [MAX_ENTRIES-1:0] cmp_above_q;
-  logic                         cmp_change_q;
+  logic                        cmp_valid_q;
+  logic      [    STAGE_W-1:0] cmp_stage_q;
+  logic      [      PTR_W-1:0] cmp_ptr_q;
+  logic                        cmp_bad_q;
+  hem_node_t                   cmp_node_q;
+  logic      [MAX_ENTRIES-1:0] cmp_value_hit_q;
+  logic      [MAX_ENTRIES-1:0] cmp_aux_hit_q;
+  logic      [MAX_ENTRIES-1:0] cmp_above_q;
+  logic                        cmp_change_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -183,16 +183,16 @@ module hem_walk_rewrite
   // REWRITE AND NEXT ENTRY
   // Entries ascend, so the first entry above the key is the one whose left
   // neighbour is not above it.
-  hem_node_t                    rewritten;
-  logic       [MAX_ENTRIES-1:0] first;
-  logic       [MAX_ENTRIES-1:0] second;
-  logic                         next_valid;
-  logic       [   ADDR_W-1:0]   next_addr;
-  logic       [   CODE_W-1:0]   next_code;
-  logic                         second_valid;
-  logic       [   ADDR_W-1:0]   second_addr;
-  logic       [   CODE_W-1:0]   second_code;
-  logic       [    PTR_W-1:0]   child;
+  hem_node_t                   rewritten;
+  logic      [MAX_ENTRIES-1:0] first;
+  logic      [MAX_ENTRIES-1:0] second;
+  logic                        next_valid;
+  logic      [     ADDR_W-1:0] next_addr;
+  logic      [     CODE_W-1:0] next_code;
+  logic                        second_valid;
+  logic      [     ADDR_W-1:0] second_addr;
+  logic      [     CODE_W-1:0] second_code;
+  logic      [      PTR_W-1:0] child;
 
   always_comb begin
     rewritten = cmp_node_q;
@@ -274,8 +274,9 @@ module hem_walk_rewrite
   assert property (@(posedge clk) disable iff (!rst_n) any_tap |-> !tap_valid_q)
   else $error("hem_walk_rewrite: taps of one probe in adjacent cycles");
 
-  assert property (@(posedge clk) disable iff (!rst_n)
-      cmp_valid_q && !cmp_bad_q |-> $onehot0(first))
+  assert property (@(posedge clk) disable iff (!rst_n) cmp_valid_q && !cmp_bad_q |-> $onehot0(
+      first
+  ))
   else $error("hem_walk_rewrite: entries of a node out of order");
 `endif
   // verilator lint_on SYNCASYNCNET
