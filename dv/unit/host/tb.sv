@@ -265,6 +265,7 @@ module tb;
       .ctr_miss_i    ('0),
       .ctr_error_i   ('0),
       .scrub_period_o(),
+      .walk_chunk_o  (),
       .acct_partition_o(),
       .acct_class_o  (),
       .acct_write_valid_o(),

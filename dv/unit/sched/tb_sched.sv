@@ -277,6 +277,8 @@ module tb;
                 "partition %0d resumed the wrong command", p));
           check(grant.ctx.next_key == out_cursor[p], $sformatf(
                 "partition %0d resumed at the wrong cursor", p));
+          check(grant.ctx.value == '{len: CODE_W'(p), next_hop: NH_W'(out_cursor[p])}, $sformatf(
+                "partition %0d resumed with the wrong walk value", p));
           check(queue_pop == '0, "pop at a resume");
         end
         out_susp[p] <= 1'b0;
@@ -325,7 +327,8 @@ module tb;
           step.ctx <= '{
               valid: 1'b1,
               next_key: cursor_of(p, out_seq[p], out_step[p] + 1),
-              phase: 8'h5a
+              phase: 8'h5a,
+              value: '{len: CODE_W'(p), next_hop: NH_W'(cursor_of(p, out_seq[p], out_step[p] + 1))}
           };
           out_cursor[p] <= cursor_of(p, out_seq[p], out_step[p] + 1);
           out_step[p] <= out_step[p] + 1;
