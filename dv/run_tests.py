@@ -247,9 +247,24 @@ def main():
     runner = Runner(args)
     runs = [(test, sim, seed) for test in tests for sim in test.sims for seed in test.seeds
             if not args.simulator or sim in args.simulator]
+
+    # Verilator builds start at once on their own threads, the largest first,
+    # and the simulator's runs are queued ahead of Verilator's. Otherwise every
+    # worker can sit waiting on one long build while simulator runs queue.
+    builds = {}
+    for test, sim, _ in runs:
+        if sim == "verilator":
+            key = (test.files, test.top, tuple(test.compile["verilator"]))
+            builds.setdefault(key, [test, 0])[1] += 1
+    order = sorted(builds.values(), key=lambda entry: -entry[1])
+    runs.sort(key=lambda run: run[1] == "verilator")
+
     counts = {"passed": 0, "failed": 0, "known": 0}
     results = []
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+    with concurrent.futures.ThreadPoolExecutor(max_workers=2) as build_pool, \
+            concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for test, _ in order:
+            build_pool.submit(runner.verilator_build, test)
         futures = {pool.submit(runner.run, *run): run for run in runs}
         for future in concurrent.futures.as_completed(futures):
             test, sim, seed = futures[future]
