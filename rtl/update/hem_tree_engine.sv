@@ -418,32 +418,38 @@ module hem_tree_engine
   assign inner_left = inner_len == len_q;
 
   // BOUNDARY IN AN INTERNAL NODE
-  // A boundary above both leaves sits in a node that lane 0's path shares.
-  // An insert adds one to its count in place. A delete takes one from it,
-  // or, when it ends no other route, gives its place to its predecessor,
-  // the last entry of lane 0's leaf.
+  // Lane 1 finds a boundary held above the leaves. An insert adds one to its
+  // count in place. A delete takes one from it, or, when it ends no other
+  // route, gives its place to its predecessor, the last entry of lane 0's
+  // leaf. The node need not lie on lane 0's path, since lane 0 leaves lane
+  // 1's path wherever a separator falls between s and e+1. Such a node is
+  // kept apart from lane 0's buffer, which the cascade rebuilds.
   logic                     bound_inner;
+  logic                     bound_shared;  // node also on lane 0's path
   logic       [STAGE_W-1:0] bound_stage;
   logic       [  COUNT_W:0] bound_slot;
+  hem_node_t                bound_node;
   hem_entry_t               bound_entry;
   logic                     bound_last;
 
   always_comb begin
-    bound_inner = 1'b0;
-    bound_stage = '0;
-    bound_slot  = '0;
-    bound_entry = '0;
+    bound_inner  = 1'b0;
+    bound_shared = 1'b0;
+    bound_stage  = '0;
+    bound_slot   = '0;
+    bound_entry  = '0;
     for (int unsigned stage = 0; stage < LEAF_STAGE; stage++) begin
-      if (path_seen[0][stage] && path_seen[1][stage] && path_match[1][stage] &&
-          path_ptr[0][stage] == path_ptr[1][stage]) begin
-        bound_inner = key_bound_valid && !bound_done_q;
-        bound_stage = STAGE_W'(stage);
-        bound_slot  = path_index[1][stage] - 1'b1;
+      if (path_seen[1][stage] && path_match[1][stage]) begin
+        bound_inner  = key_bound_valid && !bound_done_q;
+        bound_shared = path_seen[0][stage] && path_ptr[0][stage] == path_ptr[1][stage];
+        bound_stage  = STAGE_W'(stage);
+        bound_slot   = path_index[1][stage] - 1'b1;
       end
     end
+    bound_node = bound_shared ? path_node[0][bound_stage] : path_node[1][bound_stage];
     for (int unsigned j = 0; j < MAX_ENTRIES; j++) begin
       if ((COUNT_W + 1)'(j) == bound_slot) begin
-        bound_entry = path_node[0][bound_stage].entries[j];
+        bound_entry = bound_node.entries[j];
       end
     end
   end
@@ -456,7 +462,7 @@ module hem_tree_engine
   logic bound_adjacent;
 
   always_comb begin
-    bound_adjacent = path_index[0][bound_stage] == bound_slot;
+    bound_adjacent = bound_shared && path_index[0][bound_stage] == bound_slot;
     for (int unsigned stage = 0; stage < LEAF_STAGE; stage++) begin
       if (STAGE_W'(stage) > bound_stage && path_seen[0][stage] &&
           path_index[0][stage] != (COUNT_W + 1)'(path_node[0][stage].count)) begin
@@ -622,6 +628,13 @@ module hem_tree_engine
       .count_o     (merge_count)
   );
 
+  // A delete that repairs an underfull leaf may rebuild a sibling on lane 1's
+  // side, which can be the boundary's node or an ancestor of it, so a delete
+  // with the boundary off lane 0's path is only carried out without repairs.
+  logic bound_usable;
+
+  assign bound_usable = bound_inner && (bound_shared || !remove_q || merge_read == '0);
+
   // Sibling of each path node, left of it unless it is its parent's first
   // child. A level without a parent gives an unused pointer.
   logic [MAX_STAGES-1:0][PTR_W-1:0] sibling_ptr;
@@ -703,7 +716,7 @@ module hem_tree_engine
       .inner_left_i           (inner_left),
       .walked_i               (walked_q),
       .walk_need_i            (walk_need),
-      .bound_inner_i          (bound_inner),
+      .bound_inner_i          (bound_usable),
       .bound_last_i           (bound_last),
       .bound_adjacent_i       (bound_adjacent),
       .rsp_seen_i             (rsp_seen),
@@ -772,7 +785,7 @@ module hem_tree_engine
       end
     end
 
-    inner_node = path_node[0][inner_delete?inner_stage : bound_stage];
+    inner_node = inner_delete ? path_node[0][inner_stage] : bound_node;
     for (int unsigned j = 0; j < MAX_ENTRIES; j++) begin
       if (inner_delete && (COUNT_W + 1)'(j) == inner_slot) begin
         inner_node.entries[j] = edited_entries[0];
@@ -1402,8 +1415,8 @@ module hem_tree_engine
   // Lane 0's buffer takes the node kept at this level, or the rewritten
   // parent one level up. Lane 1's takes right halves and sibling reads.
   always_comb begin
-    store[0]       = state_q == S_DECIDE && decide_edit && (inner_delete || bound_inner) &&
-        decide_status == ST_SUCCESS;
+    store[0]       = state_q == S_DECIDE && decide_edit &&
+        (inner_delete || (bound_inner && bound_shared)) && decide_status == ST_SUCCESS;
     store_stage[0] = state_q == S_DECIDE ? (inner_delete ? inner_stage : bound_stage) :
         build_stage_q;
     store_node[0] = state_q == S_DECIDE ? inner_node : split_fits ? split_whole : split_left;
@@ -1495,11 +1508,19 @@ module hem_tree_engine
   logic                       inner_pending;
   logic                       inner_pick;
   logic                       inner_pick_q;
+  logic                       inner_far_q;  // boundary's node off lane 0's path
+  hem_node_t                  inner_far_node_q;
+  logic      [     PTR_W-1:0] inner_far_ptr_q;
+  hem_node_t                  inner_write_node;
+  logic      [     PTR_W-1:0] inner_write_ptr;
 
   // The rewritten node goes in the linking wave unless the cascade rebuilt
-  // it, or rewrote it as the link itself.
-  assign inner_pending = inner_q && !inner_done_q && link_pending_q && !link_root_q &&
-      top_stage_q > inner_stage_q;
+  // it, or rewrote it as the link itself. A node off lane 0's path is never
+  // rebuilt by the cascade, so it is always written, in a wave of its own.
+  assign inner_pending = inner_q && !inner_done_q && link_pending_q &&
+      (inner_far_q || (!link_root_q && top_stage_q > inner_stage_q));
+  assign inner_write_node = inner_far_q ? inner_far_node_q : path_node[0][inner_stage_q];
+  assign inner_write_ptr = inner_far_q ? inner_far_ptr_q : path_ptr[0][inner_stage_q];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -1513,9 +1534,19 @@ module hem_tree_engine
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      inner_far_q <= 1'b0;
+    end else if (state_q == S_DECIDE) begin
+      inner_far_q <= !inner_delete && bound_inner && !bound_shared;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (state_q == S_DECIDE) begin
-      inner_stage_q <= inner_delete ? inner_stage : bound_stage;
+      inner_stage_q    <= inner_delete ? inner_stage : bound_stage;
+      inner_far_node_q <= inner_node;
+      inner_far_ptr_q  <= path_ptr[1][bound_stage];
     end
   end
 
@@ -1671,8 +1702,10 @@ module hem_tree_engine
       .link_pending_i    (link_pending_q),
       .link_root_i       (link_root_q),
       .inner_pending_i   (inner_pending),
+      .inner_alone_i     (inner_far_q),
       .inner_stage_i     (inner_stage_q),
-      .inner_ptr_i       (path_ptr[0][inner_stage_q]),
+      .inner_ptr_i       (inner_write_ptr),
+      .inner_node_i      (inner_write_node),
       .inner_pick_o      (inner_pick),
       .left_node_i       (path_node[0]),
       .right_node_i      (path_node[1]),

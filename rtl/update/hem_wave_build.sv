@@ -4,58 +4,60 @@ module hem_wave_build
 #(
     parameter hem_cfg_t CFG = HEM_CFG_FULL
 ) (
-    input  logic                      clk,
-    input  logic                      rst_n,
-    input  logic                      probe_i,          // build the probe wave
-    input  logic                      default_i,
-    input  logic                      overflow_i,
-    input  logic                      remove_i,
-    input  logic      [    VRF_W-1:0] vrf_i,
-    input  logic                      family_i,
-    input  logic      [    LEN_W-1:0] len_i,
-    input  logic      [     NH_W-1:0] next_hop_i,
-    input  logic      [   ADDR_W-1:0] start_i,
-    input  logic      [   ADDR_W-1:0] bound_i,
-    input  logic                      bound_valid_i,
-    input  logic      [    KEY_W-1:0] ovf_prefix_i,
-    input  logic                      write_node_i,
-    input  logic                      write_root_i,
-    input  logic                      root_valid_i,
-    input  logic                      write_default_i,
-    input  logic                      write_ovf_i,
-    input  logic      [    PTR_W-1:0] node_ptr_i,
-    input  hem_node_t                 node_i,
-    input  logic      [OVF_IDX_W-1:0] ovf_index_i,
-    input  logic                                  read_i,  // build a wave of sibling reads
-    input  logic      [MAX_STAGES-1:0]            read_pending_i,
-    input  logic      [MAX_STAGES-1:0][PTR_W-1:0] read_ptr_i,
-    output logic      [MAX_STAGES-1:0]            read_pick_o,
-    input  logic                                  tree_i,  // build a wave of the tree edit
-    input  logic      [MAX_STAGES-1:0]            left_pending_i,
-    input  logic      [MAX_STAGES-1:0]            right_pending_i,
-    input  logic                                  new_root_pending_i,
-    input  logic                                  link_pending_i,
-    input  logic                                  link_root_i,  // link through the root table
-    input  logic                                  inner_pending_i,  // goes with the link
-    input  logic      [   STAGE_W-1:0]            inner_stage_i,
-    input  logic      [     PTR_W-1:0]            inner_ptr_i,
-    output logic                                  inner_pick_o,
-    input  hem_node_t [MAX_STAGES-1:0]            left_node_i,
-    input  hem_node_t [MAX_STAGES-1:0]            right_node_i,
-    input  logic      [MAX_STAGES-1:0][PTR_W-1:0] left_ptr_i,
-    input  logic      [MAX_STAGES-1:0][PTR_W-1:0] right_ptr_i,
-    input  logic      [   STAGE_W-1:0]            top_stage_i,  // node rewritten in place
-    input  logic      [     PTR_W-1:0]            top_ptr_i,
-    input  hem_node_t                             new_root_i,
-    input  logic      [   STAGE_W-1:0]            new_root_stage_i,
-    input  logic      [     PTR_W-1:0]            new_root_ptr_i,
-    input  logic      [   STAGE_W-1:0]            root_link_stage_i,
-    input  logic      [     PTR_W-1:0]            root_link_ptr_i,
-    output logic      [MAX_STAGES-1:0]            left_pick_o,
-    output logic      [MAX_STAGES-1:0]            right_pick_o,
-    output logic                                  new_root_pick_o,
-    output logic                                  link_pick_o,
-    output hem_wave_t                 wave_o
+    input logic clk,
+    input logic rst_n,
+    input logic probe_i,  // build the probe wave
+    input logic default_i,
+    input logic overflow_i,
+    input logic remove_i,
+    input logic [VRF_W-1:0] vrf_i,
+    input logic family_i,
+    input logic [LEN_W-1:0] len_i,
+    input logic [NH_W-1:0] next_hop_i,
+    input logic [ADDR_W-1:0] start_i,
+    input logic [ADDR_W-1:0] bound_i,
+    input logic bound_valid_i,
+    input logic [KEY_W-1:0] ovf_prefix_i,
+    input logic write_node_i,
+    input logic write_root_i,
+    input logic root_valid_i,
+    input logic write_default_i,
+    input logic write_ovf_i,
+    input logic [PTR_W-1:0] node_ptr_i,
+    input hem_node_t node_i,
+    input logic [OVF_IDX_W-1:0] ovf_index_i,
+    input logic read_i,  // build a wave of sibling reads
+    input logic [MAX_STAGES-1:0] read_pending_i,
+    input logic [MAX_STAGES-1:0][PTR_W-1:0] read_ptr_i,
+    output logic [MAX_STAGES-1:0] read_pick_o,
+    input logic tree_i,  // build a wave of the tree edit
+    input logic [MAX_STAGES-1:0] left_pending_i,
+    input logic [MAX_STAGES-1:0] right_pending_i,
+    input logic new_root_pending_i,
+    input logic link_pending_i,
+    input logic link_root_i,  // link through the root table
+    input logic inner_pending_i,  // goes with the link
+    input logic inner_alone_i,  // goes first, in a wave of its own
+    input logic [STAGE_W-1:0] inner_stage_i,
+    input logic [PTR_W-1:0] inner_ptr_i,
+    input hem_node_t inner_node_i,
+    output logic inner_pick_o,
+    input hem_node_t [MAX_STAGES-1:0] left_node_i,
+    input hem_node_t [MAX_STAGES-1:0] right_node_i,
+    input logic [MAX_STAGES-1:0][PTR_W-1:0] left_ptr_i,
+    input logic [MAX_STAGES-1:0][PTR_W-1:0] right_ptr_i,
+    input logic [STAGE_W-1:0] top_stage_i,  // node rewritten in place
+    input logic [PTR_W-1:0] top_ptr_i,
+    input hem_node_t new_root_i,
+    input logic [STAGE_W-1:0] new_root_stage_i,
+    input logic [PTR_W-1:0] new_root_ptr_i,
+    input logic [STAGE_W-1:0] root_link_stage_i,
+    input logic [PTR_W-1:0] root_link_ptr_i,
+    output logic [MAX_STAGES-1:0] left_pick_o,
+    output logic [MAX_STAGES-1:0] right_pick_o,
+    output logic new_root_pick_o,
+    output logic link_pick_o,
+    output hem_wave_t wave_o
 );
 
   localparam int unsigned LEAF_STAGE = CFG.stages - 1;
@@ -100,9 +102,9 @@ module hem_wave_build
   endfunction
 
   always_comb begin
-    logic [MAX_STAGES-1:0] busy;
-    int unsigned           taken;
-    logic                  rest;
+    logic        [MAX_STAGES-1:0] busy;
+    int unsigned                  taken;
+    logic                         rest;
 
     read_pick_o     = '0;
     left_pick_o     = '0;
@@ -122,11 +124,19 @@ module hem_wave_build
         taken++;
       end
     end
+    // A node off the cascade's path may share a memory with a node the
+    // cascade writes, so it takes a wave alone. Only its count changes.
+    if (!read_i && inner_alone_i && inner_pending_i) begin
+      inner_pick_o = 1'b1;
+      tree_ops[0]  = node_write(family_i, inner_stage_i, inner_ptr_i, inner_node_i);
+      taken        = WAVE_WRITES;
+    end
     for (int stage = MAX_STAGES - 1; stage >= 0; stage--) begin
       if (left_pending_i[stage] && taken < WAVE_WRITES) begin
         left_pick_o[stage] = 1'b1;
         busy[stage] = 1'b1;
-        tree_ops[taken] = node_write(family_i, STAGE_W'(stage), left_ptr_i[stage], left_node_i[stage]);
+        tree_ops[taken] =
+            node_write(family_i, STAGE_W'(stage), left_ptr_i[stage], left_node_i[stage]);
         taken++;
       end
     end
@@ -134,7 +144,8 @@ module hem_wave_build
       if (right_pending_i[stage] && !busy[stage] && taken < WAVE_WRITES) begin
         right_pick_o[stage] = 1'b1;
         busy[stage] = 1'b1;
-        tree_ops[taken] = node_write(family_i, STAGE_W'(stage), right_ptr_i[stage], right_node_i[stage]);
+        tree_ops[taken] =
+            node_write(family_i, STAGE_W'(stage), right_ptr_i[stage], right_node_i[stage]);
         taken++;
       end
     end
@@ -150,8 +161,7 @@ module hem_wave_build
       link_pick_o = 1'b1;
       if (inner_pending_i) begin
         inner_pick_o = 1'b1;
-        tree_ops[taken] = node_write(family_i, inner_stage_i, inner_ptr_i,
-                                     left_node_i[inner_stage_i]);
+        tree_ops[taken] = node_write(family_i, inner_stage_i, inner_ptr_i, inner_node_i);
         taken++;
       end
       if (link_root_i) begin
@@ -178,9 +188,22 @@ module hem_wave_build
       // Lane 1 repeats lane 0's probe when the route ends at the top of
       // the address space.
       if (default_i) begin
-        wave_o.probe[0] = '{valid: 1'b1, wave: '0, vrf: vrf_i, family: family_i, key: '0, code: '0};
+        wave_o.probe[0] = '{
+            valid: 1'b1,
+            wave: '0,
+            vrf: vrf_i,
+            family: family_i,
+            key: '0,
+            code: '0
+        };
       end else if (overflow_i) begin
-        wave_o.ovf_probe = '{valid: 1'b1, wave: '0, vrf: vrf_i, prefix: ovf_prefix_i, len: len_i};
+        wave_o.ovf_probe = '{
+            valid: 1'b1,
+            wave: '0,
+            vrf: vrf_i,
+            prefix: ovf_prefix_i,
+            len: len_i
+        };
       end else begin
         wave_o.probe[0] = '{
             valid: 1'b1,

@@ -548,6 +548,15 @@ module tb;
       add_cmd("shared internal boundary", DEL, FAM_V6, 59, v6(V6_BASE + 2 * i, 0), 63, 0);
     end
     add_action(ACT_UNLOAD, 1000 + 59, "shared internal boundary");
+
+    // a route from the first leaf to a boundary held in an internal node that
+    // the start entry's path does not pass, which counts up and down in place
+    add_action(ACT_PRELOAD, 28, "internal boundary off the start path");
+    add_cmd("internal boundary off the start path", INS, FAM_V4, 60, v4(10, 0, 0, 0), 25, 'h601,
+            ST_SUCCESS);
+    add_cmd("internal boundary off the start path", DEL, FAM_V4, 60, v4(10, 0, 0, 0), 25, 0,
+            ST_SUCCESS);
+    add_action(ACT_UNLOAD, 60, "internal boundary off the start path");
   endfunction
 
   // Cascades through every level below the top: the root moves to the top
@@ -728,6 +737,9 @@ module tb;
         sizes = '{4, 6, 3};
         preload_table(FAM_V6, 59, added, sizes);
       end
+      // 127 entries in three levels, 10.0.0.128 a boundary in the second node
+      // of the middle level, off the leftmost path
+      28: preload_shape(FAM_V4, 60, LEAF_STAGE - 2, 1, 1'b0, 64'h0a00_0039);
       default: fail($sformatf("no preload %0d", id));
     endcase
   endfunction
