@@ -305,7 +305,10 @@ these cases:
   entry left;
 - a delete whose boundary is held in an internal node and ends no other
   route, when the last entry of the start entry's leaf after the delete is
-  not the entry just before the boundary.
+  not the entry just before the boundary;
+- a delete whose boundary is held in an internal node that the start
+  entry's search does not pass, when the start entry's leaf falls under its
+  minimum.
 
 A delete is judged before its walk, so an unsupported delete writes
 nothing. A delete refused by the node memory after its walk has written

@@ -293,12 +293,17 @@ delete of the last entry writes the root table entry alone.
 A deleted start entry held in an internal node is replaced by its
 successor. Lane 0's search passes to the right of the entry and then down
 the leftmost children, so the successor is the first entry of lane 0's
-leaf once the edit has removed the boundary. A boundary held in an internal node
-is found by lane 1 in a node that lane 0's path shares. An insert adds one
-to its count in place. A delete lowers it, or, when the boundary ends no
-other route, the last entry of lane 0's leaf takes its slot. Either way the
-internal node is rewritten in the linking wave unless a cascade rebuilds
-it.
+leaf once the edit has removed the boundary. A boundary held in an
+internal node is found on lane 1's path, in a node that lane 0's path may
+or may not share. An insert adds one to its count in place. A delete lowers
+it, or, when the boundary ends no other route, the last entry of lane 0's
+leaf takes its slot. A shared node is rewritten in the linking wave unless
+a cascade rebuilds it. A node off lane 0's path is kept in its own register
+and written alone in the first write wave, because it may share a memory
+with a node that a split writes. Only its count changes, so lookups see no
+difference. A delete in that case is refused when lane 0's leaf falls under
+its minimum, because the sibling rebuilt on that side may be the
+boundary's node or lie above it.
 
 A new entry takes the value at its address. The leaf edit finds it in the
 leaf, and each path capture also keeps, at its rank cycle, the value of an

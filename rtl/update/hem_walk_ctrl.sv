@@ -167,10 +167,12 @@ module hem_walk_ctrl
   assert property (@(posedge clk) disable iff (!rst_n) launch_i |-> launch_phase_i != '0)
   else $error("hem_walk_ctrl: walk launched without a phase");
 
+  // A chunk may stop inside the address it started at. The walk keeps its
+  // place among the entries of that address itself, so the key may repeat.
   assert property (@(posedge clk) disable iff (!rst_n)
       running_q && walk_done_i && !walk_rsp_i.finished && !walk_rsp_i.error |->
-      walk_rsp_i.next_key > request_q.from && walk_rsp_i.next_key <= request_q.to)
-  else $error("hem_walk_ctrl: unfinished walk made no progress");
+      walk_rsp_i.next_key >= request_q.from && walk_rsp_i.next_key <= request_q.to)
+  else $error("hem_walk_ctrl: unfinished walk moved back or past its range");
 
   assert property (@(posedge clk) disable iff (!rst_n)
       grant_i && grant_ctx_i.valid |-> grant_ctx_i.phase[PHASE_W-1:0] != '0)
