@@ -17,7 +17,7 @@ import time
 SIMULATORS = ("sim", "verilator")
 VERDICT = re.compile(r"^\s*(\d+) passed, (\d+) failed\s*$")
 RUN_TIMEOUT = 600
-BUILD_TIMEOUT = 1800
+BUILD_TIMEOUT = 3600
 
 VERILATOR_BUILD = [
     "verilator", "--binary", "--timing", "--assert", "-O3",
