@@ -27,7 +27,8 @@ synth_limited = ( ulimit -v $$(( $(SYNTH_MEM_GB) * 1024 * 1024 )); \
 # box in a netlist cannot carry, so the top run builds them too.
 SYNTH_STAGES := 0 1 2 3 4 5 6 7
 SYNTH_UNITS := $(addprefix level_stage_,$(SYNTH_STAGES)) vrf_counters \
-  ecc_log cmd_queue vrf_map sched ring_engine host_regs alloc scrub maint_seq tree_engine ovf_table
+  ecc_log cmd_queue vrf_map sched ring_engine host_regs alloc scrub maint_seq tree_engine \
+  range_walk ovf_table
 unit_module = $(if $(filter level_stage_%,$(1)),hem_level_stage,hem_$(1))
 unit_params = $(if $(filter level_stage_%,$(1)),STAGE=$(patsubst level_stage_%,%,$(1)))
 SYNTH_UNIT_MODULES = $(sort $(foreach unit,$(SYNTH_UNITS),$(call unit_module,$(unit))))
