@@ -73,7 +73,16 @@ Units
      - deficit round robin, completion credits, suspended commands
    * - Allocator
      - ``hem_alloc``
-     - free lists per class, admission, deferred free
+     - init, reserve and deferred counts, host read of the class counts
+   * - Admission
+     - ``hem_alloc_admit``
+     - admission check, account register writes, promised words
+   * - Free lists
+     - ``hem_alloc_lists``
+     - one stack per class in a single-port RAM, pop answer
+   * - Deferred free
+     - ``hem_alloc_deferred``
+     - stamped handover queue and release stage
    * - Accounts
      - ``hem_alloc_accounts``
      - reservation, cap and usage per partition and class

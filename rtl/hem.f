@@ -27,7 +27,11 @@ rtl/host/hem_host_regs.sv
 rtl/host/hem_ring_engine.sv
 rtl/host/hem_cmd_queue.sv
 rtl/update/hem_sched.sv
+rtl/update/hem_alloc_pkg.sv
 rtl/update/hem_alloc_accounts.sv
+rtl/update/hem_alloc_admit.sv
+rtl/update/hem_alloc_deferred.sv
+rtl/update/hem_alloc_lists.sv
 rtl/update/hem_alloc.sv
 rtl/update/hem_vrf_map.sv
 rtl/update/hem_cmd_range.sv

@@ -7,6 +7,10 @@ dv/models/fakeram7_2048x39.sv
 dv/models/fakeram7_256x256.sv
 dv/models/fakeram7_256x34.sv
 dv/models/fakeram7_64x256.sv
+rtl/update/hem_alloc_pkg.sv
 rtl/update/hem_alloc_accounts.sv
+rtl/update/hem_alloc_admit.sv
+rtl/update/hem_alloc_deferred.sv
+rtl/update/hem_alloc_lists.sv
 rtl/update/hem_alloc.sv
 dv/unit/alloc/tb_alloc.sv

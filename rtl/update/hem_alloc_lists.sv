@@ -1,0 +1,142 @@
+// Free lists of the node allocator, one stack per class.
+module hem_alloc_lists
+  import hem_pkg::*;
+  import hem_alloc_pkg::*;
+#(
+    parameter hem_cfg_t CFG = HEM_CFG_FULL,
+    parameter int unsigned COUNT_BITS = 17,  // word count width
+    localparam int unsigned C = NUM_CLASSES,
+    localparam int unsigned NODE_PTR_W = CFG.ptr_w
+) (
+    input  logic                                  clk,
+    input  logic                                  rst_n,
+    input  logic                                  init_i,
+    input  logic [COUNT_BITS-1:0]                 init_idx_i,
+    input  logic                                  pop_valid_i,
+    input  logic [   CLASS_W-1:0]                 pop_class_i,
+    output logic                                  pop_done_o,
+    output logic [     PTR_W-1:0]                 pop_ptr_o,
+    input  logic                                  release_valid_i,
+    input  logic [   CLASS_W-1:0]                 release_class_i,
+    input  logic [NODE_PTR_W-1:0]                 release_ptr_i,
+    output logic [         C-1:0]                 push_o,
+    output logic [         C-1:0][COUNT_BITS-1:0] free_count_o
+);
+
+  typedef logic [COUNT_BITS-1:0] count_t;
+  typedef logic [NODE_PTR_W-1:0] ptr_t;
+
+  // FREE LISTS
+  // Each list is a stack in its own memory. A pop reads the top word and the
+  // pointer leaves one cycle later through a register. A release waits for
+  // a cycle in which its class is not popped.
+  ptr_t stack_rdata[C];
+  logic pop_read_q;
+  logic [CLASS_W-1:0] pop_class_q;
+
+  for (genvar c = 0; c < C; c++) begin : g_class
+    localparam int unsigned DEPTH = alloc_class_depth(CFG, c);
+
+    if (DEPTH != 0) begin : g_list
+      localparam int unsigned STACK_ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
+
+      count_t free_count_q;
+      logic pop_fire;
+      logic en;
+      logic write;
+      logic [STACK_ADDR_W-1:0] addr;
+      ptr_t wdata;
+
+      assign pop_fire  = pop_valid_i && pop_class_i == CLASS_W'(c) && !init_i;
+      assign push_o[c] = release_valid_i && release_class_i == CLASS_W'(c) && !pop_fire && !init_i;
+
+      always_comb begin
+        en    = 1'b0;
+        write = 1'b0;
+        addr  = '0;
+        wdata = '0;
+        if (init_i) begin
+          en    = int'(init_idx_i) < DEPTH;
+          write = 1'b1;
+          addr  = STACK_ADDR_W'(init_idx_i);
+          wdata = ptr_t'(init_idx_i);
+        end else if (pop_fire) begin
+          en   = 1'b1;
+          addr = STACK_ADDR_W'(free_count_q - 1'b1);
+        end else if (push_o[c]) begin
+          en    = 1'b1;
+          write = 1'b1;
+          addr  = STACK_ADDR_W'(free_count_q);
+          wdata = release_ptr_i;
+        end
+      end
+
+      hem_ram_sp #(
+          .WIDTH(NODE_PTR_W),
+          .DEPTH(DEPTH)
+      ) u_stack (
+          .clk    (clk),
+          .rst_n  (rst_n),
+          .en_i   (en),
+          .write_i(write),
+          .addr_i (addr),
+          .wdata_i(wdata),
+          .rdata_o(stack_rdata[c])
+      );
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          free_count_q <= '0;
+        end else if (init_i) begin
+          if (int'(init_idx_i) < DEPTH) begin
+            free_count_q <= free_count_q + 1'b1;
+          end
+        end else if (pop_fire) begin
+          free_count_q <= free_count_q - 1'b1;
+        end else if (push_o[c]) begin
+          free_count_q <= free_count_q + 1'b1;
+        end
+      end
+
+      assign free_count_o[c] = free_count_q;
+    end else begin : g_none
+      assign push_o[c]       = 1'b0;
+      assign stack_rdata[c]  = '0;
+      assign free_count_o[c] = '0;
+    end
+  end
+
+  // POP ANSWER
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pop_read_q  <= 1'b0;
+      pop_class_q <= '0;
+      pop_done_o  <= 1'b0;
+      pop_ptr_o   <= '0;
+    end else begin
+      pop_read_q  <= pop_valid_i;
+      pop_class_q <= pop_class_i;
+      pop_done_o  <= pop_read_q;
+      for (int unsigned c = 0; c < C; c++) begin
+        if (pop_read_q && pop_class_q == CLASS_W'(c)) begin
+          pop_ptr_o <= PTR_W'(stack_rdata[c]);
+        end
+      end
+    end
+  end
+
+  // ASSERTIONS
+  // The lint reads the reset in disable iff as a synchronous use of rst_n.
+  // verilator lint_off SYNCASYNCNET
+`ifndef SYNTHESIS
+  for (genvar c = 0; c < C; c++) begin : g_assert
+    assert property (@(posedge clk) disable iff (!rst_n)
+        push_o[c] |-> int'(free_count_o[c]) < alloc_class_depth(
+        CFG, c
+    ))
+    else $error("hem_alloc_lists: release into the full list of class %0d", c);
+  end
+`endif
+  // verilator lint_on SYNCASYNCNET
+
+endmodule
