@@ -61,7 +61,19 @@ Units
      - init writes, then a wave in every frame, up to three in flight
    * - Registers
      - ``hem_host_regs``
-     - AXI4-Lite register file, map access, interrupt
+     - AXI4-Lite channels, address decode, map access, read data
+   * - Status registers
+     - ``hem_host_status_regs``
+     - interrupt, global settings, map status, lookup-path ECC and faults
+   * - Account registers
+     - ``hem_host_acct_regs``
+     - account select, reservation and cap writes to the allocator
+   * - Maintenance registers
+     - ``hem_host_maint_regs``
+     - scrubber, VRF counter snapshot and walk chunk registers
+   * - Partition registers
+     - ``hem_host_part_regs``
+     - ring geometry, producer and consumer indices, weight, per partition
    * - Ring engine
      - ``hem_ring_engine``
      - command fetch and completion writes on AXI4
