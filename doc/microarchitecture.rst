@@ -662,7 +662,11 @@ Memories
      - one bit
 
 Every array over 4,096 bits is tiled from ASAP7 fakeram macros inside
-``hem_ram_sp``. Smaller arrays are flops.
+``hem_ram_sp``, or from fakeregfile macros inside ``hem_ram_1r1w``. Smaller
+arrays are flops. Both wrappers share ``hem_ram_rows``, which decodes the
+macro row of the read address, registers it one-hot with the read, and
+selects the row's macro outputs through an AND-OR mux. The write row decode
+stays in ``hem_ram_1r1w``, the only wrapper with a separate write address.
 
 SECDED
 ------

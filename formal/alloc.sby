@@ -9,7 +9,7 @@ depth 30
 abc bmc3
 
 [script]
-read_slang -D SYNTHESIS hem_pkg.sv hem_ram_pkg.sv hem_ram_sp.sv hem_ram_1r1w.sv hem_alloc_pkg.sv hem_alloc_accounts.sv hem_alloc_admit.sv hem_alloc_deferred.sv hem_alloc_lists.sv hem_alloc.sv hem_alloc_check.sv tb_formal_alloc.sv --top tb_formal_alloc
+read_slang -D SYNTHESIS hem_pkg.sv hem_ram_pkg.sv hem_ram_rows.sv hem_ram_sp.sv hem_ram_1r1w.sv hem_alloc_pkg.sv hem_alloc_accounts.sv hem_alloc_admit.sv hem_alloc_deferred.sv hem_alloc_lists.sv hem_alloc.sv hem_alloc_check.sv tb_formal_alloc.sv --top tb_formal_alloc
 prep -top tb_formal_alloc
 memory_map
 opt -fast
@@ -17,6 +17,7 @@ opt -fast
 [files]
 rtl/pkg/hem_pkg.sv
 rtl/common/hem_ram_pkg.sv
+rtl/common/hem_ram_rows.sv
 rtl/common/hem_ram_sp.sv
 rtl/common/hem_ram_1r1w.sv
 rtl/update/hem_alloc_pkg.sv

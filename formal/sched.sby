@@ -10,8 +10,8 @@ depth 34
 abc bmc3
 
 [script]
-bound: read_slang -D SYNTHESIS hem_pkg.sv hem_ram_pkg.sv hem_ram_sp.sv hem_sched.sv hem_sched_check.sv tb_formal_sched.sv --top tb_formal_sched
-gap: read_slang -D SYNTHESIS -G GAP_LIMIT=16 hem_pkg.sv hem_ram_pkg.sv hem_ram_sp.sv hem_sched.sv hem_sched_check.sv tb_formal_sched.sv --top tb_formal_sched
+bound: read_slang -D SYNTHESIS hem_pkg.sv hem_ram_pkg.sv hem_ram_rows.sv hem_ram_sp.sv hem_sched.sv hem_sched_check.sv tb_formal_sched.sv --top tb_formal_sched
+gap: read_slang -D SYNTHESIS -G GAP_LIMIT=16 hem_pkg.sv hem_ram_pkg.sv hem_ram_rows.sv hem_ram_sp.sv hem_sched.sv hem_sched_check.sv tb_formal_sched.sv --top tb_formal_sched
 prep -top tb_formal_sched
 memory_map
 opt -fast
@@ -19,6 +19,7 @@ opt -fast
 [files]
 rtl/pkg/hem_pkg.sv
 rtl/common/hem_ram_pkg.sv
+rtl/common/hem_ram_rows.sv
 rtl/common/hem_ram_sp.sv
 rtl/update/hem_sched.sv
 formal/hem_sched_check.sv

@@ -12,7 +12,7 @@ cover: depth 24
 smtbmc bitwuzla
 
 [script]
-read_slang -D SYNTHESIS -G CHECK_REMAP=0 hem_pkg.sv hem_ram_pkg.sv hem_ram_sp.sv hem_vrf_map.sv hem_vrf_map_check.sv tb_formal_vrf_map.sv --top tb_formal_vrf_map
+read_slang -D SYNTHESIS -G CHECK_REMAP=0 hem_pkg.sv hem_ram_pkg.sv hem_ram_rows.sv hem_ram_sp.sv hem_vrf_map.sv hem_vrf_map_check.sv tb_formal_vrf_map.sv --top tb_formal_vrf_map
 prep -top tb_formal_vrf_map
 memory_map
 opt -fast
@@ -20,6 +20,7 @@ opt -fast
 [files]
 rtl/pkg/hem_pkg.sv
 rtl/common/hem_ram_pkg.sv
+rtl/common/hem_ram_rows.sv
 rtl/common/hem_ram_sp.sv
 rtl/update/hem_vrf_map.sv
 formal/hem_vrf_map_check.sv

@@ -5,8 +5,10 @@ rtl/common/hem_secded_dec.sv
 rtl/common/hem_secded_word_enc.sv
 rtl/common/hem_secded_word_dec.sv
 rtl/common/hem_ram_pkg.sv
+rtl/common/hem_ram_rows.sv
 rtl/common/hem_ram_sp.sv
 rtl/common/hem_fifo.sv
+rtl/common/hem_port_open.sv
 rtl/common/hem_ram_1r1w.sv
 rtl/lookup/hem_frame.sv
 rtl/lookup/hem_delay_line.sv
@@ -21,6 +23,7 @@ rtl/lookup/hem_ovf_match.sv
 rtl/lookup/hem_ovf_table.sv
 rtl/update/hem_maint_seq.sv
 rtl/host/hem_rr_arb.sv
+rtl/host/hem_ring_pkg.sv
 rtl/host/hem_ring_fetch.sv
 rtl/host/hem_cpl_writer.sv
 rtl/host/hem_host_regs_pkg.sv

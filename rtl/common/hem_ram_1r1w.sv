@@ -68,10 +68,8 @@ module hem_ram_1r1w
 
     logic [MACRO_A-1:0]            macro_rd_addr;
     logic [MACRO_A-1:0]            macro_wr_addr;
-    logic [  ROW_W-1:0]            rd_row;
     logic [  ROW_W-1:0]            wr_row;
     logic [   ROWS-1:0]            rd_row_hit;
-    logic [   ROWS-1:0]            rd_row_q;  // one-hot
     logic [  PAD_W-1:0]            wr_data_pad;
     logic [   ROWS-1:0][PAD_W-1:0] row_data;
 
@@ -80,22 +78,25 @@ module hem_ram_1r1w
     assign wr_data_pad   = PAD_W'(wr_data_i);
 
     if (ROWS > 1) begin : g_row
-      assign rd_row = rd_addr_i[ADDR_W-1:MACRO_A];
       assign wr_row = wr_addr_i[ADDR_W-1:MACRO_A];
     end else begin : g_one_row
-      assign rd_row = '0;
       assign wr_row = '0;
     end
 
-    for (genvar r = 0; r < ROWS; r++) begin : g_row_hit
-      assign rd_row_hit[r] = rd_row == ROW_W'(r);
-    end
-
-    always_ff @(posedge clk) begin
-      if (rd_en_i) begin
-        rd_row_q <= rd_row_hit;
-      end
-    end
+    hem_ram_rows #(
+        .WIDTH  (WIDTH),
+        .ADDR_W (ADDR_W),
+        .MACRO_A(MACRO_A),
+        .ROWS   (ROWS),
+        .PAD_W  (PAD_W)
+    ) u_rows (
+        .clk         (clk),
+        .rd_en_i     (rd_en_i),
+        .rd_addr_i   (rd_addr_i),
+        .rd_row_hit_o(rd_row_hit),
+        .row_data_i  (row_data),
+        .rd_data_o   (rd_data_o)
+    );
 
     for (genvar r = 0; r < ROWS; r++) begin : g_row_tiles
       logic row_ren;
@@ -150,22 +151,6 @@ module hem_ram_1r1w
         end
       end
     end
-
-    // READ MUX
-    // An AND-OR over a one-hot row select, which keeps the select flops at
-    // the start of the tree. Padding columns of the last macro are never read.
-    /* verilator lint_off UNUSEDSIGNAL */
-    logic [PAD_W-1:0] read_word;
-    /* verilator lint_on UNUSEDSIGNAL */
-
-    always_comb begin
-      read_word = '0;
-      for (int unsigned r = 0; r < ROWS; r++) begin
-        read_word = read_word | (row_data[r] & {PAD_W{rd_row_q[r]}});
-      end
-    end
-
-    assign rd_data_o = read_word[WIDTH-1:0];
 
   end
 

@@ -62,35 +62,31 @@ module hem_ram_sp
     localparam int unsigned MACRO_A = $clog2(MACRO_D);
     localparam int unsigned ROWS = ram_ceil_div(DEPTH, MACRO_D);
     localparam int unsigned COLS = ram_ceil_div(WIDTH, MACRO_W);
-    localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
     localparam int unsigned PAD_W = COLS * MACRO_W;
 
     logic [MACRO_A-1:0]            macro_addr;
-    logic [  ROW_W-1:0]            row;
     logic [   ROWS-1:0]            row_hit;
-    logic [   ROWS-1:0]            read_row_q;  // one-hot
     logic [  PAD_W-1:0]            wdata_pad;
     logic [   ROWS-1:0][PAD_W-1:0] row_data;
 
     assign macro_addr = MACRO_A'(addr_i);
     assign wdata_pad  = PAD_W'(wdata_i);
 
-    if (ROWS > 1) begin : g_row
-      assign row = addr_i[ADDR_W-1:MACRO_A];
-    end else begin : g_one_row
-      assign row = '0;
-    end
-
-    for (genvar r = 0; r < ROWS; r++) begin : g_row_hit
-      assign row_hit[r] = row == ROW_W'(r);
-    end
-
-    // Row select follows reads only, so it matches the macro outputs.
-    always_ff @(posedge clk) begin
-      if (en_i && !write_i) begin
-        read_row_q <= row_hit;
-      end
-    end
+    // A write uses the same row decode as a read of its address.
+    hem_ram_rows #(
+        .WIDTH  (WIDTH),
+        .ADDR_W (ADDR_W),
+        .MACRO_A(MACRO_A),
+        .ROWS   (ROWS),
+        .PAD_W  (PAD_W)
+    ) u_rows (
+        .clk         (clk),
+        .rd_en_i     (en_i && !write_i),
+        .rd_addr_i   (addr_i),
+        .rd_row_hit_o(row_hit),
+        .row_data_i  (row_data),
+        .rd_data_o   (rdata_o)
+    );
 
     for (genvar r = 0; r < ROWS; r++) begin : g_row_tiles
       logic row_ce;
@@ -154,23 +150,6 @@ module hem_ram_sp
         end
       end
     end
-
-    // READ MUX
-    // An AND-OR over a one-hot row select, which keeps the select flops at
-    // the start of the tree. Padding columns of the last macro are never read.
-    /* verilator lint_off UNUSEDSIGNAL */
-    logic [PAD_W-1:0] read_word;
-    /* verilator lint_on UNUSEDSIGNAL */
-
-    always_comb begin
-      read_word = '0;
-      for (int unsigned r = 0; r < ROWS; r++) begin
-        read_word = read_word | (row_data[r] & {PAD_W{read_row_q[r]}});
-      end
-    end
-
-    assign rdata_o = read_word[WIDTH-1:0];
-
   end
 
   // Synthesis drops the assertions, which are the only readers of the reset.

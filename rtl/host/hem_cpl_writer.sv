@@ -1,6 +1,7 @@
 // Completion buffers and completion ring writes over the AXI4 write channels.
 module hem_cpl_writer
   import hem_pkg::*;
+  import hem_ring_pkg::*;
 #(
     parameter hem_cfg_t CFG = HEM_CFG_FULL,
     parameter int unsigned ID_W = 4,
@@ -43,7 +44,6 @@ module hem_cpl_writer
 
   localparam int unsigned PART_IDX_W = (P > 1) ? $clog2(P) : 1;
   localparam int unsigned BUF_FILL_W = $clog2(BUF_DEPTH + 1);
-  localparam int unsigned CPL_SHIFT = 4;  // 16-byte completions
   localparam logic [2:0] SIZE_16B = 3'd4;
   localparam logic [1:0] BURST_INCR = 2'b01;
 
@@ -55,13 +55,11 @@ module hem_cpl_writer
   // PORT OPEN
   logic open_q;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      open_q <= 1'b0;
-    end else begin
-      open_q <= 1'b1;
-    end
-  end
+  hem_port_open u_open (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .open_o(open_q)
+  );
 
   // COMPLETION BUFFERS
   // Each partition keeps its completions in order until they are written, so
@@ -162,16 +160,16 @@ module hem_cpl_writer
   );
 
   // WRITE ADDRESS AND DATA
-  // The ring base is aligned to the ring size, so the index is ORed in.
   logic     [           63:0] aw_addr_q;
   hem_cpl_t                   w_data_q;
   logic     [HOST_ADDR_W-1:0] pick_addr;
   hem_cpl_t                   pick_data;
 
+  assign pick_addr = ring_entry_addr(
+      ring_cfg_i[pick].cpl_base, ring_cfg_i[pick].cpl_size_log2, prod_q[pick], CPL_SHIFT
+  );
+
   always_comb begin
-    logic [RING_IDX_W-1:0] index;
-    index               = prod_q[pick] & ring_mask(ring_cfg_i[pick].cpl_size_log2);
-    pick_addr           = ring_cfg_i[pick].cpl_base | (HOST_ADDR_W'(index) << CPL_SHIFT);
     pick_data           = '0;
     pick_data.phase     = phase_q[pick];
     pick_data.partition = 8'(pick);

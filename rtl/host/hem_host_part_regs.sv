@@ -2,6 +2,7 @@
 module hem_host_part_regs
   import hem_pkg::*;
   import hem_host_regs_pkg::*;
+  import hem_ring_pkg::*;
 #(
     parameter hem_cfg_t CFG = HEM_CFG_FULL,
     localparam int unsigned P = CFG.partitions,
@@ -22,9 +23,6 @@ module hem_host_part_regs
     input  hem_ring_status_t [         P-1:0]               ring_status_i,
     output logic             [         P-1:0][WEIGHT_W-1:0] weight_o
 );
-
-  localparam int unsigned CMD_ALIGN_W = 5;  // 32-byte commands
-  localparam int unsigned CPL_ALIGN_W = 4;  // 16-byte completions
 
   // REGISTERS
   logic [     P-1:0][HOST_ADDR_W-1:0] cmd_base_q;
@@ -82,7 +80,7 @@ module hem_host_part_regs
         if (selected) begin
           case (write_offset_i)
             REG_CMD_BASE_LO: begin
-              if (!locked) cmd_base_q[p][31:0] <= {part_new[31:CMD_ALIGN_W], CMD_ALIGN_W'(0)};
+              if (!locked) cmd_base_q[p][31:0] <= {part_new[31:CMD_SHIFT], CMD_SHIFT'(0)};
             end
             REG_CMD_BASE_HI: begin
               if (!locked) cmd_base_q[p][63:32] <= part_new;
@@ -92,7 +90,7 @@ module hem_host_part_regs
             end
             REG_CMD_PROD: cmd_prod_q[p] <= part_new[RING_IDX_W-1:0] & ring_mask(cmd_size_q[p]);
             REG_CPL_BASE_LO: begin
-              if (!locked) cpl_base_q[p][31:0] <= {part_new[31:CPL_ALIGN_W], CPL_ALIGN_W'(0)};
+              if (!locked) cpl_base_q[p][31:0] <= {part_new[31:CPL_SHIFT], CPL_SHIFT'(0)};
             end
             REG_CPL_BASE_HI: begin
               if (!locked) cpl_base_q[p][63:32] <= part_new;

@@ -118,16 +118,13 @@ module hem_host_regs
   endfunction
 
   // PORT OPEN
-  // Readies come from a flop so that no channel accepts while in reset.
   logic open_q;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      open_q <= 1'b0;
-    end else begin
-      open_q <= 1'b1;
-    end
-  end
+  hem_port_open u_open (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .open_o(open_q)
+  );
 
   // WRITE CHANNELS
   logic                      aw_held_q;

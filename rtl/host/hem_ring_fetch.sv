@@ -1,6 +1,7 @@
 // Command fetch from the per-partition command rings into the command queues.
 module hem_ring_fetch
   import hem_pkg::*;
+  import hem_ring_pkg::*;
 #(
     parameter hem_cfg_t CFG = HEM_CFG_FULL,
     parameter int unsigned ID_W = 4,
@@ -36,7 +37,6 @@ module hem_ring_fetch
 );
 
   localparam int unsigned PART_IDX_W = (P > 1) ? $clog2(P) : 1;
-  localparam int unsigned CMD_SHIFT = 5;  // 32-byte commands
   localparam int unsigned BEAT_W = 128;
   localparam logic [7:0] CMD_BEATS_M1 = 8'd1;
   localparam logic [2:0] SIZE_16B = 3'd4;
@@ -45,13 +45,11 @@ module hem_ring_fetch
   // PORT OPEN
   logic open_q;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      open_q <= 1'b0;
-    end else begin
-      open_q <= 1'b1;
-    end
-  end
+  hem_port_open u_open (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .open_o(open_q)
+  );
 
   // ELIGIBILITY
   // A partition has at most one command read outstanding, and it is not
@@ -92,19 +90,16 @@ module hem_ring_fetch
   );
 
   // READ ADDRESS
-  // The ring base is aligned to the ring size, so the index is ORed in.
   logic                   ar_valid_q;
   logic [           63:0] ar_addr_q;
   logic [HOST_ADDR_W-1:0] pick_addr;
 
   assign ar_free = !ar_valid_q || m_axi_arready;
-  assign issue   = pick_valid && ar_free;
+  assign issue = pick_valid && ar_free;
 
-  always_comb begin
-    logic [RING_IDX_W-1:0] index;
-    index     = cons_q[pick] & ring_mask(ring_cfg_i[pick].cmd_size_log2);
-    pick_addr = ring_cfg_i[pick].cmd_base | (HOST_ADDR_W'(index) << CMD_SHIFT);
-  end
+  assign pick_addr = ring_entry_addr(
+      ring_cfg_i[pick].cmd_base, ring_cfg_i[pick].cmd_size_log2, cons_q[pick], CMD_SHIFT
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

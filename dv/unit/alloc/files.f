@@ -1,5 +1,6 @@
 rtl/pkg/hem_pkg.sv
 rtl/common/hem_ram_pkg.sv
+rtl/common/hem_ram_rows.sv
 rtl/common/hem_ram_sp.sv
 rtl/common/hem_ram_1r1w.sv
 rtl/update/hem_alloc_pkg.sv

@@ -1,6 +1,8 @@
 rtl/pkg/hem_pkg.sv
 rtl/common/hem_fifo.sv
+rtl/common/hem_port_open.sv
 rtl/host/hem_rr_arb.sv
+rtl/host/hem_ring_pkg.sv
 rtl/host/hem_ring_fetch.sv
 rtl/host/hem_cpl_writer.sv
 rtl/host/hem_ring_engine.sv

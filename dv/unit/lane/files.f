@@ -12,6 +12,7 @@ rtl/common/hem_secded_dec.sv
 rtl/common/hem_secded_word_enc.sv
 rtl/common/hem_secded_word_dec.sv
 rtl/common/hem_ram_pkg.sv
+rtl/common/hem_ram_rows.sv
 rtl/common/hem_ram_sp.sv
 rtl/common/hem_ram_1r1w.sv
 rtl/lookup/hem_frame.sv

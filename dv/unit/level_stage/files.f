@@ -9,6 +9,7 @@ rtl/common/hem_secded_dec.sv
 rtl/common/hem_secded_word_enc.sv
 rtl/common/hem_secded_word_dec.sv
 rtl/common/hem_ram_pkg.sv
+rtl/common/hem_ram_rows.sv
 rtl/common/hem_ram_sp.sv
 rtl/lookup/hem_level_mem.sv
 rtl/lookup/hem_level_stage.sv

@@ -1,5 +1,6 @@
 rtl/pkg/hem_pkg.sv
 rtl/common/hem_ram_pkg.sv
+rtl/common/hem_ram_rows.sv
 rtl/common/hem_ram_sp.sv
 dv/models/fakeram7_128x64.sv
 dv/models/fakeram7_2048x39.sv
