@@ -58,7 +58,10 @@ Units
      - 512 IPv6 routes above /64, one compare pipeline per lane
    * - Maintenance sequencer
      - ``hem_maint_seq``
-     - init writes, then a wave in every frame, up to three in flight
+     - init count, source arbitration, waves in flight and their ends
+   * - Maintenance ports
+     - ``hem_maint_ports``
+     - init writes, held wave operations, per-cycle port schedule and data
    * - Registers
      - ``hem_host_regs``
      - AXI4-Lite channels, address decode, map access, read data

@@ -21,6 +21,7 @@ rtl/lookup/hem_lane.sv
 rtl/lookup/hem_ecc_log.sv
 rtl/lookup/hem_ovf_match.sv
 rtl/lookup/hem_ovf_table.sv
+rtl/update/hem_maint_ports.sv
 rtl/update/hem_maint_seq.sv
 rtl/host/hem_rr_arb.sv
 rtl/host/hem_ring_pkg.sv
