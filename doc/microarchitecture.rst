@@ -58,10 +58,25 @@ Units
      - 512 IPv6 routes above /64, one compare pipeline per lane
    * - Maintenance sequencer
      - ``hem_maint_seq``
-     - init writes, then a wave in every frame, up to three in flight
+     - init count, source arbitration, waves in flight and their ends
+   * - Maintenance ports
+     - ``hem_maint_ports``
+     - init writes, held wave operations, per-cycle port schedule and data
    * - Registers
      - ``hem_host_regs``
-     - AXI4-Lite register file, map access, interrupt
+     - AXI4-Lite channels, address decode, map access, read data
+   * - Status registers
+     - ``hem_host_status_regs``
+     - interrupt, global settings, map status, lookup-path ECC and faults
+   * - Account registers
+     - ``hem_host_acct_regs``
+     - account select, reservation and cap writes to the allocator
+   * - Maintenance registers
+     - ``hem_host_maint_regs``
+     - scrubber, VRF counter snapshot and walk chunk registers
+   * - Partition registers
+     - ``hem_host_part_regs``
+     - ring geometry, producer and consumer indices, weight, per partition
    * - Ring engine
      - ``hem_ring_engine``
      - command fetch and completion writes on AXI4
@@ -73,7 +88,16 @@ Units
      - deficit round robin, completion credits, suspended commands
    * - Allocator
      - ``hem_alloc``
-     - free lists per class, admission, deferred free
+     - init, reserve and deferred counts, host read of the class counts
+   * - Admission
+     - ``hem_alloc_admit``
+     - admission check, account register writes, promised words
+   * - Free lists
+     - ``hem_alloc_lists``
+     - one stack per class in a single-port RAM, pop answer
+   * - Deferred free
+     - ``hem_alloc_deferred``
+     - stamped handover queue and release stage
    * - Accounts
      - ``hem_alloc_accounts``
      - reservation, cap and usage per partition and class
@@ -641,7 +665,11 @@ Memories
      - one bit
 
 Every array over 4,096 bits is tiled from ASAP7 fakeram macros inside
-``hem_ram_sp``. Smaller arrays are flops.
+``hem_ram_sp``, or from fakeregfile macros inside ``hem_ram_1r1w``. Smaller
+arrays are flops. Both wrappers share ``hem_ram_rows``, which decodes the
+macro row of the read address, registers it one-hot with the read, and
+selects the row's macro outputs through an AND-OR mux. The write row decode
+stays in ``hem_ram_1r1w``, the only wrapper with a separate write address.
 
 SECDED
 ------
