@@ -830,6 +830,11 @@
     reg_write(REG_IRQ_ENABLE, 32'h1F);
     reg_expect(REG_IRQ_ENABLE, 32'h1F, 32'h1F, "IRQ_ENABLE");
     reg_write(REG_IRQ_ENABLE, 32'h0);
+    reg_write(REG_ACCT_SELECT, 32'h0000_0D03);
+    reg_expect(REG_ACCT_SELECT, 32'h0000_0D03, 32'h1F0F, "ACCT_SELECT");
+    reg_write(REG_ACCT_SELECT, 32'h0000_0002, 4'b0001);
+    reg_expect(REG_ACCT_SELECT, 32'h0000_0D02, 32'h1F0F, "ACCT_SELECT with byte 0 only");
+    reg_write(REG_ACCT_SELECT, 32'h0);
 
     // Unmapped addresses read 0 and complete with OKAY
     reg_write(16'h0FFC, 32'hFFFF_FFFF);

@@ -33,12 +33,17 @@ module hem_host_acct_regs
   logic [ PART_W-1:0] acct_partition_q;
   logic [CLASS_W-1:0] acct_class_q;
   logic               acct_refused_q;
+  logic [ WORD_W-1:0] select_word;
   logic [ WORD_W-1:0] select_new;
   logic               acct_answer;
 
-  assign select_new = merge_bytes(
-      WORD_W'({acct_class_q, 3'b000, acct_partition_q}), wdata_i, wstrb_i
-  );
+  always_comb begin
+    select_word                          = '0;
+    select_word[PART_W-1:0]              = acct_partition_q;
+    select_word[ACCT_CLASS_LSB+:CLASS_W] = acct_class_q;
+  end
+
+  assign select_new = merge_bytes(select_word, wdata_i, wstrb_i);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -93,7 +98,7 @@ module hem_host_acct_regs
   // READ
   always_comb begin
     case (read_offset_i)
-      REG_ACCT_SELECT:      read_value_o = WORD_W'({acct_class_q, 3'b000, acct_partition_q});
+      REG_ACCT_SELECT:      read_value_o = select_word;
       REG_ACCT_RESERVATION: read_value_o = WORD_W'(acct_reservation_i);
       REG_ACCT_CAP:         read_value_o = WORD_W'(acct_cap_i);
       REG_ACCT_USED:        read_value_o = WORD_W'(acct_used_i);
