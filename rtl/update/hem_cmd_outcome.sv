@@ -18,6 +18,7 @@ module hem_cmd_outcome
     input logic [ADDR_W-1:0] bound_i,
     input logic bound_valid_i,
     input logic plain_i,  // boundary pass: {start_i, 0} is a boundary entry
+    input logic pass_i,  // one removal pass of a delete split in two
     input logic root_seen_i,
     input logic tree_root_valid_i,
     input logic [STAGE_W-1:0] tree_root_stage_i,
@@ -53,6 +54,7 @@ module hem_cmd_outcome
     output logic alloc_o,  // needs one word of class_o
     output logic [CLASS_W-1:0] class_o,
     output logic replace_o,  // route present beyond one leaf, so the insert is a walk only
+    output logic split_o,  // delete runs as a boundary pass and a start pass
     output logic write_node_o,  // new tree, leaf and root in one wave
     output logic edit_tree_o,  // leaf rewrite, with the splits it needs
     output logic write_root_o,
@@ -129,6 +131,7 @@ module hem_cmd_outcome
     alloc_o         = 1'b0;
     class_o         = leaf_class;
     replace_o       = 1'b0;
+    split_o         = 1'b0;
     write_node_o    = 1'b0;
     edit_tree_o     = 1'b0;
     write_root_o    = 1'b0;
@@ -200,19 +203,20 @@ module hem_cmd_outcome
         status_o = ST_NOT_FOUND;
       end else if (!remove_i && tree_full_i) begin
         status_o = ST_TREE_FULL;
-      end else if (remove_i && !leaf_shared && !(bound_inner_i && !inner_match_i)) begin
-        status_o = ST_UNSUPPORTED;
       end else if (!remove_i) begin
         edit_tree_o = 1'b1;
         delta_o     = !edit_found_i;
+      end else if (!pass_i && !leaf_shared && !(bound_inner_i && !inner_match_i)) begin
+        split_o = 1'b1;
       end else if (bound_valid_i && !edit_bound_found_i && !bound_inner_i) begin
         // A route without its boundary: leave the damaged leaf alone.
         status_o = ST_UNSUPPORTED;
-      end else if ((inner_match_i && (edit_count_i == '0 || (inner_left_i && walked_i))) ||
-                   (bound_inner_i && bound_last_i && (edit_count_i == '0 || !bound_adjacent_i)))
+      end else if (!pass_i &&
+                   ((inner_match_i && (edit_count_i == '0 || (inner_left_i && walked_i))) ||
+                    (bound_inner_i && bound_last_i && (edit_count_i == '0 || !bound_adjacent_i))))
       begin
         // No successor left in the leaf to take the internal entry's place.
-        status_o = ST_UNSUPPORTED;
+        split_o = 1'b1;
       end else if (root_is_leaf && edit_count_i == '0) begin
         write_root_o = 1'b1;
         free_o       = 1'b1;
@@ -255,6 +259,9 @@ module hem_cmd_outcome
   assert property (@(posedge clk) disable iff (!rst_n)
       write_root_o && root_valid_o |-> write_node_o && alloc_o)
   else $error("hem_cmd_outcome: new root without a new leaf");
+
+  assert property (@(posedge clk) disable iff (!rst_n) split_o |-> remove_i && !any_write)
+  else $error("hem_cmd_outcome: split delete decided with writes of its own");
 
   assert property (@(posedge clk) disable iff (!rst_n) replace_o |-> !any_write)
   else $error("hem_cmd_outcome: replace decided with writes of its own");

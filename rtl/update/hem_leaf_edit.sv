@@ -12,6 +12,7 @@ module hem_leaf_edit
     input logic inner_i,  // delete of an entry held above the leaf
     input logic bound_above_i,  // boundary held above the leaf
     input logic plain_i,  // {s, 0} is a boundary of its own
+    input logic walked_i,  // values already given by the walk, only the entry goes
     input hem_value_t inner_under_i,  // that entry's covering route
     input logic [ADDR_W-1:0] start_addr_i,
     input logic [ADDR_W-1:0] bound_addr_i,
@@ -103,7 +104,7 @@ module hem_leaf_edit
 
         // An insert takes over every interval held by a route of length L or
         // shorter, and a delete hands the intervals of its own length back.
-        if (plain_i) begin
+        if (plain_i || walked_i) begin
           value_hit_q[i] <= 1'b0;
           under_hit_q[i] <= 1'b0;
         end else if (remove_i) begin
@@ -174,6 +175,7 @@ module hem_leaf_edit
   logic               bound_found_q;
   logic               bound_add_q;
   logic               bound_remove_q;
+  logic               count_down_q;  // a shared boundary of its own only counts down
   pos_t               start_pos_q;
   pos_t               bound_pos_q;
   pos_t               count_q;
@@ -193,13 +195,15 @@ module hem_leaf_edit
           walked_q[i].aux <= bound_count_next;
         end
         if (start_match_q[i] && plain_i) begin
-          walked_q[i].aux <= held_node_i.entries[i].aux + 1'b1;
+          walked_q[i].aux <= remove_i ? held_node_i.entries[i].aux - 1'b1 :
+              held_node_i.entries[i].aux + 1'b1;
         end
       end
       found_q <= found;
       bound_found_q <= bound_found;
       bound_add_q <= !remove_i && !found && bound_valid_i && !bound_found && !bound_above_i;
       bound_remove_q <= remove_i && (found || inner_i) && bound_found && bound_count == VALUE_W'(1);
+      count_down_q <= plain_i && remove_i && own_under != VALUE_W'(1);
       start_pos_q <= ones(before_start_q);
       bound_pos_q <= ones(before_bound_q);
       count_q <= pos_t'(held_node_i.count);
@@ -222,7 +226,7 @@ module hem_leaf_edit
   pos_t count_next;
 
   assign insert_mode = !remove_i && !found_q;
-  assign remove_mode = remove_i && found_q;
+  assign remove_mode = remove_i && found_q && !count_down_q;
   assign trim_mode   = remove_i && !found_q && inner_i;
 
   always_comb begin

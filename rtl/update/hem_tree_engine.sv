@@ -168,16 +168,18 @@ module hem_tree_engine
   // first probe's plan counts both passes in order, and the words of both
   // are admitted at once in the boundary pass and held until the start
   // pass has popped its own.
-  logic              bound_pass_q;  // boundary pass of a two-leaf insert
+  //
+  // A delete that one pass cannot do (entries in two leaves, both internal,
+  // or an internal entry whose leaf cannot give it a successor or
+  // predecessor) walks first and then runs the same two passes, each
+  // removing one entry with a probe and an admission of its own.
+  logic              bound_pass_q;  // boundary pass of a two-pass command
   logic              bound_done_q;  // boundary pass done, start pass runs
+  logic              drop_q;  // passes of a split delete
   logic              adm_held_q;  // admitted words kept for the start pass
   logic [ADDR_W-1:0] key_addr;  // the pass's entry {key_addr, key_len}
   logic [CODE_W-1:0] key_len;
   logic              key_bound_valid;
-
-  assign key_addr        = bound_pass_q ? bound_q : start_q;
-  assign key_len         = bound_pass_q ? '0 : len_q;
-  assign key_bound_valid = bound_valid_q && !bound_pass_q;
 
   // PARTITION QUERY
   logic query_pending_q;
@@ -389,6 +391,8 @@ module hem_tree_engine
   hem_value_t               inner_under;  // covering route of the deleted entry
   logic       [ CODE_W-1:0] inner_len;  // value length of the deleted entry
   logic                     inner_left;
+  logic                     inner_keep;  // shared boundary above the leaf counts down
+  logic                     inner_keep_q;
 
   assign inner_delete = remove_q && inner_match[0];
 
@@ -416,6 +420,22 @@ module hem_tree_engine
   // probe reads. They carry the value at s, so they need a rewrite whenever
   // the deleted route holds it.
   assign inner_left = inner_len == len_q;
+
+  // The boundary pass of a split delete finds {e+1, 0} as lane 0's own
+  // entry. With other routes still ending at e it keeps its place and counts
+  // down, and otherwise it goes as a start entry does, to its successor.
+  // The decision rewrites the entry in lane 0's buffer, so the choice is
+  // kept from then on.
+  assign inner_keep = state_q == S_DECIDE ?
+      inner_delete && bound_pass_q && inner_under != VALUE_W'(1) : inner_keep_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      inner_keep_q <= 1'b0;
+    end else if (state_q == S_DECIDE) begin
+      inner_keep_q <= inner_keep;
+    end
+  end
 
   // BOUNDARY IN AN INTERNAL NODE
   // Lane 1 finds a boundary held above the leaves. An insert adds one to its
@@ -535,6 +555,7 @@ module hem_tree_engine
       .bound_above_i     (bound_inner || bound_done_q),
       .inner_under_i     (inner_under),
       .plain_i           (bound_pass_q),
+      .walked_i          (drop_q),
       .start_addr_i      (key_addr),
       .bound_addr_i      (bound_q),
       .bound_valid_i     (key_bound_valid),
@@ -673,6 +694,8 @@ module hem_tree_engine
   logic                          walk_need;
   hem_status_e                   decide_status;
   logic                          decide_replace;
+  logic                          decide_split;
+  logic                          split_start;  // decision starts the passes of a split delete
   logic                          decide_alloc;
   logic        [    CLASS_W-1:0] decide_class;
   logic                          decide_node;
@@ -705,6 +728,7 @@ module hem_tree_engine
       .bound_i                (bound_q),
       .bound_valid_i          (key_bound_valid),
       .plain_i                (bound_pass_q),
+      .pass_i                 (drop_q),
       .root_seen_i            (root_seen[0]),
       .tree_root_valid_i      (root[0].valid),
       .tree_root_stage_i      (root[0].stage),
@@ -738,6 +762,7 @@ module hem_tree_engine
       .tree_full_i            (plan_tree_full),
       .status_o               (decide_status),
       .replace_o              (decide_replace),
+      .split_o                (decide_split),
       .alloc_o                (decide_alloc),
       .class_o                (decide_class),
       .write_node_o           (decide_node),
@@ -771,7 +796,7 @@ module hem_tree_engine
 
     new_count      = edited_count;
     new_entries    = edited_entries;
-    if (inner_delete) begin
+    if (inner_delete && !inner_keep) begin
       new_count = edited_count - 1'b1;
       for (int unsigned j = 0; j < MAX_ENTRIES + 2; j++) begin
         new_entries[j] = j + 1 < MAX_ENTRIES + 2 ? edited_entries[j+1<MAX_ENTRIES+2?j+1 : 0] : '0;
@@ -789,6 +814,10 @@ module hem_tree_engine
     for (int unsigned j = 0; j < MAX_ENTRIES; j++) begin
       if (inner_delete && (COUNT_W + 1)'(j) == inner_slot) begin
         inner_node.entries[j] = edited_entries[0];
+        if (inner_keep) begin
+          inner_node.entries[j]     = path_node[0][inner_stage].entries[j];
+          inner_node.entries[j].aux = inner_under - 1'b1;
+        end
       end
       if (!inner_delete && (COUNT_W + 1)'(j) == bound_slot) begin
         inner_node.entries[j] = bound_last ? last_entry : bound_kept;
@@ -824,29 +853,28 @@ module hem_tree_engine
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      bound_pass_q <= 1'b0;
-      bound_done_q <= 1'b0;
-      adm_held_q   <= 1'b0;
-    end else if (state_q == S_IDLE) begin
-      bound_pass_q <= 1'b0;
-      bound_done_q <= 1'b0;
-      adm_held_q   <= 1'b0;
-    end else begin
-      if (state_q == S_DECIDE && two_leaf) begin
-        bound_pass_q <= 1'b1;
-      end else if (state_q == S_FREE && state_next == S_PROBE) begin
-        bound_pass_q <= 1'b0;
-        bound_done_q <= 1'b1;
-      end
-      if (state_q == S_ADMIT && adm_done_i && adm_rsp_i.ok && bound_pass_q) begin
-        adm_held_q <= 1'b1;
-      end else if (adm_release_o) begin
-        adm_held_q <= 1'b0;
-      end
-    end
-  end
+  hem_pass_seq u_pass_seq (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .clear_i          (state_q == S_IDLE),
+      .two_leaf_i       (state_q == S_DECIDE && two_leaf),
+      .split_i          (state_q == S_DECIDE && split_start),
+      .pass_end_i       (state_q == S_FREE && state_next == S_PROBE),
+      .admitted_i       (state_q == S_ADMIT && adm_done_i && adm_rsp_i.ok),
+      .release_i        (adm_release_o),
+      .remove_i         (remove_q),
+      .start_i          (start_q),
+      .bound_i          (bound_q),
+      .bound_valid_i    (bound_valid_q),
+      .len_i            (len_q),
+      .bound_pass_o     (bound_pass_q),
+      .bound_done_o     (bound_done_q),
+      .split_o          (drop_q),
+      .held_o           (adm_held_q),
+      .key_addr_o       (key_addr),
+      .key_len_o        (key_len),
+      .key_bound_valid_o(key_bound_valid)
+  );
 
   // SIBLING READS
   // Siblings land in lane 1's path buffer, which a delete no longer needs
@@ -922,7 +950,8 @@ module hem_tree_engine
   assign walk_need = kind == KIND_TREE && root[0].valid &&
       (!leaf_shared || inner_touch[0] || (!bound_valid_q && !rightmost));
   assign walk_first = decide_status == ST_SUCCESS &&
-      (decide_replace || (remove_q && walk_need && !walked_q));
+      (decide_replace || (remove_q && (walk_need || decide_split) && !walked_q));
+  assign split_start = decide_status == ST_SUCCESS && decide_split && !walk_first;
   assign walk_enter = state_q != S_WALK && state_next == S_WALK;
   assign walk_launch = state_q == S_WALK && state_last_q != S_WALK;
 
@@ -1276,7 +1305,8 @@ module hem_tree_engine
 
   assign pop_valid_o   = state_q == S_POP && !pop_busy_q && pop_any;
   assign pop_class_o   = pick_class;
-  assign adm_release_o = state_q == S_POP && !pop_busy_q && !pop_any && !bound_pass_q;
+  assign adm_release_o = state_q == S_POP && !pop_busy_q && !pop_any &&
+      !(bound_pass_q && !remove_q);
 
   // SPLIT CASCADE
   // The leaf after its edit is taken whole. Each overfull node leaves its
@@ -1769,7 +1799,7 @@ module hem_tree_engine
       S_DECIDE: begin
         if (decide_status != ST_SUCCESS) begin
           state_next = adm_held_q ? S_POP : S_CPL;
-        end else if (two_leaf) begin
+        end else if (two_leaf || split_start) begin
           state_next = S_PROBE;
         end else if (walk_first) begin
           state_next = S_WALK;

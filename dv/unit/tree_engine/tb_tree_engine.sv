@@ -32,6 +32,7 @@ module tb;
   localparam int unsigned FLAG_ONE_WAVE = 1;  // exactly one write wave, node and root
   localparam int unsigned FLAG_LATENCY = 2;  // completion within LATENCY_LIMIT of the grant
   localparam int unsigned FLAG_SAME_WORDS = 4;  // as many words linked after as before
+  localparam int unsigned FLAG_TWO_PASS = 8;  // a delete that one removal pass cannot do
   localparam int ROOT_ANY = -1;
   localparam int ROOT_NONE = -2;  // root entry invalid after the command
   localparam logic [63:0] V6_BASE = 64'h2001_0db8_0000_0000;
@@ -557,6 +558,134 @@ module tb;
     add_cmd("internal boundary off the start path", DEL, FAM_V4, 60, v4(10, 0, 0, 0), 25, 0,
             ST_SUCCESS);
     add_action(ACT_UNLOAD, 60, "internal boundary off the start path");
+
+    split_delete_cases();
+  endfunction
+
+  // Deletes that run as a boundary pass and a start pass, each shape in
+  // both families, with the cascades of either pass reaching the root.
+  localparam int unsigned SPLIT_SHAPES = 6;
+  localparam string SPLIT_LABEL[SPLIT_SHAPES] = '{
+      "two leaves, boundary pass shrinks the root",
+      "two leaves, start pass shrinks the root",
+      "both internal, boundary pass merges",
+      "both internal, start pass merges",
+      "internal boundary, predecessor in another leaf",
+      "internal boundary off the start path"
+  };
+  localparam int SPLIT_ROOT[SPLIT_SHAPES] = '{
+      LEAF_STAGE, LEAF_STAGE, LEAF_STAGE - 1, LEAF_STAGE - 1, LEAF_STAGE - 1, LEAF_STAGE - 1
+  };
+
+  function automatic logic [ADDR_W-1:0] split_base(logic family);
+    return family == FAM_V6 ? ADDR_W'(V6_BASE) : ADDR_W'(32'h0b00_0000);
+  endfunction
+
+  function automatic void split_delete_cases();
+    for (int shape = 0; shape < SPLIT_SHAPES; shape++) begin
+      for (int family = 0; family < 2; family++) begin
+        int id;
+        int vrf;
+        id = 30 + 2 * shape + family;
+        vrf = 62 + 2 * shape + family;
+        add_action(ACT_PRELOAD, id, SPLIT_LABEL[shape]);
+        add_cmd(SPLIT_LABEL[shape], DEL, 1'(family), vrf,
+                addr_key(1'(family), split_base(1'(family)) + 64), tree_width(1'(family)) - 6, 0,
+                ST_SUCCESS, FLAG_TWO_PASS, -1, SPLIT_ROOT[shape]);
+        add_action(ACT_UNLOAD, family == FAM_V6 ? 1000 + vrf : vrf, SPLIT_LABEL[shape]);
+      end
+    end
+  endfunction
+
+  function automatic void push_route(logic family, int unsigned vrf, logic [ADDR_W-1:0] addr,
+                                     int unsigned len, ref route_t added[$]);
+    route_t route;
+    route = '0;
+    route.family = family;
+    route.vrf = VRF_W'(vrf);
+    route.prefix = addr_key(family, addr);
+    route.len = LEN_W'(len);
+    route.next_hop = NH_W'('h700 + 32 * vrf + added.size());
+    added.push_back(route);
+  endfunction
+
+  // n entries (never one) on the addresses from an even base up: a route one
+  // shorter than a host route and a host route sharing its boundary when n
+  // is odd, then host routes.
+  function automatic void pad_routes(logic family, int unsigned vrf, logic [ADDR_W-1:0] base,
+                                     int unsigned n, ref route_t added[$]);
+    logic [ADDR_W-1:0] addr;
+    int unsigned left;
+    addr = base;
+    left = n;
+    if (left % 2 == 1) begin
+      push_route(family, vrf, addr, tree_width(family) - 1, added);
+      push_route(family, vrf, addr + 1, tree_width(family), added);
+      addr = addr + 3;
+      left -= 3;
+    end
+    for (int unsigned i = 0; i < left / 2; i++) begin
+      push_route(family, vrf, addr + 2 * i, tree_width(family), added);
+    end
+  endfunction
+
+  // The deleted route covers [b+64, b+127] and ends at the boundary b+128.
+  function automatic void preload_split(int shape, logic family, int unsigned vrf);
+    route_t added[$];
+    int sizes[$];
+    int inner[$];
+    logic [ADDR_W-1:0] base;
+    int unsigned width;
+    int unsigned m;
+    base  = split_base(family);
+    width = tree_width(family);
+    m     = min_entries(CFG, family);
+    case (shape)
+      0: begin
+        pad_routes(family, vrf, base, m - 1, added);
+        push_route(family, vrf, base + 64, width - 6, added);
+        push_route(family, vrf, base + 66, width - 1, added);
+        push_route(family, vrf, base + 67, width, added);
+        pad_routes(family, vrf, base + 70, m - 3, added);
+        sizes = '{m, m};
+      end
+      1: begin
+        pad_routes(family, vrf, base, m - 1, added);
+        push_route(family, vrf, base + 64, width - 6, added);
+        push_route(family, vrf, base + 65, width, added);
+        pad_routes(family, vrf, base + 68, m - 3, added);
+        push_route(family, vrf, base + 127, width, added);
+        sizes = '{m, m};
+      end
+      2, 3: begin
+        pad_routes(family, vrf, base, m, added);
+        push_route(family, vrf, base + 64, width - 6, added);
+        pad_routes(family, vrf, base + 66, m, added);
+        pad_routes(family, vrf, base + 130, shape == 2 ? m : m + 1, added);
+        sizes = '{m, m, shape == 2 ? m : m + 1};
+      end
+      4: begin
+        pad_routes(family, vrf, base, m - 1, added);
+        push_route(family, vrf, base + 64, width - 6, added);
+        push_route(family, vrf, base + 65, width, added);
+        pad_routes(family, vrf, base + 68, m - 1, added);
+        pad_routes(family, vrf, base + 130, m, added);
+        sizes = '{m, m, m};
+      end
+      default: begin
+        // the start entry ends the first internal node's last leaf, and
+        // the boundary opens the second internal node
+        pad_routes(family, vrf, base, m * m + 2 * m - 1, added);
+        push_route(family, vrf, base + 64, width - 6, added);
+        pad_routes(family, vrf, base + 66, m + 1, added);
+        pad_routes(family, vrf, base + 130, m * m + m - 1, added);
+        inner = '{m, m};
+        for (int i = 0; i < 2 * (m + 1); i++) sizes.push_back(m);
+        preload_levels(family, vrf, added, inner, sizes);
+        return;
+      end
+    endcase
+    preload_table(family, vrf, added, sizes);
   endfunction
 
   // Cascades through every level below the top: the root moves to the top
@@ -602,7 +731,7 @@ module tb;
     add_action(ACT_PRELOAD, 13, "tree full");
     add_cmd("tree full", INS, FAM_V4, 3, 200, 8, 'h81);
     add_cmd("tree full", INS, FAM_V4, 3, 4, 7, 'h82);
-    add_cmd("tree full", DEL, FAM_V4, 3, 0, 8, 0, ST_UNSUPPORTED);
+    add_cmd("tree full", DEL, FAM_V4, 3, 0, 8, 0, ST_SUCCESS);
     add_cmd("tree full", INS, FAM_V4, 3, 200, 8, 'h83);
 
     // merges up to the root, then the last entry
@@ -617,6 +746,16 @@ module tb;
     add_action(ACT_PRELOAD, 16, "borrow from the left");
     add_cmd("borrow from the left", DEL, FAM_V6, 1, {8'h80, 120'h0}, 1, 0, ST_SUCCESS,
             FLAG_SAME_WORDS, -1, LEAF_STAGE - 1);
+
+    // no leaf entry left to move up: the boundary pass borrows, the start
+    // pass merges and shrinks the root
+    add_action(ACT_UNLOAD, 0, "no entry left to move up");
+    add_action(ACT_UNLOAD, 1000 + 1, "no entry left to move up");
+    for (int family = 0; family < 2; family++) begin
+      add_action(ACT_PRELOAD, 42 + family, "no entry left to move up");
+      add_cmd("no entry left to move up", DEL, 1'(family), family, addr_key(1'(family), 16),
+              tree_width(1'(family)) - 4, 0, ST_SUCCESS, FLAG_TWO_PASS, -1, LEAF_STAGE);
+    end
   endfunction
 
   // PRELOADED TREES
@@ -740,6 +879,16 @@ module tb;
       // 127 entries in three levels, 10.0.0.128 a boundary in the second node
       // of the middle level, off the leftmost path
       28: preload_shape(FAM_V4, 60, LEAF_STAGE - 2, 1, 1'b0, 64'h0a00_0039);
+      30, 31, 32, 33, 34, 35, 36, 37, 38, 39, 40, 41:
+      preload_split((id - 30) / 2, 1'((id - 30) % 2), 62 + id - 30);
+      // proof size: the start entry in the root, and its successor's leaf
+      // holds only the boundary
+      42, 43: begin
+        pad_routes(1'(id - 42), id - 42, '0, 2, added);
+        push_route(1'(id - 42), id - 42, 16, tree_width(1'(id - 42)) - 4, added);
+        sizes = '{2, 1};
+        preload_table(1'(id - 42), id - 42, added, sizes);
+      end
       default: fail($sformatf("no preload %0d", id));
     endcase
   endfunction
@@ -927,7 +1076,8 @@ module tb;
   hem_status_e ref_status;
   int ref_delta;
   bit ref_full;
-  string ref_why;
+  string ref_why;  // shape of a delete that needs two removal passes
+  int shape_count[string];
   int words_before;
   string tree_before;
   int first_bubble_id;  // number of the first bubble after reset, random when -1
@@ -1209,7 +1359,7 @@ module tb;
       tree_before = tree_dump(cmd.family, cmd.vrf);
       // A replace is a range walk only, so it is never refused.
       if (ref_status == ST_SUCCESS && (cmd.opcode == OP_DELETE || index < 0)) begin
-        ref_why = ref_unsupported(route, cmd.opcode == OP_DELETE);
+        if (cmd.opcode == OP_DELETE) ref_why = ref_delete_shape(route);
         if (cmd.opcode == OP_INSERT) ref_full = ref_tree_full(route, present);
       end
       add_neighbour_keys(present, route);
@@ -1347,11 +1497,10 @@ module tb;
 
     // status
     // Judged in the specification's order: bad command, not found, tree
-    // full, unsupported, then the allocator's answer.
+    // full, then the allocator's answer. No delete is unsupported.
     if (cmd_kind == KIND_BAD) required = ST_BAD_CMD;
     else if (ref_status != ST_SUCCESS) required = ref_status;
     else if (ref_full) required = ST_TREE_FULL;
-    else if (ref_why != "") required = ST_UNSUPPORTED;
     else if (cmd_adm_refused) required = cmd_kind == KIND_OVF ? ST_OVF_FULL : cmd_adm_status;
     else required = ref_status;
     status_ok = status == required;
@@ -1366,7 +1515,7 @@ module tb;
            current.wanted >= 0 ? {" (case expects ", wanted_status.name(), ")"} : ""
            ));
       if (cmd_kind == KIND_TREE) begin
-        $display("    reference: tree full %0d, splits %0d, %0d words, unsupported: %s", ref_full,
+        $display("    reference: tree full %0d, splits %0d, %0d words, two passes: %s", ref_full,
                  copy_splits, words_before, ref_why == "" ? "no" : ref_why);
         $write("    tree before the command:\n%s", tree_before);
       end
@@ -1374,6 +1523,11 @@ module tb;
       pass();
     end
     status_count[status] = status_count.exists(status) ? status_count[status] + 1 : 1;
+    if (ref_why != "" && status == ST_SUCCESS) begin
+      string shape;
+      shape = {cmd.family ? "IPv6 " : "IPv4 ", ref_why};
+      shape_count[shape] = shape_count.exists(shape) ? shape_count[shape] + 1 : 1;
+    end
     directed = current.kind == ACT_CMD && current.label != "random" &&
         current.label != "random refused" && current.label != "overflow fill" &&
         current.label != "overflow drain";
@@ -1416,6 +1570,9 @@ module tb;
            cmd_write_waves,
            cmd_write_ops
            ));
+    end
+    if ((current.flags & FLAG_TWO_PASS) != 0 && ref_why == "") begin
+      fail($sformatf("%s: the reference sees a delete that one removal pass does", cmd_text()));
     end
     if ((current.flags & FLAG_LATENCY) != 0 && latency > LATENCY_LIMIT) begin
       fail(
@@ -1746,6 +1903,8 @@ module tb;
     $display("engine waves in flight at most %0d, scrubber waves %0d, admissions kept waiting %0d",
              waves_in_flight_max, scrub_waves, adm_wait_count);
     $display("range walks %0d, stopped early %0d", walk_total, walk_stops);
+    $display("deletes in two removal passes:");
+    foreach (shape_count[shape]) $display("  %s: %0d", shape, shape_count[shape]);
     if (latency_count > 0) begin
       $display("tree commands: %0d, grant to completion mean %0d, max %0d cycles",
                latency_count, latency_sum / latency_count, latency_max);

@@ -511,9 +511,10 @@ package tb_tree_engine_env_pkg;
     env_impl::path_words(family, vrf, addr, code, on_path);
   endfunction
 
-  // Why the specification refuses a tree command as unsupported, or "".
-  function automatic string ref_unsupported(route_t route, bit is_delete);
-    return env_impl::ref_unsupported(route, is_delete);
+  // Which shape of delete the tree gives the route, when one removal pass
+  // cannot carry it out, or "".
+  function automatic string ref_delete_shape(route_t route);
+    return env_impl::ref_delete_shape(route);
   endfunction
 
   // PRELOADED TREES
@@ -523,6 +524,13 @@ package tb_tree_engine_env_pkg;
   function automatic void preload_table(logic family, int unsigned vrf, ref route_t added[$],
                                         input int leaf_sizes[$]);
     env_impl::preload_table(family, vrf, added, leaf_sizes);
+  endfunction
+
+  // Three levels: a root over internal nodes of inner_sizes entries, whose
+  // children are the leaves of leaf_sizes in order.
+  function automatic void preload_levels(logic family, int unsigned vrf, ref route_t added[$],
+                                         input int inner_sizes[$], input int leaf_sizes[$]);
+    env_impl::preload_levels(family, vrf, added, inner_sizes, leaf_sizes);
   endfunction
 
   // Host routes two addresses apart from base, each a start and a boundary
@@ -1302,7 +1310,7 @@ package tb_tree_engine_env_pkg;
       end
     endfunction
 
-    static function automatic string ref_unsupported(route_t route, bit is_delete);
+    static function automatic string ref_delete_shape(route_t route);
       bit start_path[int];
       bit boundary_path[int];
       hem_node_t node;
@@ -1313,6 +1321,8 @@ package tb_tree_engine_env_pkg;
       bit start_inside;  // held in an internal node
       bit boundary_inside;
       bit boundary_last;  // the boundary ends no other route
+      bit boundary_off;  // its node is off the start entry's path
+      bit own_path[int];
       int start_leaf;
       int boundary_leaf;
       int left;
@@ -1326,12 +1336,14 @@ package tb_tree_engine_env_pkg;
       boundary_leaf = -1;
       foreach (start_path[w]) if (class_stage(w / NODE_SPACE) == LEAF_STAGE) start_leaf = w;
       foreach (boundary_path[w]) if (class_stage(w / NODE_SPACE) == LEAF_STAGE) boundary_leaf = w;
+      own_path = start_path;
       foreach (boundary_path[w]) start_path[w] = 1'b1;
 
       // entries of [s, e+1] in internal nodes of the paths
       start_inside = 1'b0;
       boundary_inside = 1'b0;
       boundary_last = 1'b0;
+      boundary_off = 1'b0;
       foreach (start_path[w]) begin
         if (class_stage(w / NODE_SPACE) == LEAF_STAGE) continue;
         node = node_read(route.family, class_stage(w / NODE_SPACE), w % NODE_SPACE);
@@ -1343,15 +1355,16 @@ package tb_tree_engine_env_pkg;
           end else if (has_boundary && entry.addr == high && entry.code == 0) begin
             boundary_inside = 1'b1;
             boundary_last = entry.aux == hem_value_t'(VALUE_W'(1));
+            boundary_off = !own_path.exists(w);
           end
         end
       end
       if (start_inside && boundary_inside) return "start entry and boundary both internal";
-      if (is_delete && has_boundary && start_leaf != boundary_leaf && !boundary_inside)
+      if (has_boundary && start_leaf != boundary_leaf && !boundary_inside)
         return "start and boundary in two leaves";
 
       // a leaf entry that moves up needs a leaf with an entry left
-      if (is_delete && (start_inside || (boundary_inside && boundary_last))) begin
+      if (start_inside || (boundary_inside && boundary_last)) begin
         node = node_read(route.family, LEAF_STAGE, start_leaf % NODE_SPACE);
         left = 0;
         for (int i = 0; i < node.count; i++) begin
@@ -1366,9 +1379,25 @@ package tb_tree_engine_env_pkg;
         if (left == 0) return "no leaf entry left to move up";
       end
 
+      // an internal boundary off the start path while the start leaf
+      // falls under its minimum
+      if (boundary_inside && boundary_off) begin
+        node = node_read(route.family, LEAF_STAGE, start_leaf % NODE_SPACE);
+        left = 0;
+        for (int i = 0; i < node.count; i++) begin
+          entry = node.entries[i];
+          if (entry.addr == start && entry.code == route.len) continue;
+          left++;
+        end
+        if (left < min_entries(CFG, route.family) &&
+            !(root_read(route.family, route.vrf).stage == LEAF_STAGE)) begin
+          return "internal boundary off the start path, start leaf under its minimum";
+        end
+      end
+
       // the leaf that gives up its last entry must hold the boundary's
       // predecessor
-      if (is_delete && boundary_inside && boundary_last) begin
+      if (boundary_inside && boundary_last) begin
         hem_entry_t entries[$];
         int words[$];
         int found;
@@ -1448,6 +1477,79 @@ package tb_tree_engine_env_pkg;
       end
       if (parent_ptr >= 0) node_write(family, LEAF_STAGE - 1, parent_ptr, parent);
       root_write(family, vrf, root);
+    endfunction
+
+    static function automatic void preload_levels(logic family, int unsigned vrf,
+                                                  ref route_t added[$], input int inner_sizes[$],
+                                                  input int leaf_sizes[$]);
+      hem_entry_t entries[$];
+      hem_node_t leaf;
+      hem_node_t inner;
+      hem_node_t top;
+      hem_root_t root;
+      int total;
+      int pos;
+      int leaf_next;
+      int top_ptr;
+      int inner_ptr;
+      int leaf_ptr;
+      foreach (added[i]) begin
+        routes.push_back(added[i]);
+        route_count[vrf] = count_of(vrf) + 1;
+      end
+      ref_entries(routes, family, vrf, entries);
+      total = inner_sizes.size() - 1;
+      foreach (inner_sizes[i]) total += inner_sizes[i];
+      foreach (leaf_sizes[i]) total += leaf_sizes[i];
+      if (total != entries.size() || inner_sizes.size() + total_of(inner_sizes) !=
+          leaf_sizes.size()) begin
+        fail($sformatf("preload of %s: %0d entries do not fit the node sizes given",
+                       table_text(family, vrf), entries.size()));
+        return;
+      end
+      top = '0;
+      top.count = COUNT_W'(inner_sizes.size() - 1);
+      top_ptr = take_word(class_of(family, LEAF_STAGE - 2), vrf, partition_of(vrf));
+      pos = 0;
+      leaf_next = 0;
+      foreach (inner_sizes[i]) begin
+        inner = '0;
+        inner.count = COUNT_W'(inner_sizes[i]);
+        inner_ptr = take_word(class_of(family, LEAF_STAGE - 1), vrf, partition_of(vrf));
+        for (int c = 0; c <= inner_sizes[i]; c++) begin
+          leaf = '0;
+          leaf.count = COUNT_W'(leaf_sizes[leaf_next]);
+          for (int j = 0; j < leaf_sizes[leaf_next]; j++) leaf.entries[j] = entries[pos+j];
+          pos += leaf_sizes[leaf_next];
+          leaf_next++;
+          leaf_ptr = take_word(class_of(family, LEAF_STAGE), vrf, partition_of(vrf));
+          node_write(family, LEAF_STAGE, leaf_ptr, leaf);
+          inner.children[c] = PTR_W'(leaf_ptr);
+          if (c < inner_sizes[i]) begin
+            inner.entries[c] = entries[pos];
+            pos++;
+          end
+        end
+        node_write(family, LEAF_STAGE - 1, inner_ptr, inner);
+        top.children[i] = PTR_W'(inner_ptr);
+        if (i < inner_sizes.size() - 1) begin
+          top.entries[i] = entries[pos];
+          pos++;
+        end
+      end
+      node_write(family, LEAF_STAGE - 2, top_ptr, top);
+      root = '0;
+      root.valid = 1'b1;
+      root.stage = STAGE_W'(LEAF_STAGE - 2);
+      root.ptr = PTR_W'(top_ptr);
+      root_write(family, vrf, root);
+    endfunction
+
+    static function automatic int total_of(int values[$]);
+      int sum;
+      sum = 0;
+      foreach (values[i]) sum += values[i];
+      return sum;
     endfunction
 
     static function automatic void host_routes(logic family, int unsigned vrf, logic [ADDR_W-1:0] base,
