@@ -237,8 +237,9 @@ A completion is 16 bytes, written in one 128-bit beat.
        The VRF is marked faulted and the interrupt is raised
    * - 9
      - unsupported
-     - the command is one of the cases that Tree commands lists as
-       unsupported. Nothing was written
+     - never given for a table that only the block has written. It stands
+       for a probe that ended without its answer, or a start entry found
+       in a leaf that lacks the route's boundary. Nothing was written
 
 A refused command changes no table, no node usage and no route count.
 
@@ -280,6 +281,22 @@ most ``F - 1``, where ``F`` is the fan-out of the family.
   after the delete.
 - A new start entry or boundary takes the value in force at its address,
   which an entry at the same address in an internal node also carries.
+- A delete that one pass cannot carry out removes its two entries in two
+  passes, the start entry first and then the boundary, each with a search
+  of its own. The start pass removes the start entry from its leaf, or
+  from its internal node, where its successor replaces it. The boundary
+  pass then counts the boundary down, and removes it the same way when it
+  ends no other route. Either pass repairs the nodes it leaves under their
+  minimum as above, up to the root. A delete takes two passes when its
+  start entry and boundary are searched into different leaves, unless the
+  boundary is held in an internal node on the start entry's path and the
+  single pass below applies, and when the single pass would need an entry
+  that the start entry's leaf cannot give. The single pass of a delete
+  whose boundary is held in an internal node replaces a boundary that ends
+  no other route by its predecessor, which must then be the last entry of
+  the start entry's leaf after the delete, and it needs the start entry's
+  leaf to stay at its minimum when the boundary's node is off the start
+  entry's path.
 
 The values of ``[s, e]`` that lie outside the one leaf a command rewrites
 are changed by a range walk (see Range walks). A walk is needed when the
@@ -293,29 +310,22 @@ once:
 - a replace (an insert of a route already present) is a walk only, or the
   rewrite of its one leaf when no walk is needed,
 - a delete walks first, giving the range the deleted route's covering
-  value, then searches again and removes its entries.
+  value, then searches again and removes its entries, in one pass or in
+  two.
 
-A tree command completes as unsupported, and writes nothing, in each of
-these cases:
+Once the walk has run, removing the boundary alone, when no other route
+ends at ``e``, changes no answer, because every route that contains ``e``
+then also contains ``e+1``. Removing the start entry alone changes none
+either, since the entry before it carries the same value. Lookups
+therefore see no step between the two passes.
 
-- a delete whose start entry and boundary are searched into different
-  leaves, unless the boundary is held in an internal node;
-- a delete finds both its start entry and its boundary in internal nodes;
-- a delete must move a leaf entry into an internal node and the leaf has no
-  entry left;
-- a delete whose boundary is held in an internal node and ends no other
-  route, when the last entry of the start entry's leaf after the delete is
-  not the entry just before the boundary;
-- a delete whose boundary is held in an internal node that the start
-  entry's search does not pass, when the start entry's leaf falls under its
-  minimum.
-
-A delete is judged before its walk, so an unsupported delete writes
-nothing. A delete refused by the node memory after its walk has written
-completes as partly applied.
+Every delete of a present route completes as success or, when a word reads
+as uncorrectable in both copies, as an ECC error or partly applied. A
+delete refused by the node memory after its walk or its boundary pass has
+written completes as partly applied.
 
 A command is judged in this order: a bad command, the ECC error, not found,
-tree full, unsupported, then the partition's cap and the node memory.
+tree full, then the partition's cap and the node memory.
 
 Range walks
 ~~~~~~~~~~~

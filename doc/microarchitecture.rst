@@ -255,6 +255,9 @@ that carry another id (a scrubber read, an older wave) are ignored.
    * - ``hem_walk_ctrl``
      - the walk request, its answer, the written flag and the context of
        an unfinished step
+   * - ``hem_pass_seq``
+     - the boundary pass and start pass of a two-leaf insert or a split
+       delete, and the key each pass probes
 
 A tree command runs through these steps:
 
@@ -291,7 +294,7 @@ empty tree writes the leaf and the root table entry in one wave, and the
 delete of the last entry writes the root table entry alone.
 
 A deleted start entry held in an internal node is replaced by its
-successor. Lane 0's search passes to the right of the entry and then down
+successor (see Split delete for the choice). Lane 0's search passes to the right of the entry and then down
 the leftmost children, so the successor is the first entry of lane 0's
 leaf once the edit has removed the boundary. A boundary held in an
 internal node is found on lane 1's path, in a node that lane 0's path may
@@ -392,13 +395,43 @@ its own:
 A lookup sees no change from the boundary pass, because the new boundary
 carries the value already in force at ``e+1``.
 
-We refuse, as unsupported, two probes of a delete in different leaves
-unless the boundary is internal, a delete with both its entries internal,
-a delete that must move a leaf entry up from a leaf left with none, and a
-delete whose internal boundary ends no other route when lane 0's leaf does
-not hold its predecessor. Lane 0's leaf holds the predecessor when lane 0
-takes the child just left of the boundary and the rightmost child at every
-level below.
+Split delete
+~~~~~~~~~~~~
+
+A delete runs in one pass when its two probes share a leaf, or when its
+boundary is internal and lane 0's leaf can serve it: the leaf holds the
+boundary's predecessor (lane 0 takes the child just left of the boundary
+and the rightmost child at every level below), and the leaf stays at its
+minimum when the boundary's node is off lane 0's path. Every other delete
+is split. The outcome marks it ``split`` with no writes, and the command
+goes on as follows:
+
+1. The walk over ``[s, e]`` runs first, as for any delete. A split delete
+   that needs no walk of its own still walks, because the passes rewrite
+   no value.
+2. The start pass probes ``{s, L}`` on both lanes and runs the
+   single-leaf delete flow on it with no value rewrite. The merge plan,
+   sibling reads, admission, cascade, write waves and deferred free are
+   those of a one-entry delete. The route count changes in this pass.
+3. The boundary pass probes ``{e+1, 0}`` with the leaf edit in its plain
+   mode. A boundary that other routes share counts down in place, in its
+   leaf or in its internal node. Otherwise it leaves its leaf, or leaves
+   its internal node to its successor, the same way.
+
+Each pass is admitted on its own, and its words are released before the
+next probe. The start pass goes first, the reverse of a two-leaf insert,
+so that the start entry's leaf is repaired from its own siblings as in a
+one-leaf delete. Either order keeps lookups unchanged once the walk has
+run. A split delete resumed after a walk chunk is decided again from
+its second probe, so no pass state is kept across steps. A route that ends
+at the all-ones address has no boundary and runs the start pass only.
+
+A removed internal entry is replaced by its successor, not by its
+predecessor as the architecture first described. The probe of the entry's
+own key passes to the right of it and then down the leftmost children, so
+the successor is the first entry of the leaf that probe already holds and
+no further probe or read is needed. The predecessor would need a probe of
+its own.
 
 Range rewriter
 --------------

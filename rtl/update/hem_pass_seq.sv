@@ -7,7 +7,7 @@ module hem_pass_seq
     input  logic              clear_i,  // engine idle
     input  logic              two_leaf_i,  // decision of a two-leaf insert
     input  logic              split_i,  // decision of a delete split in two passes
-    input  logic              pass_end_i,  // boundary pass handed its frees over
+    input  logic              pass_end_i,  // first pass handed its frees over
     input  logic              admitted_i,  // admission of this pass answered ok
     input  logic              release_i,  // admitted words released
     input  logic              remove_i,
@@ -16,8 +16,9 @@ module hem_pass_seq
     input  logic              bound_valid_i,
     input  logic [CODE_W-1:0] len_i,
     output logic              bound_pass_o,  // boundary pass runs
-    output logic              bound_done_o,  // boundary pass done, start pass runs
+    output logic              bound_done_o,  // insert's boundary pass done, start pass runs
     output logic              split_o,  // the passes of a split delete run
+    output logic              more_o,  // another pass follows this one
     output logic              held_o,  // admitted words kept for the start pass
     output logic [ADDR_W-1:0] key_addr_o,  // the pass's entry {key_addr, key_len}
     output logic [CODE_W-1:0] key_len_o,
@@ -30,9 +31,11 @@ module hem_pass_seq
   logic held_q;
 
   // PASS FLAGS
-  // An insert admits the words of both passes in its boundary pass and
-  // holds them for the start pass. Each pass of a delete is admitted on
-  // its own path, so nothing is held.
+  // An insert runs its boundary pass first and admits the words of both
+  // passes there, held for the start pass. A delete runs its start pass
+  // first, so that the start entry's leaf is repaired from its own
+  // siblings as a one-leaf delete would be, and each pass is admitted on
+  // its own path.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bound_pass_q <= 1'b0;
@@ -48,9 +51,9 @@ module hem_pass_seq
       if (two_leaf_i) begin
         bound_pass_q <= 1'b1;
       end else if (split_i) begin
-        bound_pass_q <= bound_valid_i;
-        bound_done_q <= !bound_valid_i;
-        split_q      <= 1'b1;
+        split_q <= 1'b1;
+      end else if (pass_end_i && remove_i) begin
+        bound_pass_q <= 1'b1;
       end else if (pass_end_i) begin
         bound_pass_q <= 1'b0;
         bound_done_q <= 1'b1;
@@ -72,6 +75,7 @@ module hem_pass_seq
   assign bound_done_o      = bound_done_q;
   assign split_o           = split_q;
   assign held_o            = held_q;
+  assign more_o = remove_i ? split_q && !bound_pass_q && bound_valid_i : bound_pass_q;
 
   // ASSERTIONS
   // Lint reads the reset in disable iff as a synchronous use of rst_n.
@@ -91,6 +95,12 @@ module hem_pass_seq
 
   assert property (@(posedge clk) disable iff (!rst_n) !(bound_pass_q && bound_done_q))
   else $error("hem_pass_seq: boundary pass both running and done");
+
+  assert property (@(posedge clk) disable iff (!rst_n) pass_end_i |-> more_o)
+  else $error("hem_pass_seq: pass ended with none to follow");
+
+  assert property (@(posedge clk) disable iff (!rst_n) bound_pass_q && remove_i |-> split_q)
+  else $error("hem_pass_seq: boundary pass of a delete not split");
 `endif
   // verilator lint_on SYNCASYNCNET
 

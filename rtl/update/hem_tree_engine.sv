@@ -171,10 +171,12 @@ module hem_tree_engine
   //
   // A delete that one pass cannot do (entries in two leaves, both internal,
   // or an internal entry whose leaf cannot give it a successor or
-  // predecessor) walks first and then runs the same two passes, each
-  // removing one entry with a probe and an admission of its own.
+  // predecessor) walks first and then runs the two passes the other way
+  // round, start entry first, each removing one entry with a probe and an
+  // admission of its own.
   logic              bound_pass_q;  // boundary pass of a two-pass command
   logic              bound_done_q;  // boundary pass done, start pass runs
+  logic              pass_more;  // another pass follows this one
   logic              drop_q;  // passes of a split delete
   logic              adm_held_q;  // admitted words kept for the start pass
   logic [ADDR_W-1:0] key_addr;  // the pass's entry {key_addr, key_len}
@@ -869,6 +871,7 @@ module hem_tree_engine
       .len_i            (len_q),
       .bound_pass_o     (bound_pass_q),
       .bound_done_o     (bound_done_q),
+      .more_o           (pass_more),
       .split_o          (drop_q),
       .held_o           (adm_held_q),
       .key_addr_o       (key_addr),
@@ -1116,7 +1119,10 @@ module hem_tree_engine
           root_valid_q    <= decide_root_valid;
           write_default_q <= decide_default;
           write_ovf_q     <= decide_ovf;
-          delta_q         <= decide_delta && !walk_first && !two_leaf && !bound_pass_q;
+          // A split delete counts its route in the start pass, ahead of
+          // its boundary pass.
+          delta_q         <= (delta_q && bound_pass_q && remove_q) ||
+              (decide_delta && !walk_first && !two_leaf && !bound_pass_q);
           split_q         <= decide_edit && !remove_q ? plan_split : '0;
           root_split_q    <= decide_edit && !remove_q && plan_root_split;
           joining_q       <= decide_edit && remove_q && merge_read != '0;
@@ -1841,7 +1847,7 @@ module hem_tree_engine
       S_DRAIN:      if (flight_q == '0) state_next = S_FREE;
       S_FREE: begin
         if (!free_valid_o) begin
-          if (bound_pass_q) begin
+          if (pass_more) begin
             state_next = S_PROBE;
           end else begin
             state_next = walk_after_q ? S_WALK : S_CPL;

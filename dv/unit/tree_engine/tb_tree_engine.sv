@@ -569,7 +569,7 @@ module tb;
       "two leaves, boundary pass shrinks the root",
       "two leaves, start pass shrinks the root",
       "both internal, boundary pass merges",
-      "both internal, start pass merges",
+      "both internal, both passes rebuild",
       "internal boundary, predecessor in another leaf",
       "internal boundary off the start path"
   };
@@ -642,12 +642,12 @@ module tb;
     m     = min_entries(CFG, family);
     case (shape)
       0: begin
-        pad_routes(family, vrf, base, m - 1, added);
+        pad_routes(family, vrf, base, m, added);
         push_route(family, vrf, base + 64, width - 6, added);
         push_route(family, vrf, base + 66, width - 1, added);
         push_route(family, vrf, base + 67, width, added);
         pad_routes(family, vrf, base + 70, m - 3, added);
-        sizes = '{m, m};
+        sizes = '{m + 1, m};
       end
       1: begin
         pad_routes(family, vrf, base, m - 1, added);
@@ -660,9 +660,9 @@ module tb;
       2, 3: begin
         pad_routes(family, vrf, base, m, added);
         push_route(family, vrf, base + 64, width - 6, added);
-        pad_routes(family, vrf, base + 66, m, added);
-        pad_routes(family, vrf, base + 130, shape == 2 ? m : m + 1, added);
-        sizes = '{m, m, shape == 2 ? m : m + 1};
+        pad_routes(family, vrf, base + 66, shape == 2 ? m + 1 : m, added);
+        pad_routes(family, vrf, base + 130, m, added);
+        sizes = '{m, shape == 2 ? m + 1 : m, m};
       end
       4: begin
         pad_routes(family, vrf, base, m - 1, added);
@@ -747,8 +747,8 @@ module tb;
     add_cmd("borrow from the left", DEL, FAM_V6, 1, {8'h80, 120'h0}, 1, 0, ST_SUCCESS,
             FLAG_SAME_WORDS, -1, LEAF_STAGE - 1);
 
-    // no leaf entry left to move up: the boundary pass borrows, the start
-    // pass merges and shrinks the root
+    // no leaf entry left to move up: the start pass moves the boundary into
+    // the root and borrows, the boundary pass merges and shrinks the root
     add_action(ACT_UNLOAD, 0, "no entry left to move up");
     add_action(ACT_UNLOAD, 1000 + 1, "no entry left to move up");
     for (int family = 0; family < 2; family++) begin
