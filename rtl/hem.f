@@ -36,6 +36,7 @@ rtl/update/hem_leaf_edit.sv
 rtl/update/hem_wave_build.sv
 rtl/update/hem_cmd_outcome.sv
 rtl/update/hem_pass_seq.sv
+rtl/update/hem_pop_seq.sv
 rtl/update/hem_split_plan.sv
 rtl/update/hem_node_split.sv
 rtl/update/hem_merge_plan.sv

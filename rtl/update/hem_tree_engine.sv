@@ -184,10 +184,10 @@ module hem_tree_engine
   logic              key_bound_valid;
 
   // PARTITION QUERY
-  logic query_pending_q;
-  logic map_done_q;
-  logic map_ok_q;
-  logic map_faulted_q;
+  logic              query_pending_q;
+  logic              map_done_q;
+  logic              map_ok_q;
+  logic              map_faulted_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -1039,7 +1039,7 @@ module hem_tree_engine
   logic                               root_valid_q;
   logic                               write_default_q;
   logic                               write_ovf_q;
-  logic        [      PTR_W-1:0]      node_ptr_q;
+  logic        [      PTR_W-1:0]      node_ptr_q;  // word of a new leaf
   hem_node_t                          node_q;
   logic        [  OVF_IDX_W-1:0]      ovf_index_q;
   hem_free_t                          free_one_q;
@@ -1110,22 +1110,22 @@ module hem_tree_engine
 
         S_DECIDE: begin
           // A refusal after the walk of a delete has written is partly applied.
-          status_q        <= written && decide_status != ST_SUCCESS ? ST_PARTIAL : decide_status;
-          alloc_class_q   <= decide_class;
-          alloc_one_q     <= decide_alloc;
-          write_node_q    <= decide_node;
-          edit_tree_q     <= decide_edit;
-          write_root_q    <= decide_root;
-          root_valid_q    <= decide_root_valid;
+          status_q <= written && decide_status != ST_SUCCESS ? ST_PARTIAL : decide_status;
+          alloc_class_q <= decide_class;
+          alloc_one_q <= decide_alloc;
+          write_node_q <= decide_node;
+          edit_tree_q <= decide_edit;
+          write_root_q <= decide_root;
+          root_valid_q <= decide_root_valid;
           write_default_q <= decide_default;
-          write_ovf_q     <= decide_ovf;
+          write_ovf_q <= decide_ovf;
           // A split delete counts its route in the start pass, ahead of
           // its boundary pass.
           delta_q         <= (delta_q && bound_pass_q && remove_q) ||
               (decide_delta && !walk_first && !two_leaf && !bound_pass_q);
-          split_q         <= decide_edit && !remove_q ? plan_split : '0;
-          root_split_q    <= decide_edit && !remove_q && plan_root_split;
-          joining_q       <= decide_edit && remove_q && merge_read != '0;
+          split_q <= decide_edit && !remove_q ? plan_split : '0;
+          root_split_q <= decide_edit && !remove_q && plan_root_split;
+          joining_q <= decide_edit && remove_q && merge_read != '0;
         end
 
         S_JUDGE: begin
@@ -1190,129 +1190,58 @@ module hem_tree_engine
   assign unused_plan = ^plan_bound_split;
 
   // WORD POPS
-  // Pops go one at a time: the single word of a new leaf or overflow entry,
-  // then both halves of every split, then the new root.
-  logic                             pop_one_q;
-  logic [MAX_STAGES-1:0]            pop_left_q;
-  logic [MAX_STAGES-1:0]            pop_right_q;
-  logic                             pop_root_q;
-  logic                             pop_busy_q;
+  logic                             pop_idle;
+  logic                             pop_one_done;
+  logic [     PTR_W-1:0]            pop_one_ptr;
   logic [MAX_STAGES-1:0][PTR_W-1:0] left_ptr_q;
   logic [MAX_STAGES-1:0][PTR_W-1:0] right_ptr_q;
   logic [     PTR_W-1:0]            new_root_ptr_q;
-  logic                             pop_any;
   logic [   STAGE_W-1:0]            new_root_stage;
+  logic                             decide_pops;
 
-  assign pop_any = pop_one_q || pop_left_q != '0 || pop_right_q != '0 || pop_root_q;
   assign new_root_stage = root[0].stage - 1'b1;
+  assign decide_pops = state_q == S_DECIDE && state_next == S_POP;
 
-  // Pick of the next pop, in a fixed order.
-  logic                  pick_one;
-  logic [MAX_STAGES-1:0] pick_left;
-  logic [MAX_STAGES-1:0] pick_right;
-  logic                  pick_root;
-  logic [   CLASS_W-1:0] pick_class;
-
-  always_comb begin
-    logic found;
-    pick_one   = 1'b0;
-    pick_left  = '0;
-    pick_right = '0;
-    pick_root  = 1'b0;
-    pick_class = alloc_class_q;
-    found      = 1'b0;
-    if (pop_one_q) begin
-      pick_one = 1'b1;
-      found    = 1'b1;
-    end
-    for (int stage = MAX_STAGES - 1; stage >= 0; stage--) begin
-      if (!found && pop_left_q[stage]) begin
-        pick_left[stage] = 1'b1;
-        pick_class = CLASS_W'(class_of(cmd_q.family, unsigned'(stage)));
-        found = 1'b1;
-      end
-    end
-    for (int stage = MAX_STAGES - 1; stage >= 0; stage--) begin
-      if (!found && pop_right_q[stage]) begin
-        pick_right[stage] = 1'b1;
-        pick_class = CLASS_W'(class_of(cmd_q.family, unsigned'(stage)));
-        found = 1'b1;
-      end
-    end
-    if (!found && pop_root_q) begin
-      pick_root  = 1'b1;
-      pick_class = CLASS_W'(class_of(cmd_q.family, 32'(new_root_stage)));
-    end
-  end
-
-  logic                  held_one_q;
-  logic [MAX_STAGES-1:0] held_left_q;
-  logic [MAX_STAGES-1:0] held_right_q;
-  logic                  held_root_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pop_one_q   <= 1'b0;
-      pop_left_q  <= '0;
-      pop_right_q <= '0;
-      pop_root_q  <= 1'b0;
-      pop_busy_q  <= 1'b0;
-    end else if (state_q == S_ADMIT && adm_done_i) begin
-      pop_one_q   <= adm_rsp_i.ok && alloc_one_q;
-      pop_left_q  <= adm_rsp_i.ok ? split_q | borrow_q | merge_q : '0;
-      pop_right_q <= adm_rsp_i.ok ? split_q | borrow_q : '0;
-      pop_root_q  <= adm_rsp_i.ok && root_split_q;
-      pop_busy_q  <= 1'b0;
-    end else if (state_q == S_DECIDE && state_next == S_POP) begin
-      pop_one_q   <= decide_status == ST_SUCCESS && decide_alloc;
-      pop_left_q  <= decide_status == ST_SUCCESS && decide_edit ? plan_split : '0;
-      pop_right_q <= decide_status == ST_SUCCESS && decide_edit ? plan_split : '0;
-      pop_root_q  <= decide_status == ST_SUCCESS && decide_edit && plan_root_split;
-      pop_busy_q  <= 1'b0;
-    end else if (pop_valid_o) begin
-      pop_busy_q <= 1'b1;
-    end else if (pop_busy_q && pop_done_i) begin
-      pop_busy_q  <= 1'b0;
-      pop_one_q   <= pop_one_q && !held_one_q;
-      pop_left_q  <= pop_left_q & ~held_left_q;
-      pop_right_q <= pop_right_q & ~held_right_q;
-      pop_root_q  <= pop_root_q && !held_root_q;
-    end
-  end
+  hem_pop_seq u_pop_seq (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .admit_done_i    (state_q == S_ADMIT && adm_done_i),
+      .admit_ok_i      (adm_rsp_i.ok),
+      .decide_i        (decide_pops),
+      .decide_one_i    (decide_status == ST_SUCCESS && decide_alloc),
+      .decide_split_i  (decide_status == ST_SUCCESS && decide_edit ? plan_split : '0),
+      .decide_root_i   (decide_status == ST_SUCCESS && decide_edit && plan_root_split),
+      .one_i           (alloc_one_q),
+      .split_i         (split_q),
+      .borrow_i        (borrow_q),
+      .merge_i         (merge_q),
+      .root_split_i    (root_split_q),
+      .active_i        (state_q == S_POP),
+      .family_i        (cmd_q.family),
+      .one_class_i     (alloc_class_q),
+      .new_root_stage_i(new_root_stage),
+      .pop_valid_o     (pop_valid_o),
+      .pop_class_o     (pop_class_o),
+      .pop_done_i      (pop_done_i),
+      .pop_ptr_i       (pop_ptr_i),
+      .idle_o          (pop_idle),
+      .one_done_o      (pop_one_done),
+      .one_ptr_o       (pop_one_ptr),
+      .left_ptr_o      (left_ptr_q),
+      .right_ptr_o     (right_ptr_q),
+      .new_root_ptr_o  (new_root_ptr_q)
+  );
 
   always_ff @(posedge clk) begin
     if (state_q == S_DECIDE) begin
       ovf_index_q <= ovf_rsp_q.index;
-    end
-    if (pop_valid_o) begin
-      held_one_q   <= pick_one;
-      held_left_q  <= pick_left;
-      held_right_q <= pick_right;
-      held_root_q  <= pick_root;
-    end
-    if (pop_busy_q && pop_done_i) begin
-      if (held_one_q) begin
-        node_ptr_q  <= pop_ptr_i;
-        ovf_index_q <= pop_ptr_i[OVF_IDX_W-1:0];
-      end
-      for (int unsigned stage = 0; stage < MAX_STAGES; stage++) begin
-        if (held_left_q[stage]) begin
-          left_ptr_q[stage] <= pop_ptr_i;
-        end
-        if (held_right_q[stage]) begin
-          right_ptr_q[stage] <= pop_ptr_i;
-        end
-      end
-      if (held_root_q) begin
-        new_root_ptr_q <= pop_ptr_i;
-      end
+    end else if (pop_one_done) begin
+      ovf_index_q <= pop_ptr_i[OVF_IDX_W-1:0];
     end
   end
 
-  assign pop_valid_o   = state_q == S_POP && !pop_busy_q && pop_any;
-  assign pop_class_o   = pick_class;
-  assign adm_release_o = state_q == S_POP && !pop_busy_q && !pop_any &&
-      !(bound_pass_q && !remove_q);
+  assign node_ptr_q = pop_one_ptr;
+  assign adm_release_o = state_q == S_POP && pop_idle && !(bound_pass_q && !remove_q);
 
   // SPLIT CASCADE
   // The leaf after its edit is taken whole. Each overfull node leaves its
@@ -1830,7 +1759,7 @@ module hem_tree_engine
         end
       end
       S_POP: begin
-        if (!pop_busy_q && !pop_any) begin
+        if (pop_idle) begin
           if (status_q != ST_SUCCESS) begin
             state_next = S_CPL;
           end else begin
@@ -2119,9 +2048,6 @@ module hem_tree_engine
 
   assert property (@(posedge clk) disable iff (!rst_n) adm_valid_o |=> !adm_valid_o)
   else $error("hem_tree_engine: admission request longer than one cycle");
-
-  assert property (@(posedge clk) disable iff (!rst_n) pop_valid_o |=> !pop_valid_o)
-  else $error("hem_tree_engine: pop request longer than one cycle");
 
   assert property (@(posedge clk) disable iff (!rst_n)
       state_q == S_ADMIT && state_last_q == S_ADMIT |-> adm_o == $past(
