@@ -41,6 +41,7 @@ rtl/update/hem_split_plan.sv
 rtl/update/hem_node_split.sv
 rtl/update/hem_merge_plan.sv
 rtl/update/hem_node_join.sv
+rtl/update/hem_cascade.sv
 rtl/update/hem_walk_rewrite.sv
 rtl/update/hem_range_walk.sv
 rtl/update/hem_walk_ctrl.sv

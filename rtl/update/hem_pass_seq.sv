@@ -4,23 +4,23 @@ module hem_pass_seq
 (
     input  logic              clk,
     input  logic              rst_n,
-    input  logic              clear_i,  // engine idle
-    input  logic              two_leaf_i,  // decision of a two-leaf insert
-    input  logic              split_i,  // decision of a delete split in two passes
-    input  logic              pass_end_i,  // first pass handed its frees over
-    input  logic              admitted_i,  // admission of this pass answered ok
-    input  logic              release_i,  // admitted words released
+    input  logic              clear_i,           // engine idle
+    input  logic              two_leaf_i,        // decision of a two-leaf insert
+    input  logic              split_i,           // decision of a delete split in two passes
+    input  logic              pass_end_i,        // first pass handed its frees over
+    input  logic              admitted_i,        // admission of this pass answered ok
+    input  logic              release_i,         // admitted words released
     input  logic              remove_i,
     input  logic [ADDR_W-1:0] start_i,
     input  logic [ADDR_W-1:0] bound_i,
     input  logic              bound_valid_i,
     input  logic [CODE_W-1:0] len_i,
-    output logic              bound_pass_o,  // boundary pass runs
-    output logic              bound_done_o,  // insert's boundary pass done, start pass runs
-    output logic              split_o,  // the passes of a split delete run
-    output logic              more_o,  // another pass follows this one
-    output logic              held_o,  // admitted words kept for the start pass
-    output logic [ADDR_W-1:0] key_addr_o,  // the pass's entry {key_addr, key_len}
+    output logic              bound_pass_o,      // boundary pass runs
+    output logic              bound_done_o,      // insert's boundary pass done, start pass runs
+    output logic              split_o,           // the passes of a split delete run
+    output logic              more_o,            // another pass follows this one
+    output logic              held_o,            // admitted words kept for the start pass
+    output logic [ADDR_W-1:0] key_addr_o,        // the pass's entry {key_addr, key_len}
     output logic [CODE_W-1:0] key_len_o,
     output logic              key_bound_valid_o
 );
@@ -75,7 +75,7 @@ module hem_pass_seq
   assign bound_done_o      = bound_done_q;
   assign split_o           = split_q;
   assign held_o            = held_q;
-  assign more_o = remove_i ? split_q && !bound_pass_q && bound_valid_i : bound_pass_q;
+  assign more_o            = remove_i ? split_q && !bound_pass_q && bound_valid_i : bound_pass_q;
 
   // ASSERTIONS
   // Lint reads the reset in disable iff as a synchronous use of rst_n.

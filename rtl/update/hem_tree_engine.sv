@@ -1243,139 +1243,78 @@ module hem_tree_engine
   assign node_ptr_q = pop_one_ptr;
   assign adm_release_o = state_q == S_POP && pop_idle && !(bound_pass_q && !remove_q);
 
-  // SPLIT CASCADE
-  // The leaf after its edit is taken whole. Each overfull node leaves its
-  // halves in the path buffers (left in lane 0's, right in lane 1's) and
-  // sends its median to the parent, up to a node that keeps it or a new root.
+  // SPLIT AND MERGE CASCADE
+  // The leaf after its edit is taken whole. A split leaves its halves in
+  // the path buffers (left in lane 0's, right in lane 1's) and carries its
+  // median up. A merge or borrow rebuilds the underfull node with its
+  // sibling, and the parent is rewritten in place or carried up.
   logic                     build_start_q;
   logic                     build_insert_q;
   logic       [STAGE_W-1:0] build_stage_q;
-  hem_entry_t               carry_q;
-  logic       [  PTR_W-1:0] carry_left_q;
-  logic       [  PTR_W-1:0] carry_right_q;
+  logic                     build_enter;
+  logic                     build_split;
+  logic                     build_join;
+  logic                     build_at_root;
+  logic                     build_done;
+  logic       [STAGE_W-1:0] parent_stage;
+  logic                     parent_is_root;
   logic                     split_done;
   logic                     split_fits;
   hem_node_t                split_whole;
   hem_node_t                split_left;
   hem_node_t                split_right;
   hem_entry_t               split_median;
-  logic                     build_enter;
-  logic                     build_at_root;
-  logic                     build_split;
+  logic                     join_nodes_done;
+  logic                     join_parent_done;
+  hem_node_t                join_first;
+  hem_node_t                join_second;
+  hem_node_t                join_parent;
+  logic                     join_carry;
 
-  assign build_enter   = state_q != S_BUILD && state_next == S_BUILD;
-  assign build_at_root = build_stage_q == root[0].stage;
-  assign build_split   = state_q == S_BUILD && !joining_q;
+  assign build_enter = state_q != S_BUILD && state_next == S_BUILD;
 
-  hem_node_split #(
+  hem_cascade #(
       .CFG(CFG)
-  ) u_node_split (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .start_i       (build_start_q && !joining_q),
-      .family_i      (cmd_q.family),
-      .insert_i      (build_insert_q),
-      .wide_count_i  (new_count),
-      .wide_entries_i(new_entries),
-      .node_i        (path_node[0][build_stage_q]),
-      .index_i       (path_index[0][build_stage_q]),
-      .carry_i       (carry_q),
-      .left_ptr_i    (carry_left_q),
-      .right_ptr_i   (carry_right_q),
-      .done_o        (split_done),
-      .fits_o        (split_fits),
-      .whole_o       (split_whole),
-      .left_o        (split_left),
-      .right_o       (split_right),
-      .median_o      (split_median)
+  ) u_cascade (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .enter_i           (build_enter),
+      .active_i          (state_q == S_BUILD),
+      .joining_i         (joining_q),
+      .family_i          (cmd_q.family),
+      .root_stage_i      (root[0].stage),
+      .wide_count_i      (new_count),
+      .wide_entries_i    (new_entries),
+      .leaf_i            (new_leaf),
+      .path_node_i       (path_node[0]),
+      .sibling_node_i    (path_node[1]),
+      .path_index_i      (path_index[0]),
+      .left_ptr_i        (left_ptr_q),
+      .right_ptr_i       (right_ptr_q),
+      .borrow_i          (borrow_q),
+      .merge_i           (merge_q),
+      .start_o           (build_start_q),
+      .insert_o          (build_insert_q),
+      .stage_o           (build_stage_q),
+      .split_o           (build_split),
+      .join_o            (build_join),
+      .at_root_o         (build_at_root),
+      .parent_stage_o    (parent_stage),
+      .parent_is_root_o  (parent_is_root),
+      .split_done_o      (split_done),
+      .split_fits_o      (split_fits),
+      .split_whole_o     (split_whole),
+      .split_left_o      (split_left),
+      .split_right_o     (split_right),
+      .split_median_o    (split_median),
+      .join_nodes_done_o (join_nodes_done),
+      .join_parent_done_o(join_parent_done),
+      .join_first_o      (join_first),
+      .join_second_o     (join_second),
+      .join_parent_o     (join_parent),
+      .join_carry_o      (join_carry),
+      .done_o            (build_done)
   );
-
-  always_ff @(posedge clk) begin
-    if (build_split && split_done && !split_fits) begin
-      carry_q       <= split_median;
-      carry_left_q  <= left_ptr_q[build_stage_q];
-      carry_right_q <= right_ptr_q[build_stage_q];
-    end
-  end
-
-  // MERGE CASCADE
-  // The underfull node is rebuilt with its sibling, the merged node or the
-  // left half in lane 0's buffer and the right half in lane 1's. The parent
-  // is rewritten in place, or carried up when it underflows in turn.
-  logic                    build_join;
-  logic                    join_nodes_done;
-  logic                    join_parent_done;
-  hem_node_t               join_node;
-  hem_node_t               join_first;
-  hem_node_t               join_second;
-  hem_node_t               join_parent;
-  hem_node_t               carry_node_q;
-  logic      [STAGE_W-1:0] parent_stage;
-  logic                    parent_is_root;
-  logic                    join_carry;
-
-  assign build_join = state_q == S_BUILD && joining_q;
-  assign parent_stage = build_stage_q - 1'b1;
-  assign parent_is_root = parent_stage == root[0].stage;
-  assign join_node = 32'(build_stage_q) == LEAF_STAGE ? new_leaf : carry_node_q;
-  assign join_carry     = merge_q[build_stage_q] && !parent_is_root &&
-      32'(join_parent.count) < min_entries(
-      CFG, cmd_q.family
-  );
-
-  hem_node_join #(
-      .CFG(CFG)
-  ) u_node_join (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .start_i      (build_start_q && joining_q),
-      .family_i     (cmd_q.family),
-      .borrow_i     (borrow_q[build_stage_q]),
-      .node_i       (join_node),
-      .sibling_i    (path_node[1][build_stage_q]),
-      .parent_i     (path_node[0][parent_stage]),
-      .index_i      (path_index[0][parent_stage]),
-      .first_ptr_i  (left_ptr_q[build_stage_q]),
-      .second_ptr_i (right_ptr_q[build_stage_q]),
-      .nodes_done_o (join_nodes_done),
-      .first_o      (join_first),
-      .second_o     (join_second),
-      .parent_done_o(join_parent_done),
-      .parent_o     (join_parent)
-  );
-
-  always_ff @(posedge clk) begin
-    if (build_join && join_parent_done && join_carry) begin
-      carry_node_q <= join_parent;
-    end
-  end
-
-  // BUILD CONTROL
-  logic build_done;
-  logic build_next;
-
-  assign build_done = (build_split && split_done && (split_fits || build_at_root)) ||
-      (build_join && join_parent_done && !join_carry);
-  assign build_next = (build_split && split_done && !split_fits && !build_at_root) ||
-      (build_join && join_parent_done && join_carry);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      build_start_q  <= 1'b0;
-      build_insert_q <= 1'b0;
-      build_stage_q  <= '0;
-    end else if (build_enter) begin
-      build_start_q  <= 1'b1;
-      build_insert_q <= 1'b0;
-      build_stage_q  <= STAGE_W'(LEAF_STAGE);
-    end else if (build_next) begin
-      build_start_q  <= 1'b1;
-      build_insert_q <= 1'b1;
-      build_stage_q  <= build_stage_q - 1'b1;
-    end else begin
-      build_start_q <= 1'b0;
-    end
-  end
 
   // Lane 0's buffer takes the node kept at this level, or the rewritten
   // parent one level up. Lane 1's takes right halves and sibling reads.
@@ -1888,7 +1827,7 @@ module hem_tree_engine
 
   // Kept for the assertions below only.
   logic unused_assertion_state;
-  assign unused_assertion_state = ^{plan_valid, cpl_taken_q, walk_busy};
+  assign unused_assertion_state = ^{plan_valid, cpl_taken_q, walk_busy, build_start_q, build_insert_q};
 
   // ASSERTIONS
   // Lint reads the reset in disable iff as a synchronous use of rst_n.
