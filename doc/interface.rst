@@ -462,6 +462,36 @@ becomes eligible, where ``C`` is the cost of the longest step in frames and
 ``w`` its weight, and a round lasts at most the sum over the other
 partitions of their weight plus ``C`` frames.
 
+A step that runs no walk holds the update engine for at most
+``4 + 36 p`` frames, where ``p`` is the number of probes it makes, plus
+every frame in which the engine offered a wave that the sequencer gave to
+another source. A bad command makes no probe, a command in one pass one, and
+a two-leaf insert or a split delete three. A step that runs a walk holds the
+engine for the walk's own bound (see Range walks) plus these frames, since
+an insert writes its structure before its walk in the same step and a delete
+that finishes its walk probes again and removes its entries in that step.
+``C`` is therefore at most ``B + 124`` frames plus the frames given to other
+sources. The 36 frames of one pass are, with the node allocator answering a
+pop and taking a freed word within two cycles each:
+
+.. list-table:: Frames of one pass
+   :header-rows: 1
+
+   * - Part
+     - Frames
+   * - probe taken and through the pipeline
+     - 4
+   * - sibling reads, up to three read waves and their answers
+     - 6
+   * - admission, including a wait for deferred free
+     - 4
+   * - word pops (two per level and a new root) and the cascade
+     - 10
+   * - write waves, up to seven, and their drain
+     - 10
+   * - deferred free and the completion
+     - 2
+
 A partition is eligible only while its completion ring has room for a
 completion of every command it has started. A partition whose software
 stops reading completions stops on its own, and other partitions continue.

@@ -1785,6 +1785,38 @@ module hem_tree_engine
     end
   end
 
+  // STEP LENGTH
+  // Probes a step has made, frames in which its offered wave was left for
+  // another source, and whether it ran a walk. They bound the frames of a
+  // step without a walk.
+  localparam int unsigned PROBES_W = 3;
+
+  logic [PROBES_W-1:0] probes_q;
+  logic [FRAMES_W-1:0] yielded_q;
+  logic                walk_step_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      probes_q    <= '0;
+      yielded_q   <= '0;
+      walk_step_q <= 1'b0;
+    end else if (grant_valid_i && grant_ready_o) begin
+      probes_q    <= '0;
+      yielded_q   <= '0;
+      walk_step_q <= 1'b0;
+    end else begin
+      if (probe_accept && probes_q != '1) begin
+        probes_q <= probes_q + 1'b1;
+      end
+      if (slot_i == '0 && wave_valid_o && !wave_ready_i && yielded_q != '1) begin
+        yielded_q <= yielded_q + 1'b1;
+      end
+      if (walk_launch) begin
+        walk_step_q <= 1'b1;
+      end
+    end
+  end
+
   // A word read uncorrectable marks the VRF faulted, whether or not the
   // command had written, and so does any partly applied command. A refusal
   // because of the mark does not mark again.
@@ -1827,7 +1859,9 @@ module hem_tree_engine
 
   // Kept for the assertions below only.
   logic unused_assertion_state;
-  assign unused_assertion_state = ^{plan_valid, cpl_taken_q, walk_busy, build_start_q, build_insert_q};
+  assign unused_assertion_state = ^{
+    plan_valid, cpl_taken_q, walk_busy, build_start_q, build_insert_q, probes_q, yielded_q, walk_step_q
+  };
 
   // ASSERTIONS
   // Lint reads the reset in disable iff as a synchronous use of rst_n.
@@ -1914,6 +1948,21 @@ module hem_tree_engine
     return 1'b0;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
+
+  localparam int unsigned STEP_BASE_FRAMES = 4;
+  localparam int unsigned PROBE_FRAMES = 36;  // most frames of one pass
+
+  // The specification's bound on a structural step (Partitions).
+  assert property (@(posedge clk) disable iff (!rst_n)
+      step_valid_o && !walk_step_q |-> 32'(step_o.frames) <=
+      STEP_BASE_FRAMES + PROBE_FRAMES * 32'(probes_q) + 32'(yielded_q))
+  else
+    $error(
+        "hem_tree_engine: step of %0d probes held %0d frames, %0d of them yielded",
+        probes_q,
+        step_o.frames,
+        yielded_q
+    );
 
   assert property (@(posedge clk) disable iff (!rst_n)
       grant_valid_i && grant_ready_o |-> state_q == S_IDLE)
