@@ -250,6 +250,12 @@ that carry another id (a scrubber read, an older wave) are ignored.
      - insert of a separator into a node, split of an overfull node
    * - ``hem_node_join``
      - merge with a sibling or borrow from it, and the parent rewrite
+   * - ``hem_cascade``
+     - the split or merge cascade from the leaf up, one level at a time,
+       over ``hem_node_split`` and ``hem_node_join``
+   * - ``hem_pop_seq``
+     - the word pops of an admitted command, one at a time, and the
+       pointers they return
    * - ``hem_wave_build``
      - probe, read and write waves, packed three operations to a wave
    * - ``hem_walk_ctrl``
