@@ -1056,6 +1056,7 @@
 
   `include "hem_top_tree_tests.svh"
   `include "hem_top_walk_tests.svh"
+  `include "hem_top_delete_tests.svh"
 
   initial
     forever begin
@@ -1353,6 +1354,7 @@
     foreach (all_tests[i]) if (all_tests[i] == name) test_go = i + 1;
     foreach (tree_tests[i]) if (tree_tests[i] == name) test_go = TREE_TEST_BASE + i + 1;
     foreach (walk_tests[i]) if (walk_tests[i] == name) test_go = WALK_TEST_BASE + i + 1;
+    foreach (delete_tests[i]) if (delete_tests[i] == name) test_go = DELETE_TEST_BASE + i + 1;
     if (test_go == 0) finish_fail({"unknown test ", name});
     wait (test_go == 0);
     final_checks();
