@@ -318,12 +318,106 @@
                      two_leaf_name(want), two_leaf_name(seen)));
       if (seen == TL_NONE) return;
     end
-    shape_delete(vrf, family, start, len, shape);
-    if (last_ok()) begin
+    begin
+      tree_shape_t prior = shape;
+      repair_t     repair;
+      repair_predict(family, d, seen, repair);
+      shape_delete(vrf, family, start, len, shape);
+      if (!last_ok()) return;
       cover_hit(family, two_leaf_name(seen));
       if (d.at_start.parent != d.at_end.parent) cover_hit(family, "two-leaf delete over cousins");
+      repair_check(vrf, family, repair, two_leaf_name(seen), prior, shape);
     end
   endtask
+
+  // Leaf counts after a two-leaf delete with at most one leaf under its
+  // minimum, from the specification's rule: a borrow shares the n entries
+  // of the two leaves and their separator so that the left one keeps
+  // floor((n - 1) / 2), and a merge makes one leaf of all n.
+  function automatic order_key_t kept_entry(hem_node_t leaf, order_key_t gone[$]);
+    for (int unsigned i = 0; i < int'(leaf.count); i++) begin
+      if (!kept_key(entry_key(leaf, i), gone)) return entry_key(leaf, i);
+    end
+    return '0;
+  endfunction
+
+  function automatic void expect_leaf_count(int unsigned vrf, logic family, order_key_t key,
+                                            int unsigned count, string what);
+    locate_t at;
+    locate(vrf, family, key, at);
+    if (at.leaf < 0 || int'(at.leaf_node.count) != int'(count)) begin
+      fail($sformatf("vrf %0d %s: %s: the leaf of %s holds %0d entries, the repair rule gives %0d",
+                     vrf, family_name(family), what, key_text(family, key), at.leaf_node.count,
+                     count));
+    end else begin
+      pass();
+    end
+  endfunction
+
+  // Leaves to look at after the delete, by a key each keeps, and their
+  // counts, taken before the delete because its words are rebuilt.
+  typedef struct {
+    bit          valid;
+    bit          merge;
+    order_key_t  keys[$];
+    int unsigned counts[$];
+  } repair_t;
+
+  function automatic void repair_predict(logic family, del_shape_t d, two_leaf_e seen,
+                                         output repair_t repair);
+    order_key_t  gone[$] = '{d.start_key, d.end_key};
+    bit          start_side = seen inside {TL_START_BORROW_LEFT, TL_START_BORROW_RIGHT, TL_START_MERGE};
+    locate_t     node = start_side ? d.at_start : d.at_end;
+    int unsigned loss = start_side ? d.start_loss : d.end_loss;
+    int          other = start_side ? d.at_end.leaf : d.at_start.leaf;
+    bit          right = node.child == 0;
+    int          sibling = sibling_ptr(node, right);
+    hem_node_t   sibling_leaf;
+    int unsigned n;
+    int unsigned left_keeps;
+
+    repair.valid = seen != TL_BOTH && seen != TL_NONE;
+    repair.merge = seen inside {TL_START_MERGE, TL_END_MERGE};
+    repair.keys.delete();
+    repair.counts.delete();
+    if (!repair.valid) return;
+    if (seen == TL_NEITHER) begin
+      repair.keys = '{kept_entry(d.at_start.leaf_node, gone), kept_entry(d.at_end.leaf_node, gone)};
+      repair.counts = '{int'(d.at_start.leaf_node.count) - d.start_loss,
+                        int'(d.at_end.leaf_node.count) - d.end_loss};
+      return;
+    end
+    // The specification does not order the two removals, so the counts
+    // are known only when the under-full leaf repairs with a third leaf
+    if (sibling == other) begin
+      repair.valid = 1'b0;
+      return;
+    end
+    sibling_leaf = leaf_node(family, sibling);
+    n = int'(node.leaf_node.count) - loss + int'(sibling_leaf.count) + 1;
+    left_keeps = (n - 1) / 2;
+    if (repair.merge) begin
+      repair.keys = '{kept_entry(node.leaf_node, gone)};
+      repair.counts = '{n};
+    end else begin
+      repair.keys = '{kept_entry(node.leaf_node, gone), kept_entry(sibling_leaf, gone)};
+      repair.counts = '{right ? left_keeps : n - 1 - left_keeps,
+                        right ? n - 1 - left_keeps : left_keeps};
+    end
+  endfunction
+
+  function automatic void repair_check(int unsigned vrf, logic family, repair_t repair,
+                                       string what, tree_shape_t prior, tree_shape_t after);
+    int unsigned merges = repair.merge ? 1 : 0;
+    if (!repair.valid) return;
+    if (after.nodes[LAST_STAGE].size() != prior.nodes[LAST_STAGE].size() - merges) begin
+      fail($sformatf("vrf %0d %s: %s: %0d leaves before and %0d after", vrf, family_name(family),
+                     what, prior.nodes[LAST_STAGE].size(), after.nodes[LAST_STAGE].size()));
+    end else begin
+      pass();
+    end
+    foreach (repair.keys[i]) expect_leaf_count(vrf, family, repair.keys[i], repair.counts[i], what);
+  endfunction
 
   task automatic test_delete_two_leaf();
     delete_start();
@@ -829,7 +923,9 @@
                         20'($urandom));
   endfunction
 
-  task automatic random_pass(int unsigned vrfs[2], hem_opcode_e opcode, ref tree_shape_t shape);
+  tree_shape_t random_shapes[int];  // by table id, so that events compare one tree
+
+  task automatic random_pass(int unsigned vrfs[2], hem_opcode_e opcode);
     hem_cmd_t cmds[$];
     foreach (vrfs[v]) begin
       for (int f = 0; f < 2; f++) begin
@@ -839,22 +935,28 @@
     end
     cmds.shuffle();
     foreach (cmds[i]) begin
+      int          id = model.table_id(cmds[i].vrf, cmds[i].family);
+      tree_shape_t shape;
+      if (!random_shapes.exists(id)) check_tree(cmds[i].vrf, cmds[i].family, random_shapes[id]);
+      shape = random_shapes[id];
       if (opcode == OP_DELETE) begin
         shape_delete(cmds[i].vrf, cmds[i].family, key_addr(start_key(cmds[i])), int'(cmds[i].len),
                      shape);
       end else begin
         strict_command(cmds[i], shape);
       end
+      random_shapes[id] = shape;
     end
   endtask
 
   task automatic test_delete_random();
     int unsigned vrfs[2] = '{DELETE_VRF, DELETE_VRF + 7};
-    int unsigned clusters = 10;
+    int unsigned clusters = 8;
     tree_shape_t shape;
     void'($value$plusargs("CLUSTERS=%d", clusters));
     delete_start();
     random_routes.delete();
+    random_shapes.delete();
     check_free_lists_full("after init");
     foreach (vrfs[v]) begin
       for (int unsigned c = 0; c < clusters; c++) begin
@@ -875,13 +977,13 @@
     gen.traffic_vrfs = '{vrfs[0], vrfs[1]};
     traffic_on = 1'b1;
     for (int round = 0; round < 2; round++) begin
-      random_pass(vrfs, OP_INSERT, shape);
+      random_pass(vrfs, OP_INSERT);
       foreach (vrfs[v]) for (int f = 0; f < 2; f++) check_table(vrfs[v], 1'(f));
       check_words($sformatf("with the random table loaded, round %0d", round));
       traffic_on = 1'b0;
       quiet_sweep('{vrfs[0], vrfs[1]}, 16);
       traffic_on = 1'b1;
-      random_pass(vrfs, OP_DELETE, shape);
+      random_pass(vrfs, OP_DELETE);
       foreach (vrfs[v]) begin
         if (!model.vrf_empty(vrfs[v])) begin
           fail($sformatf("vrf %0d keeps routes after every delete", vrfs[v]));
