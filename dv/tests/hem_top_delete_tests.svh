@@ -321,7 +321,7 @@
     begin
       tree_shape_t prior = shape;
       repair_t     repair;
-      repair_predict(family, d, seen, repair);
+      repair_predict(vrf, family, d, seen, repair);
       shape_delete(vrf, family, start, len, shape);
       if (!last_ok()) return;
       cover_hit(family, two_leaf_name(seen));
@@ -358,13 +358,13 @@
   // counts, taken before the delete because its words are rebuilt.
   typedef struct {
     bit          valid;
-    bit          merge;
+    int unsigned merges;
     order_key_t  keys[$];
     int unsigned counts[$];
   } repair_t;
 
-  function automatic void repair_predict(logic family, del_shape_t d, two_leaf_e seen,
-                                         output repair_t repair);
+  function automatic void repair_predict(int unsigned vrf, logic family, del_shape_t d,
+                                         two_leaf_e seen, output repair_t repair);
     order_key_t  gone[$] = '{d.start_key, d.end_key};
     bit          start_side = seen inside {TL_START_BORROW_LEFT, TL_START_BORROW_RIGHT, TL_START_MERGE};
     locate_t     node = start_side ? d.at_start : d.at_end;
@@ -376,10 +376,14 @@
     int unsigned n;
     int unsigned left_keeps;
 
-    repair.valid = seen != TL_BOTH && seen != TL_NONE;
-    repair.merge = seen inside {TL_START_MERGE, TL_END_MERGE};
+    repair.valid = seen != TL_NONE;
+    repair.merges = (seen inside {TL_START_MERGE, TL_END_MERGE}) ? 1 : 0;
     repair.keys.delete();
     repair.counts.delete();
+    if (seen == TL_BOTH) begin
+      repair_two_pass(vrf, family, d, repair);
+      return;
+    end
     if (!repair.valid) return;
     if (seen == TL_NEITHER) begin
       repair.keys = '{kept_entry(d.at_start.leaf_node, gone), kept_entry(d.at_end.leaf_node, gone)};
@@ -387,16 +391,15 @@
                         int'(d.at_end.leaf_node.count) - d.end_loss};
       return;
     end
-    // The specification does not order the two removals, so the counts
-    // are known only when the under-full leaf repairs with a third leaf
+    // Two leaves that repair with each other follow the two passes
     if (sibling == other) begin
-      repair.valid = 1'b0;
+      repair_two_pass(vrf, family, d, repair);
       return;
     end
     sibling_leaf = leaf_node(family, sibling);
     n = int'(node.leaf_node.count) - loss + int'(sibling_leaf.count) + 1;
     left_keeps = (n - 1) / 2;
-    if (repair.merge) begin
+    if (repair.merges != 0) begin
       repair.keys = '{kept_entry(node.leaf_node, gone)};
       repair.counts = '{n};
     end else begin
@@ -406,17 +409,97 @@
     end
   endfunction
 
+  // Middle entry that stays in a leaf through one borrow on either side.
+  function automatic order_key_t middle_entry(hem_node_t leaf, order_key_t gone[$]);
+    order_key_t kept[$];
+    for (int unsigned i = 0; i < int'(leaf.count); i++) begin
+      if (!kept_key(entry_key(leaf, i), gone)) kept.push_back(entry_key(leaf, i));
+    end
+    return (kept.size() == 0) ? '0 : kept[kept.size() / 2];
+  endfunction
+
+  // Two sibling leaves of one parent, the start entry's on the left: the
+  // start pass takes one entry from the left leaf and repairs it, then the
+  // boundary pass takes one from the leaf that holds the boundary and
+  // repairs that. Neighbours outside the two are the left leaf's left
+  // sibling and the right leaf's right sibling, when the parent has them.
+  function automatic void repair_two_pass(int unsigned vrf, logic family, del_shape_t d,
+                                          output repair_t repair);
+    int unsigned minimum = min_entries(CFG, family);
+    order_key_t  gone[$] = '{d.start_key, d.end_key};
+    int          ptrs[4];
+    int          counts[$];   // current leaves, left to right
+    int          members[$];  // current leaf of each of the four, -1 when absent
+    bit          first_child = d.at_start.child == 0;
+    int          take[2];
+    repair.valid = 1'b0;
+    repair.merges = 0;
+    repair.keys.delete();
+    repair.counts.delete();
+    if (d.at_start.parent < 0 || d.at_start.parent != d.at_end.parent) return;
+
+    // A parent that could fall under its minimum after a merge may take a
+    // leaf from its own sibling, which changes the neighbours
+    if (mirror_root(0, vrf, family).stage != LAST_PARENT &&
+        int'(d.at_start.parent_node.count) <= int'(minimum) + 1) begin
+      return;
+    end
+    if (d.start_loss != 1 || d.end_loss != 1) return;
+    ptrs = '{sibling_ptr(d.at_start, 1'b0), d.at_start.leaf, d.at_end.leaf,
+             sibling_ptr(d.at_end, 1'b1)};
+    for (int i = 0; i < 4; i++) begin
+      if (ptrs[i] < 0) begin
+        members.push_back(-1);
+        continue;
+      end
+      members.push_back(counts.size());
+      counts.push_back(leaf_count_of(family, ptrs[i]));
+    end
+
+    // The start pass, then the boundary pass
+    take = '{1, 2};
+    foreach (take[t]) begin
+      int place = members[take[t]];
+      int partner;
+      int left;
+      int total;
+      counts[place]--;
+      if (counts[place] >= int'(minimum)) continue;
+      partner = (place == 0 && (first_child || members[0] < 0)) ? place + 1 : place - 1;
+      if (partner < 0 || partner >= counts.size()) return;
+      left = (partner < place) ? partner : place;
+      total = counts[place] + counts[partner] + 1;
+      if (counts[place] + counts[partner] >= int'(2 * minimum)) begin
+        counts[left] = (total - 1) / 2;
+        counts[left+1] = total - 1 - (total - 1) / 2;
+      end else begin
+        counts[left] = total;
+        counts.delete(left + 1);
+        foreach (members[m]) if (members[m] > left) members[m]--;
+        repair.merges++;
+      end
+    end
+
+    repair.valid = 1'b1;
+    for (int i = 0; i < 4; i++) begin
+      if (ptrs[i] < 0) continue;
+      repair.keys.push_back(middle_entry(leaf_node(family, ptrs[i]), gone));
+      repair.counts.push_back(counts[members[i]]);
+    end
+  endfunction
+
   function automatic void repair_check(int unsigned vrf, logic family, repair_t repair,
                                        string what, tree_shape_t prior, tree_shape_t after);
-    int unsigned merges = repair.merge ? 1 : 0;
     if (!repair.valid) return;
-    if (after.nodes[LAST_STAGE].size() != prior.nodes[LAST_STAGE].size() - merges) begin
+    if (after.nodes[LAST_STAGE].size() != prior.nodes[LAST_STAGE].size() - repair.merges) begin
       fail($sformatf("vrf %0d %s: %s: %0d leaves before and %0d after", vrf, family_name(family),
                      what, prior.nodes[LAST_STAGE].size(), after.nodes[LAST_STAGE].size()));
     end else begin
       pass();
     end
     foreach (repair.keys[i]) expect_leaf_count(vrf, family, repair.keys[i], repair.counts[i], what);
+    note($sformatf("vrf %0d %s: %s: %0d leaf counts and %0d merges as the repair rule gives", vrf,
+                   family_name(family), what, repair.keys.size(), repair.merges));
   endfunction
 
   task automatic test_delete_two_leaf();
