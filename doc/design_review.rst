@@ -143,7 +143,11 @@ missing.
        that the words of all trees plus ``CLASS_FREE`` plus
        ``CLASS_DEFERRED`` equal each class depth, and ``tree_grow_shrink``
        and ``tree_random`` that the free lists are back at their init
-       counts once every route is deleted.
+       counts once every route is deleted. ``delete_random`` deletes every
+       route of two VRFs twice, in random order, and checks the free lists
+       back at their init counts after each emptying. The other delete
+       tests check the word accounts after their splits, borrows and
+       merges.
    * - R11
      - A walk costs about three frames per leaf, not two.
      - minor

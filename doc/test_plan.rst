@@ -581,6 +581,108 @@ fetch and the completion write. The specification gives no figure for
 part of a command), plus 10 frames for the node a chunk has in hand when
 it reaches B and the waves still in flight.
 
+Deletes of every shape
+~~~~~~~~~~~~~~~~~~~~~~
+
+Every delete of a present route must succeed, so status 9 fails these
+tests. Each case gets a VRF of its own, with a tree grown in address order
+to two levels, or three where the case needs leaves under different
+parents, so that a failed case leaves nothing behind for the next. We shape
+the tree with fillers read from the testbench copy of the tree:
+
+- A filler is a route of two addresses packed at one end of a gap between
+  two entries of a leaf. It raises that leaf by two entries, and a host
+  route that shares a boundary raises it by one.
+- To move an entry into the parent, fillers go below it until it sits where
+  the next split takes its middle entry, then above it until the leaf
+  overflows.
+- To lower a leaf by one, a host route is added and a route with both
+  entries in the leaf is deleted.
+
+The shape is read back before the delete and printed. A set-up that misses
+its case is noted, and the cover points decide. The delete under test runs
+alone with both lanes at full rate, half of the lookups on the start, the
+end, the start minus one, the end plus one and a key inside its range and
+inside the block two lengths shorter. Every answer must come from the table
+before or after the delete. The tree check runs after every command, the
+check of every entry's value and covering route after every delete, and the
+word accounts at the end of each test.
+
+.. list-table:: Delete shapes
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Checks and cover points
+   * - ``delete_two_leaf``
+     - per family, a route inserted over a separator of the leaves' parent,
+       so that its start entry and boundary sit in two sibling leaves; the
+       two leaves and their siblings then set for each case: neither leaf
+       under its minimum; the start entry's leaf under and borrowing from
+       its left sibling, from its right sibling as a first child, or
+       merging; the same three for the boundary's leaf, the right borrow
+       with the leaves under different parents; both under, with sibling
+       leaves and with leaves under different parents
+     - success; the number of leaves and the count of every leaf involved
+       as the repair rule gives, with the start pass before the boundary
+       pass where the two leaves repair with each other; a cover point per
+       case and family, and one for leaves under different parents
+   * - ``delete_root_shrink``
+     - per family, a covering route (10.0.0.0/8, 2001::/16) inserted first
+       and spaced routes inside it until the tree has two levels, and in a
+       second VRF three levels, where the last route inside is deleted so
+       that the right half of the tree is at its minimum; then the
+       covering route is deleted, which leaves the first leaf under its
+       minimum beside a sibling at its minimum
+     - success, and the root one stage lower after the merges climb to an
+       empty root, at two and at three levels
+   * - ``delete_both_internal``
+     - per family, two routes with both entries in one leaf and two routes
+       over a separator of the stage above the leaves' parents, each with
+       its start entry and boundary moved into internal nodes by fillers
+     - success; cover points for both entries in one internal node and in
+       two
+   * - ``delete_move_up``
+     - per family, twice each: a start entry moved into the parent and its
+       successor's leaf brought to its minimum; a lone boundary moved into
+       the parent with its predecessor's leaf, the start entry's, at its
+       minimum
+     - success; cover points for each, and an IPv6 leaf of three entries
+       that gives up two. A leaf left with no entry needs a minimum of one
+       entry, which only the proof size has, so that case is left to the
+       update-engine unit test
+   * - ``delete_boundary_far``
+     - per family, four routes over a separator of the leaves' parent, each
+       with its lone boundary moved into the parent from the leaf right of
+       the separator, so that its predecessor stays in that leaf, and the
+       start entry's leaf at two over its minimum or at its minimum
+     - success; cover points for the start entry's leaf kept and under its
+       minimum
+   * - ``delete_boundary_off_path``
+     - per family, four routes over a separator one stage above the leaves'
+       parents, each with its boundary moved into the parent on the far
+       side and the start entry's leaf brought to its minimum; the boundary
+       ends the route alone, or a host route at the route's last address
+       shares it and is deleted after
+     - success; cover points for a lone and a shared boundary
+   * - ``delete_shared_boundary``
+     - per family, a host route at the last address of a route, so that the
+       two share a boundary, held in the start entry's leaf, in another
+       leaf (with the start entry's leaf at its minimum) or in an internal
+       node; the longer route deleted first, or the host route first
+     - success of both deletes; a cover point per place and order
+   * - ``delete_random``
+     - two VRFs, per family eight clusters of a /16 (IPv4) or /32 (IPv6)
+       with six routes nested up to eight bits longer, each with an
+       adjacent route, a second half sharing its end, a longer route
+       sharing its start or a host route at its end, and one cluster at the
+       top of the address space, about 110 routes per table; inserted in
+       random order and deleted in random order, twice
+     - success of every command; tree checked after every command and
+       values with the table loaded; every tree empty and every free list
+       back at its init count once deferred free has drained, after each
+       emptying; merges, borrows and root shrinks seen in both families
+
 Design review cases
 -------------------
 

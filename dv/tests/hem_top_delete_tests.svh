@@ -157,6 +157,15 @@
     end
   endtask
 
+  // Leaves to look at after the delete, by a key each keeps, and their
+  // counts, taken before the delete because its words are rebuilt.
+  typedef struct {
+    bit          valid;
+    int unsigned merges;
+    order_key_t  keys[$];
+    int unsigned counts[$];
+  } repair_t;
+
   // TWO LEAVES
   typedef enum int unsigned {
     TL_NEITHER,
@@ -353,15 +362,6 @@
       pass();
     end
   endfunction
-
-  // Leaves to look at after the delete, by a key each keeps, and their
-  // counts, taken before the delete because its words are rebuilt.
-  typedef struct {
-    bit          valid;
-    int unsigned merges;
-    order_key_t  keys[$];
-    int unsigned counts[$];
-  } repair_t;
 
   function automatic void repair_predict(int unsigned vrf, logic family, del_shape_t d,
                                          two_leaf_e seen, output repair_t repair);
