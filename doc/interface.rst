@@ -287,23 +287,23 @@ most ``F - 1``, where ``F`` is the fan-out of the family.
   from its internal node, where its successor replaces it. The boundary
   pass then counts the boundary down, and removes it the same way when it
   ends no other route. Either pass repairs the nodes it leaves under their
-  minimum as above, up to the root. A delete takes two passes when its
-  start entry and boundary are searched into different leaves, unless the
-  boundary is held in an internal node on the start entry's path and the
-  single pass below applies, and when the single pass would need an entry
-  that the start entry's leaf cannot give. The single pass of a delete
-  whose boundary is held in an internal node replaces a boundary that ends
-  no other route by its predecessor, which must then be the last entry of
-  the start entry's leaf after the delete, and it needs the start entry's
-  leaf to stay at its minimum when the boundary's node is off the start
-  entry's path.
+  minimum as above, up to the root.
+- A delete runs in one pass when both of its entries are searched into
+  one leaf, or when its boundary is held in an internal node and its start
+  entry in a leaf. In one pass a start entry held in an internal node
+  takes the first entry left in the leaf once the boundary has gone, which
+  must exist. A boundary held in an internal node that ends no other route
+  takes the last entry of the start entry's leaf, which must be its
+  predecessor, and a boundary held in a node off the start entry's path
+  needs the start entry's leaf to stay at its minimum. Every other delete
+  takes two passes.
 
 The values of ``[s, e]`` that lie outside the one leaf a command rewrites
 are changed by a range walk (see Range walks). A walk is needed when the
 start entry and the boundary are searched into different leaves, when an
 internal node on the start entry's path holds an entry with an address in
-``[s, e+1]``, and when a route ending at the all-ones address starts in a
-leaf other than the last. The order keeps every address's answer changing
+``[s, e+1]``, when a route ending at the all-ones address starts in a
+leaf other than the last, and for every delete in two passes. The order keeps every address's answer changing
 once:
 
 - an insert writes its entries and splits first and walks after them,
@@ -321,7 +321,7 @@ therefore see no step between the two passes.
 
 Every delete of a present route completes as success or, when a word reads
 as uncorrectable in both copies, as an ECC error or partly applied. A
-delete refused by the node memory after its walk or its boundary pass has
+delete refused by the node memory after its walk or its first pass has
 written completes as partly applied.
 
 A command is judged in this order: a bad command, the ECC error, not found,
