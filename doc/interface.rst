@@ -237,8 +237,9 @@ A completion is 16 bytes, written in one 128-bit beat.
        The VRF is marked faulted and the interrupt is raised
    * - 9
      - unsupported
-     - the command is one of the cases that Tree commands lists as
-       unsupported. Nothing was written
+     - never given for a table that only the block has written. It stands
+       for a probe that ended without its answer, or a start entry found
+       in a leaf that lacks the route's boundary. Nothing was written
 
 A refused command changes no table, no node usage and no route count.
 
@@ -280,42 +281,51 @@ most ``F - 1``, where ``F`` is the fan-out of the family.
   after the delete.
 - A new start entry or boundary takes the value in force at its address,
   which an entry at the same address in an internal node also carries.
+- A delete that one pass cannot carry out removes its two entries in two
+  passes, the start entry first and then the boundary, each with a search
+  of its own. The start pass removes the start entry from its leaf, or
+  from its internal node, where its successor replaces it. The boundary
+  pass then counts the boundary down, and removes it the same way when it
+  ends no other route. Either pass repairs the nodes it leaves under their
+  minimum as above, up to the root.
+- A delete runs in one pass when both of its entries are searched into
+  one leaf, or when its boundary is held in an internal node and its start
+  entry in a leaf. In one pass a start entry held in an internal node
+  takes the first entry left in the leaf once the boundary has gone, which
+  must exist. A boundary held in an internal node that ends no other route
+  takes the last entry of the start entry's leaf, which must be its
+  predecessor, and a boundary held in a node off the start entry's path
+  needs the start entry's leaf to stay at its minimum. Every other delete
+  takes two passes.
 
 The values of ``[s, e]`` that lie outside the one leaf a command rewrites
 are changed by a range walk (see Range walks). A walk is needed when the
 start entry and the boundary are searched into different leaves, when an
 internal node on the start entry's path holds an entry with an address in
-``[s, e+1]``, and when a route ending at the all-ones address starts in a
-leaf other than the last. The order keeps every address's answer changing
+``[s, e+1]``, when a route ending at the all-ones address starts in a
+leaf other than the last, and for every delete in two passes. The order keeps every address's answer changing
 once:
 
 - an insert writes its entries and splits first and walks after them,
 - a replace (an insert of a route already present) is a walk only, or the
   rewrite of its one leaf when no walk is needed,
 - a delete walks first, giving the range the deleted route's covering
-  value, then searches again and removes its entries.
+  value, then searches again and removes its entries, in one pass or in
+  two.
 
-A tree command completes as unsupported, and writes nothing, in each of
-these cases:
+Once the walk has run, removing the boundary alone, when no other route
+ends at ``e``, changes no answer, because every route that contains ``e``
+then also contains ``e+1``. Removing the start entry alone changes none
+either, since the entry before it carries the same value. Lookups
+therefore see no step between the two passes.
 
-- a delete whose start entry and boundary are searched into different
-  leaves, unless the boundary is held in an internal node;
-- a delete finds both its start entry and its boundary in internal nodes;
-- a delete must move a leaf entry into an internal node and the leaf has no
-  entry left;
-- a delete whose boundary is held in an internal node and ends no other
-  route, when the last entry of the start entry's leaf after the delete is
-  not the entry just before the boundary;
-- a delete whose boundary is held in an internal node that the start
-  entry's search does not pass, when the start entry's leaf falls under its
-  minimum.
-
-A delete is judged before its walk, so an unsupported delete writes
-nothing. A delete refused by the node memory after its walk has written
-completes as partly applied.
+Every delete of a present route completes as success or, when a word reads
+as uncorrectable in both copies, as an ECC error or partly applied. A
+delete refused by the node memory after its walk or its first pass has
+written completes as partly applied.
 
 A command is judged in this order: a bad command, the ECC error, not found,
-tree full, unsupported, then the partition's cap and the node memory.
+tree full, then the partition's cap and the node memory.
 
 Range walks
 ~~~~~~~~~~~
@@ -451,6 +461,36 @@ or suspended command is served at most ``ceil(C / w)`` rounds after it
 becomes eligible, where ``C`` is the cost of the longest step in frames and
 ``w`` its weight, and a round lasts at most the sum over the other
 partitions of their weight plus ``C`` frames.
+
+A step that runs no walk holds the update engine for at most
+``4 + 36 p`` frames, where ``p`` is the number of probes it makes, plus
+every frame in which the engine offered a wave that the sequencer gave to
+another source. A bad command makes no probe, a command in one pass one, and
+a two-leaf insert or a split delete three. A step that runs a walk holds the
+engine for the walk's own bound (see Range walks) plus these frames, since
+an insert writes its structure before its walk in the same step and a delete
+that finishes its walk probes again and removes its entries in that step.
+``C`` is therefore at most ``B + 124`` frames plus the frames given to other
+sources. The 36 frames of one pass are, with the node allocator answering a
+pop and taking a freed word within two cycles each:
+
+.. list-table:: Frames of one pass
+   :header-rows: 1
+
+   * - Part
+     - Frames
+   * - probe taken and through the pipeline
+     - 4
+   * - sibling reads, up to three read waves and their answers
+     - 6
+   * - admission, including a wait for deferred free
+     - 4
+   * - word pops (two per level and a new root) and the cascade
+     - 10
+   * - write waves, up to seven, and their drain
+     - 10
+   * - deferred free and the completion
+     - 2
 
 A partition is eligible only while its completion ring has room for a
 completion of every command it has started. A partition whose software

@@ -168,22 +168,26 @@ module hem_tree_engine
   // first probe's plan counts both passes in order, and the words of both
   // are admitted at once in the boundary pass and held until the start
   // pass has popped its own.
-  logic              bound_pass_q;  // boundary pass of a two-leaf insert
+  //
+  // A delete that one pass cannot do (entries in two leaves, both internal,
+  // or an internal entry whose leaf cannot give it a successor or
+  // predecessor) walks first and then runs the two passes the other way
+  // round, start entry first, each removing one entry with a probe and an
+  // admission of its own.
+  logic              bound_pass_q;  // boundary pass of a two-pass command
   logic              bound_done_q;  // boundary pass done, start pass runs
+  logic              pass_more;  // another pass follows this one
+  logic              drop_q;  // passes of a split delete
   logic              adm_held_q;  // admitted words kept for the start pass
   logic [ADDR_W-1:0] key_addr;  // the pass's entry {key_addr, key_len}
   logic [CODE_W-1:0] key_len;
   logic              key_bound_valid;
 
-  assign key_addr        = bound_pass_q ? bound_q : start_q;
-  assign key_len         = bound_pass_q ? '0 : len_q;
-  assign key_bound_valid = bound_valid_q && !bound_pass_q;
-
   // PARTITION QUERY
-  logic query_pending_q;
-  logic map_done_q;
-  logic map_ok_q;
-  logic map_faulted_q;
+  logic              query_pending_q;
+  logic              map_done_q;
+  logic              map_ok_q;
+  logic              map_faulted_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -389,6 +393,8 @@ module hem_tree_engine
   hem_value_t               inner_under;  // covering route of the deleted entry
   logic       [ CODE_W-1:0] inner_len;  // value length of the deleted entry
   logic                     inner_left;
+  logic                     inner_keep;  // shared boundary above the leaf counts down
+  logic                     inner_keep_q;
 
   assign inner_delete = remove_q && inner_match[0];
 
@@ -416,6 +422,22 @@ module hem_tree_engine
   // probe reads. They carry the value at s, so they need a rewrite whenever
   // the deleted route holds it.
   assign inner_left = inner_len == len_q;
+
+  // The boundary pass of a split delete finds {e+1, 0} as lane 0's own
+  // entry. With other routes still ending at e it keeps its place and counts
+  // down, and otherwise it goes as a start entry does, to its successor.
+  // The decision rewrites the entry in lane 0's buffer, so the choice is
+  // kept from then on.
+  assign inner_keep = state_q == S_DECIDE ?
+      inner_delete && bound_pass_q && inner_under != VALUE_W'(1) : inner_keep_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      inner_keep_q <= 1'b0;
+    end else if (state_q == S_DECIDE) begin
+      inner_keep_q <= inner_keep;
+    end
+  end
 
   // BOUNDARY IN AN INTERNAL NODE
   // Lane 1 finds a boundary held above the leaves. An insert adds one to its
@@ -535,6 +557,7 @@ module hem_tree_engine
       .bound_above_i     (bound_inner || bound_done_q),
       .inner_under_i     (inner_under),
       .plain_i           (bound_pass_q),
+      .walked_i          (drop_q),
       .start_addr_i      (key_addr),
       .bound_addr_i      (bound_q),
       .bound_valid_i     (key_bound_valid),
@@ -673,6 +696,8 @@ module hem_tree_engine
   logic                          walk_need;
   hem_status_e                   decide_status;
   logic                          decide_replace;
+  logic                          decide_split;
+  logic                          split_start;  // decision starts the passes of a split delete
   logic                          decide_alloc;
   logic        [    CLASS_W-1:0] decide_class;
   logic                          decide_node;
@@ -705,6 +730,7 @@ module hem_tree_engine
       .bound_i                (bound_q),
       .bound_valid_i          (key_bound_valid),
       .plain_i                (bound_pass_q),
+      .pass_i                 (drop_q),
       .root_seen_i            (root_seen[0]),
       .tree_root_valid_i      (root[0].valid),
       .tree_root_stage_i      (root[0].stage),
@@ -738,6 +764,7 @@ module hem_tree_engine
       .tree_full_i            (plan_tree_full),
       .status_o               (decide_status),
       .replace_o              (decide_replace),
+      .split_o                (decide_split),
       .alloc_o                (decide_alloc),
       .class_o                (decide_class),
       .write_node_o           (decide_node),
@@ -771,7 +798,7 @@ module hem_tree_engine
 
     new_count      = edited_count;
     new_entries    = edited_entries;
-    if (inner_delete) begin
+    if (inner_delete && !inner_keep) begin
       new_count = edited_count - 1'b1;
       for (int unsigned j = 0; j < MAX_ENTRIES + 2; j++) begin
         new_entries[j] = j + 1 < MAX_ENTRIES + 2 ? edited_entries[j+1<MAX_ENTRIES+2?j+1 : 0] : '0;
@@ -789,6 +816,10 @@ module hem_tree_engine
     for (int unsigned j = 0; j < MAX_ENTRIES; j++) begin
       if (inner_delete && (COUNT_W + 1)'(j) == inner_slot) begin
         inner_node.entries[j] = edited_entries[0];
+        if (inner_keep) begin
+          inner_node.entries[j]     = path_node[0][inner_stage].entries[j];
+          inner_node.entries[j].aux = inner_under - 1'b1;
+        end
       end
       if (!inner_delete && (COUNT_W + 1)'(j) == bound_slot) begin
         inner_node.entries[j] = bound_last ? last_entry : bound_kept;
@@ -824,29 +855,29 @@ module hem_tree_engine
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      bound_pass_q <= 1'b0;
-      bound_done_q <= 1'b0;
-      adm_held_q   <= 1'b0;
-    end else if (state_q == S_IDLE) begin
-      bound_pass_q <= 1'b0;
-      bound_done_q <= 1'b0;
-      adm_held_q   <= 1'b0;
-    end else begin
-      if (state_q == S_DECIDE && two_leaf) begin
-        bound_pass_q <= 1'b1;
-      end else if (state_q == S_FREE && state_next == S_PROBE) begin
-        bound_pass_q <= 1'b0;
-        bound_done_q <= 1'b1;
-      end
-      if (state_q == S_ADMIT && adm_done_i && adm_rsp_i.ok && bound_pass_q) begin
-        adm_held_q <= 1'b1;
-      end else if (adm_release_o) begin
-        adm_held_q <= 1'b0;
-      end
-    end
-  end
+  hem_pass_seq u_pass_seq (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .clear_i          (state_q == S_IDLE),
+      .two_leaf_i       (state_q == S_DECIDE && two_leaf),
+      .split_i          (state_q == S_DECIDE && split_start),
+      .pass_end_i       (state_q == S_FREE && state_next == S_PROBE),
+      .admitted_i       (state_q == S_ADMIT && adm_done_i && adm_rsp_i.ok),
+      .release_i        (adm_release_o),
+      .remove_i         (remove_q),
+      .start_i          (start_q),
+      .bound_i          (bound_q),
+      .bound_valid_i    (bound_valid_q),
+      .len_i            (len_q),
+      .bound_pass_o     (bound_pass_q),
+      .bound_done_o     (bound_done_q),
+      .more_o           (pass_more),
+      .split_o          (drop_q),
+      .held_o           (adm_held_q),
+      .key_addr_o       (key_addr),
+      .key_len_o        (key_len),
+      .key_bound_valid_o(key_bound_valid)
+  );
 
   // SIBLING READS
   // Siblings land in lane 1's path buffer, which a delete no longer needs
@@ -922,7 +953,8 @@ module hem_tree_engine
   assign walk_need = kind == KIND_TREE && root[0].valid &&
       (!leaf_shared || inner_touch[0] || (!bound_valid_q && !rightmost));
   assign walk_first = decide_status == ST_SUCCESS &&
-      (decide_replace || (remove_q && walk_need && !walked_q));
+      (decide_replace || (remove_q && (walk_need || decide_split) && !walked_q));
+  assign split_start = decide_status == ST_SUCCESS && decide_split && !walk_first;
   assign walk_enter = state_q != S_WALK && state_next == S_WALK;
   assign walk_launch = state_q == S_WALK && state_last_q != S_WALK;
 
@@ -1007,7 +1039,7 @@ module hem_tree_engine
   logic                               root_valid_q;
   logic                               write_default_q;
   logic                               write_ovf_q;
-  logic        [      PTR_W-1:0]      node_ptr_q;
+  logic        [      PTR_W-1:0]      node_ptr_q;  // word of a new leaf
   hem_node_t                          node_q;
   logic        [  OVF_IDX_W-1:0]      ovf_index_q;
   hem_free_t                          free_one_q;
@@ -1078,19 +1110,22 @@ module hem_tree_engine
 
         S_DECIDE: begin
           // A refusal after the walk of a delete has written is partly applied.
-          status_q        <= written && decide_status != ST_SUCCESS ? ST_PARTIAL : decide_status;
-          alloc_class_q   <= decide_class;
-          alloc_one_q     <= decide_alloc;
-          write_node_q    <= decide_node;
-          edit_tree_q     <= decide_edit;
-          write_root_q    <= decide_root;
-          root_valid_q    <= decide_root_valid;
+          status_q <= written && decide_status != ST_SUCCESS ? ST_PARTIAL : decide_status;
+          alloc_class_q <= decide_class;
+          alloc_one_q <= decide_alloc;
+          write_node_q <= decide_node;
+          edit_tree_q <= decide_edit;
+          write_root_q <= decide_root;
+          root_valid_q <= decide_root_valid;
           write_default_q <= decide_default;
-          write_ovf_q     <= decide_ovf;
-          delta_q         <= decide_delta && !walk_first && !two_leaf && !bound_pass_q;
-          split_q         <= decide_edit && !remove_q ? plan_split : '0;
-          root_split_q    <= decide_edit && !remove_q && plan_root_split;
-          joining_q       <= decide_edit && remove_q && merge_read != '0;
+          write_ovf_q <= decide_ovf;
+          // A split delete counts its route in the start pass, ahead of
+          // its boundary pass.
+          delta_q         <= (delta_q && bound_pass_q && remove_q) ||
+              (decide_delta && !walk_first && !two_leaf && !bound_pass_q);
+          split_q <= decide_edit && !remove_q ? plan_split : '0;
+          root_split_q <= decide_edit && !remove_q && plan_root_split;
+          joining_q <= decide_edit && remove_q && merge_read != '0;
         end
 
         S_JUDGE: begin
@@ -1155,262 +1190,131 @@ module hem_tree_engine
   assign unused_plan = ^plan_bound_split;
 
   // WORD POPS
-  // Pops go one at a time: the single word of a new leaf or overflow entry,
-  // then both halves of every split, then the new root.
-  logic                             pop_one_q;
-  logic [MAX_STAGES-1:0]            pop_left_q;
-  logic [MAX_STAGES-1:0]            pop_right_q;
-  logic                             pop_root_q;
-  logic                             pop_busy_q;
+  logic                             pop_idle;
+  logic                             pop_one_done;
+  logic [     PTR_W-1:0]            pop_one_ptr;
   logic [MAX_STAGES-1:0][PTR_W-1:0] left_ptr_q;
   logic [MAX_STAGES-1:0][PTR_W-1:0] right_ptr_q;
   logic [     PTR_W-1:0]            new_root_ptr_q;
-  logic                             pop_any;
   logic [   STAGE_W-1:0]            new_root_stage;
+  logic                             decide_pops;
 
-  assign pop_any = pop_one_q || pop_left_q != '0 || pop_right_q != '0 || pop_root_q;
   assign new_root_stage = root[0].stage - 1'b1;
+  assign decide_pops = state_q == S_DECIDE && state_next == S_POP;
 
-  // Pick of the next pop, in a fixed order.
-  logic                  pick_one;
-  logic [MAX_STAGES-1:0] pick_left;
-  logic [MAX_STAGES-1:0] pick_right;
-  logic                  pick_root;
-  logic [   CLASS_W-1:0] pick_class;
-
-  always_comb begin
-    logic found;
-    pick_one   = 1'b0;
-    pick_left  = '0;
-    pick_right = '0;
-    pick_root  = 1'b0;
-    pick_class = alloc_class_q;
-    found      = 1'b0;
-    if (pop_one_q) begin
-      pick_one = 1'b1;
-      found    = 1'b1;
-    end
-    for (int stage = MAX_STAGES - 1; stage >= 0; stage--) begin
-      if (!found && pop_left_q[stage]) begin
-        pick_left[stage] = 1'b1;
-        pick_class = CLASS_W'(class_of(cmd_q.family, unsigned'(stage)));
-        found = 1'b1;
-      end
-    end
-    for (int stage = MAX_STAGES - 1; stage >= 0; stage--) begin
-      if (!found && pop_right_q[stage]) begin
-        pick_right[stage] = 1'b1;
-        pick_class = CLASS_W'(class_of(cmd_q.family, unsigned'(stage)));
-        found = 1'b1;
-      end
-    end
-    if (!found && pop_root_q) begin
-      pick_root  = 1'b1;
-      pick_class = CLASS_W'(class_of(cmd_q.family, 32'(new_root_stage)));
-    end
-  end
-
-  logic                  held_one_q;
-  logic [MAX_STAGES-1:0] held_left_q;
-  logic [MAX_STAGES-1:0] held_right_q;
-  logic                  held_root_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pop_one_q   <= 1'b0;
-      pop_left_q  <= '0;
-      pop_right_q <= '0;
-      pop_root_q  <= 1'b0;
-      pop_busy_q  <= 1'b0;
-    end else if (state_q == S_ADMIT && adm_done_i) begin
-      pop_one_q   <= adm_rsp_i.ok && alloc_one_q;
-      pop_left_q  <= adm_rsp_i.ok ? split_q | borrow_q | merge_q : '0;
-      pop_right_q <= adm_rsp_i.ok ? split_q | borrow_q : '0;
-      pop_root_q  <= adm_rsp_i.ok && root_split_q;
-      pop_busy_q  <= 1'b0;
-    end else if (state_q == S_DECIDE && state_next == S_POP) begin
-      pop_one_q   <= decide_status == ST_SUCCESS && decide_alloc;
-      pop_left_q  <= decide_status == ST_SUCCESS && decide_edit ? plan_split : '0;
-      pop_right_q <= decide_status == ST_SUCCESS && decide_edit ? plan_split : '0;
-      pop_root_q  <= decide_status == ST_SUCCESS && decide_edit && plan_root_split;
-      pop_busy_q  <= 1'b0;
-    end else if (pop_valid_o) begin
-      pop_busy_q <= 1'b1;
-    end else if (pop_busy_q && pop_done_i) begin
-      pop_busy_q  <= 1'b0;
-      pop_one_q   <= pop_one_q && !held_one_q;
-      pop_left_q  <= pop_left_q & ~held_left_q;
-      pop_right_q <= pop_right_q & ~held_right_q;
-      pop_root_q  <= pop_root_q && !held_root_q;
-    end
-  end
+  hem_pop_seq u_pop_seq (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .admit_done_i    (state_q == S_ADMIT && adm_done_i),
+      .admit_ok_i      (adm_rsp_i.ok),
+      .decide_i        (decide_pops),
+      .decide_one_i    (decide_status == ST_SUCCESS && decide_alloc),
+      .decide_split_i  (decide_status == ST_SUCCESS && decide_edit ? plan_split : '0),
+      .decide_root_i   (decide_status == ST_SUCCESS && decide_edit && plan_root_split),
+      .one_i           (alloc_one_q),
+      .split_i         (split_q),
+      .borrow_i        (borrow_q),
+      .merge_i         (merge_q),
+      .root_split_i    (root_split_q),
+      .active_i        (state_q == S_POP),
+      .family_i        (cmd_q.family),
+      .one_class_i     (alloc_class_q),
+      .new_root_stage_i(new_root_stage),
+      .pop_valid_o     (pop_valid_o),
+      .pop_class_o     (pop_class_o),
+      .pop_done_i      (pop_done_i),
+      .pop_ptr_i       (pop_ptr_i),
+      .idle_o          (pop_idle),
+      .one_done_o      (pop_one_done),
+      .one_ptr_o       (pop_one_ptr),
+      .left_ptr_o      (left_ptr_q),
+      .right_ptr_o     (right_ptr_q),
+      .new_root_ptr_o  (new_root_ptr_q)
+  );
 
   always_ff @(posedge clk) begin
     if (state_q == S_DECIDE) begin
       ovf_index_q <= ovf_rsp_q.index;
-    end
-    if (pop_valid_o) begin
-      held_one_q   <= pick_one;
-      held_left_q  <= pick_left;
-      held_right_q <= pick_right;
-      held_root_q  <= pick_root;
-    end
-    if (pop_busy_q && pop_done_i) begin
-      if (held_one_q) begin
-        node_ptr_q  <= pop_ptr_i;
-        ovf_index_q <= pop_ptr_i[OVF_IDX_W-1:0];
-      end
-      for (int unsigned stage = 0; stage < MAX_STAGES; stage++) begin
-        if (held_left_q[stage]) begin
-          left_ptr_q[stage] <= pop_ptr_i;
-        end
-        if (held_right_q[stage]) begin
-          right_ptr_q[stage] <= pop_ptr_i;
-        end
-      end
-      if (held_root_q) begin
-        new_root_ptr_q <= pop_ptr_i;
-      end
+    end else if (pop_one_done) begin
+      ovf_index_q <= pop_ptr_i[OVF_IDX_W-1:0];
     end
   end
 
-  assign pop_valid_o   = state_q == S_POP && !pop_busy_q && pop_any;
-  assign pop_class_o   = pick_class;
-  assign adm_release_o = state_q == S_POP && !pop_busy_q && !pop_any && !bound_pass_q;
+  assign node_ptr_q = pop_one_ptr;
+  assign adm_release_o = state_q == S_POP && pop_idle && !(bound_pass_q && !remove_q);
 
-  // SPLIT CASCADE
-  // The leaf after its edit is taken whole. Each overfull node leaves its
-  // halves in the path buffers (left in lane 0's, right in lane 1's) and
-  // sends its median to the parent, up to a node that keeps it or a new root.
+  // SPLIT AND MERGE CASCADE
+  // The leaf after its edit is taken whole. A split leaves its halves in
+  // the path buffers (left in lane 0's, right in lane 1's) and carries its
+  // median up. A merge or borrow rebuilds the underfull node with its
+  // sibling, and the parent is rewritten in place or carried up.
   logic                     build_start_q;
   logic                     build_insert_q;
   logic       [STAGE_W-1:0] build_stage_q;
-  hem_entry_t               carry_q;
-  logic       [  PTR_W-1:0] carry_left_q;
-  logic       [  PTR_W-1:0] carry_right_q;
+  logic                     build_enter;
+  logic                     build_split;
+  logic                     build_join;
+  logic                     build_at_root;
+  logic                     build_done;
+  logic       [STAGE_W-1:0] parent_stage;
+  logic                     parent_is_root;
   logic                     split_done;
   logic                     split_fits;
   hem_node_t                split_whole;
   hem_node_t                split_left;
   hem_node_t                split_right;
   hem_entry_t               split_median;
-  logic                     build_enter;
-  logic                     build_at_root;
-  logic                     build_split;
+  logic                     join_nodes_done;
+  logic                     join_parent_done;
+  hem_node_t                join_first;
+  hem_node_t                join_second;
+  hem_node_t                join_parent;
+  logic                     join_carry;
 
-  assign build_enter   = state_q != S_BUILD && state_next == S_BUILD;
-  assign build_at_root = build_stage_q == root[0].stage;
-  assign build_split   = state_q == S_BUILD && !joining_q;
+  assign build_enter = state_q != S_BUILD && state_next == S_BUILD;
 
-  hem_node_split #(
+  hem_cascade #(
       .CFG(CFG)
-  ) u_node_split (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .start_i       (build_start_q && !joining_q),
-      .family_i      (cmd_q.family),
-      .insert_i      (build_insert_q),
-      .wide_count_i  (new_count),
-      .wide_entries_i(new_entries),
-      .node_i        (path_node[0][build_stage_q]),
-      .index_i       (path_index[0][build_stage_q]),
-      .carry_i       (carry_q),
-      .left_ptr_i    (carry_left_q),
-      .right_ptr_i   (carry_right_q),
-      .done_o        (split_done),
-      .fits_o        (split_fits),
-      .whole_o       (split_whole),
-      .left_o        (split_left),
-      .right_o       (split_right),
-      .median_o      (split_median)
+  ) u_cascade (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .enter_i           (build_enter),
+      .active_i          (state_q == S_BUILD),
+      .joining_i         (joining_q),
+      .family_i          (cmd_q.family),
+      .root_stage_i      (root[0].stage),
+      .wide_count_i      (new_count),
+      .wide_entries_i    (new_entries),
+      .leaf_i            (new_leaf),
+      .path_node_i       (path_node[0]),
+      .sibling_node_i    (path_node[1]),
+      .path_index_i      (path_index[0]),
+      .left_ptr_i        (left_ptr_q),
+      .right_ptr_i       (right_ptr_q),
+      .borrow_i          (borrow_q),
+      .merge_i           (merge_q),
+      .start_o           (build_start_q),
+      .insert_o          (build_insert_q),
+      .stage_o           (build_stage_q),
+      .split_o           (build_split),
+      .join_o            (build_join),
+      .at_root_o         (build_at_root),
+      .parent_stage_o    (parent_stage),
+      .parent_is_root_o  (parent_is_root),
+      .split_done_o      (split_done),
+      .split_fits_o      (split_fits),
+      .split_whole_o     (split_whole),
+      .split_left_o      (split_left),
+      .split_right_o     (split_right),
+      .split_median_o    (split_median),
+      .join_nodes_done_o (join_nodes_done),
+      .join_parent_done_o(join_parent_done),
+      .join_first_o      (join_first),
+      .join_second_o     (join_second),
+      .join_parent_o     (join_parent),
+      .join_carry_o      (join_carry),
+      .done_o            (build_done)
   );
-
-  always_ff @(posedge clk) begin
-    if (build_split && split_done && !split_fits) begin
-      carry_q       <= split_median;
-      carry_left_q  <= left_ptr_q[build_stage_q];
-      carry_right_q <= right_ptr_q[build_stage_q];
-    end
-  end
-
-  // MERGE CASCADE
-  // The underfull node is rebuilt with its sibling, the merged node or the
-  // left half in lane 0's buffer and the right half in lane 1's. The parent
-  // is rewritten in place, or carried up when it underflows in turn.
-  logic                    build_join;
-  logic                    join_nodes_done;
-  logic                    join_parent_done;
-  hem_node_t               join_node;
-  hem_node_t               join_first;
-  hem_node_t               join_second;
-  hem_node_t               join_parent;
-  hem_node_t               carry_node_q;
-  logic      [STAGE_W-1:0] parent_stage;
-  logic                    parent_is_root;
-  logic                    join_carry;
-
-  assign build_join = state_q == S_BUILD && joining_q;
-  assign parent_stage = build_stage_q - 1'b1;
-  assign parent_is_root = parent_stage == root[0].stage;
-  assign join_node = 32'(build_stage_q) == LEAF_STAGE ? new_leaf : carry_node_q;
-  assign join_carry     = merge_q[build_stage_q] && !parent_is_root &&
-      32'(join_parent.count) < min_entries(
-      CFG, cmd_q.family
-  );
-
-  hem_node_join #(
-      .CFG(CFG)
-  ) u_node_join (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .start_i      (build_start_q && joining_q),
-      .family_i     (cmd_q.family),
-      .borrow_i     (borrow_q[build_stage_q]),
-      .node_i       (join_node),
-      .sibling_i    (path_node[1][build_stage_q]),
-      .parent_i     (path_node[0][parent_stage]),
-      .index_i      (path_index[0][parent_stage]),
-      .first_ptr_i  (left_ptr_q[build_stage_q]),
-      .second_ptr_i (right_ptr_q[build_stage_q]),
-      .nodes_done_o (join_nodes_done),
-      .first_o      (join_first),
-      .second_o     (join_second),
-      .parent_done_o(join_parent_done),
-      .parent_o     (join_parent)
-  );
-
-  always_ff @(posedge clk) begin
-    if (build_join && join_parent_done && join_carry) begin
-      carry_node_q <= join_parent;
-    end
-  end
-
-  // BUILD CONTROL
-  logic build_done;
-  logic build_next;
-
-  assign build_done = (build_split && split_done && (split_fits || build_at_root)) ||
-      (build_join && join_parent_done && !join_carry);
-  assign build_next = (build_split && split_done && !split_fits && !build_at_root) ||
-      (build_join && join_parent_done && join_carry);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      build_start_q  <= 1'b0;
-      build_insert_q <= 1'b0;
-      build_stage_q  <= '0;
-    end else if (build_enter) begin
-      build_start_q  <= 1'b1;
-      build_insert_q <= 1'b0;
-      build_stage_q  <= STAGE_W'(LEAF_STAGE);
-    end else if (build_next) begin
-      build_start_q  <= 1'b1;
-      build_insert_q <= 1'b1;
-      build_stage_q  <= build_stage_q - 1'b1;
-    end else begin
-      build_start_q <= 1'b0;
-    end
-  end
 
   // Lane 0's buffer takes the node kept at this level, or the rewritten
   // parent one level up. Lane 1's takes right halves and sibling reads.
@@ -1769,7 +1673,7 @@ module hem_tree_engine
       S_DECIDE: begin
         if (decide_status != ST_SUCCESS) begin
           state_next = adm_held_q ? S_POP : S_CPL;
-        end else if (two_leaf) begin
+        end else if (two_leaf || split_start) begin
           state_next = S_PROBE;
         end else if (walk_first) begin
           state_next = S_WALK;
@@ -1794,7 +1698,7 @@ module hem_tree_engine
         end
       end
       S_POP: begin
-        if (!pop_busy_q && !pop_any) begin
+        if (pop_idle) begin
           if (status_q != ST_SUCCESS) begin
             state_next = S_CPL;
           end else begin
@@ -1811,7 +1715,7 @@ module hem_tree_engine
       S_DRAIN:      if (flight_q == '0) state_next = S_FREE;
       S_FREE: begin
         if (!free_valid_o) begin
-          if (bound_pass_q) begin
+          if (pass_more) begin
             state_next = S_PROBE;
           end else begin
             state_next = walk_after_q ? S_WALK : S_CPL;
@@ -1881,6 +1785,38 @@ module hem_tree_engine
     end
   end
 
+  // STEP LENGTH
+  // Probes a step has made, frames in which its offered wave was left for
+  // another source, and whether it ran a walk. They bound the frames of a
+  // step without a walk.
+  localparam int unsigned PROBES_W = 3;
+
+  logic [PROBES_W-1:0] probes_q;
+  logic [FRAMES_W-1:0] yielded_q;
+  logic                walk_step_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      probes_q    <= '0;
+      yielded_q   <= '0;
+      walk_step_q <= 1'b0;
+    end else if (grant_valid_i && grant_ready_o) begin
+      probes_q    <= '0;
+      yielded_q   <= '0;
+      walk_step_q <= 1'b0;
+    end else begin
+      if (probe_accept && probes_q != '1) begin
+        probes_q <= probes_q + 1'b1;
+      end
+      if (slot_i == '0 && wave_valid_o && !wave_ready_i && yielded_q != '1) begin
+        yielded_q <= yielded_q + 1'b1;
+      end
+      if (walk_launch) begin
+        walk_step_q <= 1'b1;
+      end
+    end
+  end
+
   // A word read uncorrectable marks the VRF faulted, whether or not the
   // command had written, and so does any partly applied command. A refusal
   // because of the mark does not mark again.
@@ -1923,7 +1859,9 @@ module hem_tree_engine
 
   // Kept for the assertions below only.
   logic unused_assertion_state;
-  assign unused_assertion_state = ^{plan_valid, cpl_taken_q, walk_busy};
+  assign unused_assertion_state = ^{
+    plan_valid, cpl_taken_q, walk_busy, build_start_q, build_insert_q, probes_q, yielded_q, walk_step_q
+  };
 
   // ASSERTIONS
   // Lint reads the reset in disable iff as a synchronous use of rst_n.
@@ -2011,6 +1949,21 @@ module hem_tree_engine
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  localparam int unsigned STEP_BASE_FRAMES = 4;
+  localparam int unsigned PROBE_FRAMES = 36;  // most frames of one pass
+
+  // The specification's bound on a structural step (Partitions).
+  assert property (@(posedge clk) disable iff (!rst_n)
+      step_valid_o && !walk_step_q |-> 32'(step_o.frames) <=
+      STEP_BASE_FRAMES + PROBE_FRAMES * 32'(probes_q) + 32'(yielded_q))
+  else
+    $error(
+        "hem_tree_engine: step of %0d probes held %0d frames, %0d of them yielded",
+        probes_q,
+        step_o.frames,
+        yielded_q
+    );
+
   assert property (@(posedge clk) disable iff (!rst_n)
       grant_valid_i && grant_ready_o |-> state_q == S_IDLE)
   else $error("hem_tree_engine: grant taken while a command is held");
@@ -2083,9 +2036,6 @@ module hem_tree_engine
 
   assert property (@(posedge clk) disable iff (!rst_n) adm_valid_o |=> !adm_valid_o)
   else $error("hem_tree_engine: admission request longer than one cycle");
-
-  assert property (@(posedge clk) disable iff (!rst_n) pop_valid_o |=> !pop_valid_o)
-  else $error("hem_tree_engine: pop request longer than one cycle");
 
   assert property (@(posedge clk) disable iff (!rst_n)
       state_q == S_ADMIT && state_last_q == S_ADMIT |-> adm_o == $past(
