@@ -343,15 +343,19 @@ either before or after its rewrite. While a walk runs, a key in ``[s, e]``
 can be answered with the old or the new route. Once the completion is
 written, every lookup sees the new table.
 
-A long walk runs in chunks. Each chunk is one step of the partition and
+A long walk runs in chunks. Each chunk is one step of the partition. It
 ends at the first node boundary after the step has held the update engine
 for ``WALK_CHUNK.FRAMES`` (B) frames, counting every frame of the step
-(probes and writes alike). The command is then suspended with its place in
-the range, the partition stays eligible, and other partitions run their steps
-before the walk goes on. A chunk always finishes at least one node, so every
-walk ends. The partition's later commands wait until the walk has completed.
-A chunk that resumes may read again the last node of the previous chunk.
-Such a node is not written again.
+(probes and writes alike). It also ends at the first node boundary at which
+another partition is eligible (see Partitions), so a partition that becomes
+eligible during a walk waits for the node in progress rather than for a
+whole chunk. With no other partition eligible a chunk runs to B frames.
+Either way the step is charged every frame it held. The command is then
+suspended with its place in the range, the partition stays eligible, and
+other partitions run their steps before the walk goes on. A chunk always
+finishes at least one node, so every walk ends. The partition's later
+commands wait until the walk has completed. A chunk that resumes may read
+again the last node of the previous chunk. Such a node is not written again.
 
 A walk step holds the update engine for at most B + 12 frames, or for the
 frames the step brought in plus 12 when those already reach B. Every frame
@@ -451,6 +455,12 @@ or suspended command is served at most ``ceil(C / w)`` rounds after it
 becomes eligible, where ``C`` is the cost of the longest step in frames and
 ``w`` its weight, and a round lasts at most the sum over the other
 partitions of their weight plus ``C`` frames.
+
+A walk chunk of one partition ends at its next node boundary while another
+partition is eligible (see Range walks). The bound above still takes the
+longest walk step, B + 12 frames, as ``C``, because a chunk that started
+while no other partition was eligible may have held the engine that long
+and is charged for it.
 
 A partition is eligible only while its completion ring has room for a
 completion of every command it has started. A partition whose software

@@ -210,6 +210,10 @@ Update path
    round robin, and pushes them into the partition's queue.
 2. The scheduler picks a partition by deficit round robin and grants one
    step. It takes a completion place for the command at its first grant.
+   While the step runs, ``others_wait_o`` tells the range rewriter
+   whether another partition is eligible, two cycles after the queue and
+   ring inputs that make it so, and the rewriter then ends its chunk at the
+   next batch boundary.
 3. The engine checks the command, reads the partition of its VRF from the
    VRF map, and probes the tree, the overflow table or the default table.
 4. The engine asks the allocator for every word the command may need, at
@@ -423,6 +427,9 @@ so it sees the walk's writes too.
    * - ``chunk_frames_i``
      - in
      - ``WALK_CHUNK.FRAMES`` (B), at least 1
+   * - ``others_wait_i``
+     - in
+     - another partition is eligible, from the scheduler
    * - ``walk_valid_i``, ``walk_ready_o``, ``walk_i``
      - in, out, in
      - walk request (``hem_walk_req_t``)
@@ -483,7 +490,7 @@ cycles before the leaf's. We register it and compare it with ``to`` while
 the leaf is still in the rewrite pipeline. A lane whose path reached its
 leaf with no bad word is judged without waiting for its answer. When the
 batch needs no write above the leaves, no bad word was seen and the chunk
-has frames left, the next probe is offered in the cycle after the leaf is
+is not ending, the next probe is offered in the cycle after the leaf is
 rewritten, which is in time for the next slot. Such a batch costs three
 frames instead of four. Otherwise the batch goes through the judge and next
 steps and costs four frames or more. In the unit testbench (reduced
@@ -500,10 +507,21 @@ Chunks
 
 The rewriter counts every slot-0 cycle from acceptance to the done pulse on
 top of the frames that the request brings. At each batch boundary it stops
-when that count has reached B, and then waits for its waves to finish. The
-last batch and the drain take at most 12 frames at full size: one frame for
-the probe's slot, four until the answers are judged, four write waves and
-three frames for the last wave to pass the leaf stage.
+when that count has reached B or ``others_wait_i`` is set, and then waits
+for its waves to finish. A batch boundary comes only after a batch has been
+judged and written, so a chunk that stops for another partition has still
+finished one node. The flag also holds back the early probe of the next
+batch, which would otherwise start a second path. The last batch and the
+drain take at most 12 frames at full size: one frame for the probe's slot,
+four until the answers are judged, four write waves and three frames for the
+last wave to pass the leaf stage.
+
+A chunk that stops for another partition usually stops on a separator with
+a nonzero code, so its resume reads the last leaf again, and when the
+separator address is the start address the resume table keeps the code.
+With another partition waiting throughout, a walk therefore costs up to two
+chunks per path. In the unit testbench a wide IPv4 tree of 139 leaves takes
+273 chunks that way, against 16 chunks with B = 12 and nobody waiting.
 
 The cursor is a full ``{addr, code}`` key, but the engine keeps only the
 address (``next_key``). A resume probes ``{next_key, 0}``, which lands on the

@@ -446,6 +446,7 @@ module hem_top
   logic                 step_valid;
   hem_step_t            step;
   hem_vrf_use_t [P-1:0] suspended_vrf;
+  logic                 others_wait;
 
   hem_sched #(
       .CFG(CFG)
@@ -465,6 +466,7 @@ module hem_top
       .grant_o        (grant),
       .step_valid_i   (step_valid),
       .step_i         (step),
+      .others_wait_o  (others_wait),
       .suspended_vrf_o(suspended_vrf)
   );
 
@@ -610,6 +612,7 @@ module hem_top
       .rst_n              (rst_sync_n),
       .slot_i             (slot),
       .chunk_frames_i     (walk_chunk),
+      .others_wait_i      (others_wait),
       .walk_valid_i       (walk_valid),
       .walk_ready_o       (walk_ready),
       .walk_i             (walk),

@@ -9,6 +9,7 @@ module hem_range_walk
     input  logic                                                rst_n,
     input  logic           [   SLOT_W-1:0]                      slot_i,
     input  logic           [ FRAMES_W-1:0]                      chunk_frames_i,
+    input  logic                                                others_wait_i,
     input  logic                                                walk_valid_i,
     output logic                                                walk_ready_o,
     input  hem_walk_req_t                                       walk_i,
@@ -70,8 +71,12 @@ module hem_range_walk
   assign walk_accept  = walk_valid_i && walk_ready_o;
 
   // FRAMES
+  // A chunk ends at the next node boundary once it has held the engine for B
+  // frames, or as soon as another partition waits. Every batch boundary
+  // comes after a finished node, so a chunk always makes progress.
   logic [FRAMES_W-1:0] frames_q;
   logic                chunk_over;
+  logic                chunk_end;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -84,6 +89,7 @@ module hem_range_walk
   end
 
   assign chunk_over = frames_q >= chunk_frames_i;
+  assign chunk_end  = chunk_over || others_wait_i;
 
   // WAVES IN FLIGHT
   logic [IDS-1:0] mine_q;
@@ -557,7 +563,7 @@ module hem_range_walk
 
   assign fast = state_q == S_CAPTURE && captured && ahead_cmp_q && ahead_go_q && !dual_q
       && lane_bad == '0 && view_root.valid && (pend & ~leaf_mask) == '0 && leaf_idle
-      && !chunk_over;
+      && !chunk_end;
 
   // CONTROL
   logic          walk_valid;
@@ -646,7 +652,7 @@ module hem_range_walk
     end
   end
   assign sep_beyond = !sep_valid_q || sep_addr_q > req_q.to;
-  assign hint_stop   = state_q == S_NEXT && !sep_beyond && chunk_over
+  assign hint_stop   = state_q == S_NEXT && !sep_beyond && chunk_end
       && sep_addr_q == req_q.from && hint_room_q;
   assign hint_store = hint_stop;
 
@@ -764,7 +770,7 @@ module hem_range_walk
           if (sep_beyond) begin
             state_q    <= S_DRAIN;
             finished_q <= 1'b1;
-          end else if (chunk_over && (sep_addr_q > req_q.from || hint_room_q)) begin
+          end else if (chunk_end && (sep_addr_q > req_q.from || hint_room_q)) begin
             state_q <= S_DRAIN;
           end else begin
             state_q        <= S_PROBE;
@@ -919,7 +925,7 @@ module hem_range_walk
   else $error("hem_range_walk: chunk ended before its start");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      state_q == S_NEXT && chunk_over && !sep_beyond && sep_addr_q == req_q.from |->
+      state_q == S_NEXT && chunk_end && !sep_beyond && sep_addr_q == req_q.from |->
       hint_store || !hint_room_q)
   else $error("hem_range_walk: chunk on its start address not kept in the resume table");
 

@@ -20,6 +20,7 @@ module hem_sched
     output hem_grant_t                                  grant_o,
     input  logic                                        step_valid_i,
     input  hem_step_t                                   step_i,
+    output logic                                        others_wait_o,
     output hem_vrf_use_t [       P-1:0]                 suspended_vrf_o
 );
 
@@ -477,6 +478,27 @@ module hem_sched
     end
   end
 
+  // OTHERS ELIGIBLE
+  // Set while a step runs and another partition is eligible, so that a walk
+  // chunk can end at its next node.
+  logic [P-1:0] holder;
+  logic         others_wait_q;
+
+  always_comb begin
+    holder            = '0;
+    holder[grant_idx] = 1'b1;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      others_wait_q <= 1'b0;
+    end else begin
+      others_wait_q <= state_q == S_STEP && (elig_q & ~holder) != '0;
+    end
+  end
+
+  assign others_wait_o = others_wait_q;
+
   for (genvar p = 0; p < P; p++) begin : g_vrf_use
     assign suspended_vrf_o[p].valid = active_q[p];
     assign suspended_vrf_o[p].vrf   = vrf_q[p];
@@ -564,6 +586,9 @@ module hem_sched
       grant_o
   ))
   else $error("hem_sched: grant changed or dropped before it was taken");
+
+  assert property (@(posedge clk) disable iff (!rst_n) state_q != S_STEP |=> !others_wait_o)
+  else $error("hem_sched: others wait flag outside a step");
 
   // Pops only at the first grant of a command.
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(queue_pop_o))

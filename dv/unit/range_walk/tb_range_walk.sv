@@ -52,6 +52,7 @@ module tb;
 
   // DUT
   logic [FRAMES_W-1:0] chunk_frames = FRAMES_W'(16);
+  logic others_waiting = 1'b0;
   logic walk_valid = 1'b0;
   logic walk_ready;
   hem_walk_req_t walk_req = '0;
@@ -75,6 +76,7 @@ module tb;
       .rst_n              (rst_n),
       .slot_i             (slot),
       .chunk_frames_i     (chunk_frames),
+      .others_wait_i      (others_waiting),
       .walk_valid_i       (walk_valid),
       .walk_ready_o       (walk_ready),
       .walk_i             (walk_req),
@@ -365,6 +367,7 @@ module tb;
                 && key != last_probe_key) begin
               late_probes++;
             end
+            if (key != last_probe_key) chunk_paths++;
             last_probe_key = key;
           end
           if (engine_phase) fl.noise_stage = 0;
@@ -402,6 +405,9 @@ module tb;
   bit in_walk = 0;
   int frame_count = 0;
   int late_probes = 0;
+  int chunk_paths = 0;  // distinct lane 0 probe keys of the chunk
+  bit waiting_seen = 0;  // another partition waited during the chunk
+  bit waiting_all = 0;  // and in every cycle of it
   int recovery_waves = 0;
   int denied_frames = 0;
   int max_over = 0;
@@ -412,6 +418,7 @@ module tb;
   localparam int DUT_S_NEXT = 6;
   localparam int DUT_S_RESUME = 11;
 
+  int waiting_chunks = 0;  // chunks with another partition waiting throughout
   int table_stops = 0;  // chunks that stopped on their start address
   int table_resumes = 0;
   int table_full = 0;  // chunks that went on past their start address
@@ -419,7 +426,7 @@ module tb;
 
   always @(posedge clk) begin
     if (rst_n && dut.hint_store) table_stops++;
-    if (rst_n && int'(dut.state_q) == DUT_S_NEXT && dut.chunk_over && !dut.sep_beyond
+    if (rst_n && int'(dut.state_q) == DUT_S_NEXT && dut.chunk_end && !dut.sep_beyond
         && dut.sep_addr_q == dut.req_q.from && !dut.hint_room_q) begin
       table_full++;
       chunk_past_start = 1;
@@ -435,6 +442,9 @@ module tb;
       in_walk <= 1;
       frame_count <= 0;
       late_probes = 0;
+      chunk_paths = 0;
+      waiting_seen = others_waiting;
+      waiting_all = others_waiting;
       recovery_waves = 0;
       denied_frames = 0;
       chunk_past_start = 0;
@@ -442,9 +452,13 @@ module tb;
     end else if (in_walk) begin
       if (walk_done) begin
         in_walk <= 0;
-      end else if (slot == '0) begin
-        frame_count <= frame_count + 1;
-        if (!wave_ready) denied_frames++;
+      end else begin
+        if (others_waiting) waiting_seen = 1;
+        else waiting_all = 0;
+        if (slot == '0) begin
+          frame_count <= frame_count + 1;
+          if (!wave_ready) denied_frames++;
+        end
       end
     end
     if (in_walk) begin
@@ -671,9 +685,16 @@ module tb;
             "chunk of %0d frames from %0d, B = %0d, %0d denied, %0d recovery waves: %0d over",
             rsp.frames, req.frames, chunk_frames, denied_frames, recovery_waves, over));
     end
+    // A chunk with another partition waiting throughout takes one path.
+    if (waiting_all && !chunk_past_start) begin
+      waiting_chunks++;
+      check(chunk_paths == 1, $sformatf("chunk took %0d paths with another partition waiting",
+                                        chunk_paths));
+    end
     if (!rsp.finished && !rsp.error) begin
-      check(rsp.frames >= chunk_frames, $sformatf("chunk ended at %0d frames, before B = %0d",
-                                                  rsp.frames, chunk_frames));
+      check(waiting_seen || rsp.frames >= chunk_frames, $sformatf(
+            "chunk ended at %0d frames, before B = %0d, with no other partition waiting",
+            rsp.frames, chunk_frames));
       check(chunk_past_start || late_probes <= 1, $sformatf("chunk took %0d paths after B = %0d frames", late_probes,
                                         chunk_frames));
       check(rsp.next_key >= req.from && rsp.next_key <= req.to,
@@ -993,6 +1014,58 @@ module tb;
              walk_frames - frames_before, per_leaf);
   endtask
 
+  // A wide tree walked whole, first with another partition waiting, where
+  // every chunk takes one path, then with none waiting, where every chunk
+  // runs to B. A third pass toggles the waiting input at random.
+  bit waiting_random = 0;
+
+  always @(posedge clk) begin
+    if (waiting_random && $urandom_range(15, 0) == 0) others_waiting <= !others_waiting;
+  end
+
+  task automatic waiting_walks(logic family);
+    for (int pass = 0; pass < 3; pass++) begin
+      logic [ADDR_W-1:0] addrs[$];
+      hem_walk_req_t req;
+      hem_walk_rsp_t rsp;
+      int chunks;
+      bit wrote_any;
+      int leaves;
+      int waiting_before;
+      fresh_trees(family, CFG.stages < 3 ? CFG.stages : 3, max_entries(CFG, family), 0, addrs);
+      leaves = 0;
+      foreach (target_nodes[index]) begin
+        if ((index / NODE_SPACE) % MAX_STAGES == LEAF) leaves++;
+      end
+      req = random_req(family, 1, addrs, near_len);
+      req.from = addrs[0];
+      req.to = addrs[addrs.size()-1];
+      chunk_frames = FRAMES_W'(pass == 0 ? 255 : 12);
+      @(negedge clk);
+      others_waiting = pass == 0;
+      waiting_random = pass == 2;
+      waiting_before = waiting_chunks;
+      redundant_writes = 0;
+      run_walk(req, rsp, chunks, wrote_any);
+      waiting_random = 0;
+      @(negedge clk);
+      others_waiting = 1'b0;
+      check(rsp.finished && !rsp.error, $sformatf("walk of pass %0d did not finish cleanly", pass));
+      expect_walk(req);
+      check_tables($sformatf("walk over %0d leaves, pass %0d, %0d chunks", leaves, pass, chunks));
+      check(redundant_writes == 0, "walk wrote an unchanged word");
+      if (pass == 0) begin
+        // Lane 1 takes the next leaf in the same batch, so a path may cover
+        // two leaves.
+        check(2 * chunks >= leaves && waiting_chunks - waiting_before + 1 >= chunks, $sformatf(
+              "%0d chunks over %0d leaves, %0d with another partition waiting", chunks, leaves,
+              waiting_chunks - waiting_before));
+      end
+      $display("%s walk over %0d leaves, pass %0d: %0d chunks", family ? "IPv6" : "IPv4", leaves,
+               pass, chunks);
+    end
+  endtask
+
   task automatic empty_walk(logic family);
     hem_walk_req_t req;
     hem_walk_rsp_t rsp;
@@ -1063,6 +1136,8 @@ module tb;
       random_walks(6, family[0], 2, 3, 1);
       case_label = family ? "IPv6 adjacent" : "IPv4 adjacent";
       adjacent_walks(family[0]);
+      case_label = family ? "IPv6 other partition waiting" : "IPv4 other partition waiting";
+      waiting_walks(family[0]);
       case_label = family ? "IPv6 interleaved" : "IPv4 interleaved";
       for (int n = 0; n < 4; n++) interleaved_walks(family[0]);
       case_label = family ? "IPv6 one bad replica" : "IPv4 one bad replica";
@@ -1082,6 +1157,7 @@ module tb;
     $display("frames per leaf read %0.2f", real'(walk_frames) / real'(leaf_reads));
     $display("largest chunk overrun %0d frames, %0d with the resume table full", max_over,
              max_over_full);
+    $display("chunks with another partition waiting %0d", waiting_chunks);
     $display("chunks stopped on their start address %0d, resumed from the table %0d, %0d %s",
              table_stops, table_resumes, table_full, "went on with the table full");
     $display("%0d passed, %0d failed", passed, failed);

@@ -36,26 +36,28 @@ module tb;
   logic step_valid;
   hem_step_t step;
   hem_vrf_use_t [P-1:0] suspended_vrf;
+  logic others_eligible;
 
   hem_sched #(
       .CFG(CFG)
   ) dut (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .queue_valid_i  (queue_valid),
-      .queue_head_i   (queue_head),
-      .queue_pop_o    (queue_pop),
-      .weight_i       (weight),
-      .max_weight_i   (max_weight),
-      .cpl_free_i     (cpl_free),
-      .cpl_valid_i    (cpl_valid),
-      .cpl_partition_i(cpl_partition),
-      .grant_valid_o  (grant_valid),
-      .grant_ready_i  (grant_ready),
-      .grant_o        (grant),
-      .step_valid_i   (step_valid),
-      .step_i         (step),
-      .suspended_vrf_o(suspended_vrf)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .queue_valid_i    (queue_valid),
+      .queue_head_i     (queue_head),
+      .queue_pop_o      (queue_pop),
+      .weight_i         (weight),
+      .max_weight_i     (max_weight),
+      .cpl_free_i       (cpl_free),
+      .cpl_valid_i      (cpl_valid),
+      .cpl_partition_i  (cpl_partition),
+      .grant_valid_o    (grant_valid),
+      .grant_ready_i    (grant_ready),
+      .grant_o          (grant),
+      .step_valid_i     (step_valid),
+      .step_i           (step),
+      .others_wait_o    (others_eligible),
+      .suspended_vrf_o  (suspended_vrf)
   );
 
   // CHECK COUNTS
@@ -391,6 +393,48 @@ module tb;
     end
   end
 
+  // OTHERS ELIGIBLE
+  // While a step runs the flag tells whether a partition other than the one
+  // holding the engine is eligible. It lags the model by a few cycles, so it
+  // is compared once the model has held for OTHERS_LAG cycles, and it must be
+  // clear once no step has run for that long.
+  localparam int OTHERS_LAG = 4;
+  bit others_model = 0;
+  int unsigned others_held = 0;
+  int unsigned engine_idle = 0;
+  int unsigned others_seen[2] = '{0, 0};
+  int unsigned others_wrong = 0;
+
+  always @(posedge clk) begin
+    bit now;
+    bit wrong;
+    now = 0;
+    for (int q = 0; q < P; q++) begin
+      if (engine_busy && q != int'(engine_part) && model_eligible(q)) now = 1;
+    end
+    wrong = 0;
+    if (!rst_n) begin
+      others_held = 0;
+      engine_idle = 0;
+    end else begin
+      others_held = (engine_busy && now == others_model) ? others_held + 1 : 0;
+      engine_idle = engine_busy ? 0 : engine_idle + 1;
+      if (others_held >= OTHERS_LAG) begin
+        others_seen[now]++;
+        if (others_eligible != now) wrong = 1;
+      end
+      if (engine_idle >= OTHERS_LAG && others_eligible) wrong = 1;
+    end
+    if (wrong) begin
+      others_wrong++;
+      if (others_wrong <= 5) begin
+        $display("FAIL %0t: others eligible flag %0d, model %0d, step of %0d %s", $time,
+                 others_eligible, now, engine_part, engine_busy ? "running" : "not running");
+      end
+    end
+    others_model = now;
+  end
+
   // PHASES
   task automatic start_phase(string name);
     $display("-- %s", name);
@@ -614,6 +658,11 @@ module tb;
     phase_ring_full();
     phase_random();
     phase_shares();
+    $display("others eligible flag compared in %0d cycles set and %0d clear, %0d wrong",
+             others_seen[1], others_seen[0], others_wrong);
+    check(others_wrong == 0, "others eligible flag follows the model");
+    check(others_seen[1] > 1000 && others_seen[0] > 1000,
+          "others eligible flag seen both set and clear");
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
       $fatal(1, "tb_sched failed");
