@@ -415,6 +415,26 @@ acceptance to the done pulse the rewriter owns the slot, so the engine's
 ready is low. The scrubber's write detection watches the rewriter's output,
 so it sees the walk's writes too.
 
+``hem_range_walk`` holds the batch state machine, the frame count, the waves
+in flight and the pass-through to the sequencer. Its submodules are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Work
+   * - ``hem_walk_path``
+     - both lanes' captures, the path view after an error, the missing
+       words, the writes still to make and the separator, also registered
+       ahead of the leaf
+   * - ``hem_walk_rewrite``
+     - one per lane in ``hem_walk_path``: each path node rewritten as its
+       tap arrives
+   * - ``hem_walk_resume``
+     - the resume table
+   * - ``hem_walk_waves``
+     - probe, read and write waves, the leaf write buffer and the wave offer
+
 .. list-table:: Ports
    :header-rows: 1
 

@@ -40,6 +40,9 @@ rtl/update/hem_node_split.sv
 rtl/update/hem_merge_plan.sv
 rtl/update/hem_node_join.sv
 rtl/update/hem_walk_rewrite.sv
+rtl/update/hem_walk_path.sv
+rtl/update/hem_walk_resume.sv
+rtl/update/hem_walk_waves.sv
 rtl/update/hem_range_walk.sv
 rtl/update/hem_walk_ctrl.sv
 rtl/update/hem_tree_engine.sv

@@ -427,12 +427,12 @@ module tb;
   always @(posedge clk) begin
     if (rst_n && dut.hint_store) table_stops++;
     if (rst_n && int'(dut.state_q) == DUT_S_NEXT && dut.chunk_end && !dut.sep_beyond
-        && dut.sep_addr_q == dut.req_q.from && !dut.hint_room_q) begin
+        && dut.sep_addr_q == dut.req_q.from && !dut.hint_room) begin
       table_full++;
       chunk_past_start = 1;
     end
-    if (rst_n && int'(dut.state_q) == DUT_S_RESUME && dut.hint_hit_q
-        && dut.hint_addr_sel_q == dut.req_q.from) begin
+    if (rst_n && int'(dut.state_q) == DUT_S_RESUME && dut.hint_hit
+        && dut.hint_addr == dut.req_q.from) begin
       table_resumes++;
     end
   end
