@@ -361,9 +361,9 @@ A walk step holds the update engine for at most B + 12 frames, or for the
 frames the step brought in plus 12 when those already reach B. Every frame
 the sequencer gives to another source is added, and so are 4 frames for each
 extra probe or read made to get around an uncorrectable word. This is the
-longest step ``C`` of the partition arbiter for a walk. The rewriter keeps a
-place inside one address for each partition, so the bound holds however many
-entries share an address.
+longest step ``C`` of the partition arbiter for a walk. The rewriter keeps
+the exact place of each partition's suspended walk, even inside one address,
+so the bound holds however many entries share an address.
 
 A word that reads as uncorrectable in both copies stops the walk. The
 command then completes with ``ECC_ERROR`` when it has written nothing yet,

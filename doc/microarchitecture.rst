@@ -528,7 +528,11 @@ Chunks
 The rewriter counts every slot-0 cycle from acceptance to the done pulse on
 top of the frames that the request brings. At each batch boundary it stops
 when that count has reached B or ``others_wait_i`` is set, and then waits
-for its waves to finish. A batch boundary comes only after a batch has been
+until its write waves have been taken. A walk that ends also waits for its
+last wave to leave the pipeline, so that the engine's completion follows
+every write. A chunk that stops does not, because its resume probes in a
+later frame and sees those writes, and the next step can take the
+following slot. A batch boundary comes only after a batch has been
 judged and written, so a chunk that stops for another partition has still
 finished one node. The flag also holds back the early probe of the next
 batch, which would otherwise start a second path. The last batch and the
@@ -536,19 +540,18 @@ drain take at most 12 frames at full size: one frame for the probe's slot,
 four until the answers are judged, four write waves and three frames for the
 last wave to pass the leaf stage.
 
-A chunk that stops for another partition usually stops on a separator with
-a nonzero code, so its resume reads the last leaf again, and when the
-separator address is the start address the resume table keeps the code.
-With another partition waiting throughout, a walk therefore costs up to two
-chunks per path. In the unit testbench a wide IPv4 tree of 139 leaves takes
-273 chunks that way, against 16 chunks with B = 12 and nobody waiting.
+With another partition waiting throughout, a walk takes one chunk per
+batch. In the unit testbench (seed 3) a wide IPv4 tree of 135 leaves takes
+79 chunks that way, and one of 126 leaves takes 21 chunks with B = 12 and
+nobody waiting.
 
 The cursor is a full ``{addr, code}`` key, but the engine keeps only the
-address (``next_key``). A resume probes ``{next_key, 0}``, which lands on the
-leaf before the separator, so that leaf is read again. When many entries
-share one address, a chunk that stopped inside that address would start
-over at its first leaf on every resume and might never get past it. We keep
-the code of such a cursor in a resume table:
+address (``next_key``). A probe of ``{next_key, 0}`` lands on the leaf
+before the separator whenever the separator's code is above 0, so that leaf
+would be read again. When many entries share one address, a chunk that
+stopped inside that address would even start over at its first leaf on
+every resume and might never get past it. Every chunk that stops therefore
+keeps the code of its cursor in a resume table:
 
 - The table has one row per partition, with the VRF, family, address and
   code. A VRF belongs to one partition and a partition holds one suspended
@@ -556,12 +559,16 @@ the code of such a cursor in a resume table:
 - A request looks up its VRF in the cycle after acceptance. In the next
   cycle a row whose address equals ``from`` gives the cursor's code, and the
   row is freed whether it matched or not.
-- A chunk whose next cursor is still at ``from`` stops with
-  ``next_key = from`` and writes the cursor into the row of its VRF, or into
-  a free row.
-- With no row free (only after a suspended walk was dropped), the chunk goes
-  on until the cursor is above ``from``, as the bound above then cannot be
-  kept otherwise.
+- A chunk that stops writes its cursor into the row of its VRF, or into a
+  free row, and reports the cursor's address as ``next_key``, which may
+  equal ``from``.
+- The row also keeps lane 1's key when the cursor is a separator of the
+  parent of the leaves, so the first batch of a resumed chunk reaches two
+  leaves like any other batch.
+- With no row free (only after a suspended walk was dropped), the resume
+  probes ``{next_key, 0}`` and reads the last leaf again, and a chunk whose
+  cursor is still at ``from`` goes on until the cursor is above ``from``, as
+  the bound above then cannot be kept otherwise.
 
 The lookup adds two cycles to every request.
 
@@ -598,7 +605,7 @@ flops per lane, and the write wave register and leaf buffer add about
 value compare and a 15-input OR. The select of the rewritten word and of
 the next entry uses one-hot masks over the 15 entries.
 
-The resume table holds 16 rows of 85 bits at full size, about 1,400 flops.
+The resume table holds 16 rows of 157 bits at full size, about 2,500 flops.
 Its lookup is split over two cycles: the VRF compare and row select, then
 the 64-bit address compare. The separator registered ahead of the leaf adds
 about 150 flops, and its compare with ``to`` has a cycle of its own.

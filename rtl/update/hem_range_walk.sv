@@ -51,9 +51,9 @@ module hem_range_walk
   state_e                        state_q;
 
   // REQUEST AND CURSOR
-  // The cursor is a full {addr, code} key. A resume only has the address, so
-  // it may see the last node of the previous chunk again. A chunk that stops
-  // on its own start address keeps the code in the resume table.
+  // The cursor is a full {addr, code} key, and the engine keeps only the
+  // address. A chunk that stops keeps the code in the resume table, so that
+  // the resume does not read the last leaf of the chunk again.
   hem_walk_req_t                 req_q;
   logic          [   ADDR_W-1:0] cursor_addr_q;
   logic          [   CODE_W-1:0] cursor_code_q;
@@ -220,28 +220,40 @@ module hem_range_walk
   logic              hint_room;
   logic [ADDR_W-1:0] hint_addr;
   logic [CODE_W-1:0] hint_code;
+  logic              hint_second_valid;
+  logic [ADDR_W-1:0] hint_second_addr;
+  logic [CODE_W-1:0] hint_second_code;
+  logic              hint_resume;
+  logic              second_go;
   logic [CODE_W-1:0] start_code_q;
   logic              hint_store;
 
-  assign hint_store = state_q == S_NEXT && !sep_beyond && chunk_end && sep_addr_q == req_q.from
-      && hint_room;
+  assign hint_store  = state_q == S_NEXT && !sep_beyond && chunk_end && hint_room;
+  assign hint_resume = state_q == S_RESUME && hint_hit && hint_addr == req_q.from;
+  assign second_go   = sep_second_valid_q && sep_second_addr_q <= req_q.to;
 
   hem_walk_resume #(
       .CFG(CFG)
   ) u_resume (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .lookup_i    (state_q == S_HINT),
-      .take_i      (state_q == S_RESUME),
-      .vrf_i       (req_q.vrf),
-      .family_i    (req_q.family),
-      .store_i     (hint_store),
-      .store_addr_i(sep_addr_q),
-      .store_code_i(sep_code_q),
-      .hit_o       (hint_hit),
-      .room_o      (hint_room),
-      .addr_o      (hint_addr),
-      .code_o      (hint_code)
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .lookup_i            (state_q == S_HINT),
+      .take_i              (state_q == S_RESUME),
+      .vrf_i               (req_q.vrf),
+      .family_i            (req_q.family),
+      .store_i             (hint_store),
+      .store_addr_i        (sep_addr_q),
+      .store_code_i        (sep_code_q),
+      .store_second_valid_i(second_go),
+      .store_second_addr_i (sep_second_addr_q),
+      .store_second_code_i (sep_second_code_q),
+      .hit_o               (hint_hit),
+      .room_o              (hint_room),
+      .addr_o              (hint_addr),
+      .code_o              (hint_code),
+      .second_valid_o      (hint_second_valid),
+      .second_addr_o       (hint_second_addr),
+      .second_code_o       (hint_second_code)
   );
 
   // WAVES
@@ -352,7 +364,8 @@ module hem_range_walk
           state_q <= S_RESUME;
         end
         S_RESUME: begin
-          state_q <= S_PROBE;
+          state_q        <= S_PROBE;
+          second_valid_q <= hint_resume && hint_second_valid;
         end
         S_PROBE: begin
           if (probe_accept) begin
@@ -435,11 +448,14 @@ module hem_range_walk
             state_q <= S_DRAIN;
           end else begin
             state_q        <= S_PROBE;
-            second_valid_q <= sep_second_valid_q && sep_second_addr_q <= req_q.to;
+            second_valid_q <= second_go;
           end
         end
+        // A chunk that stops leaves its last waves in the pipeline, because
+        // the resume probes in a later frame and sees their writes. A walk
+        // that ends waits for them, so that the completion follows them.
         S_DRAIN: begin
-          if (mine_q == '0 && leaf_idle) begin
+          if (leaf_idle && (mine_q == '0 || !(finished_q || error_q))) begin
             state_q <= S_IDLE;
             done_q  <= 1'b1;
           end
@@ -459,8 +475,10 @@ module hem_range_walk
       cursor_code_q <= '0;
     end
     if (state_q == S_RESUME) begin
-      start_code_q <= '0;
-      if (hint_hit && hint_addr == req_q.from) begin
+      start_code_q  <= '0;
+      second_addr_q <= hint_second_addr;
+      second_code_q <= hint_second_code;
+      if (hint_resume) begin
         cursor_code_q <= hint_code;
         start_code_q  <= hint_code;
       end
@@ -565,8 +583,9 @@ module hem_range_walk
   assert property (@(posedge clk) disable iff (!rst_n) walk_busy |-> !engine_wave_ready_o)
   else $error("hem_range_walk: engine wave taken during a walk");
 
-  assert property (@(posedge clk) disable iff (!rst_n) walk_done_o |-> mine_q == '0)
-  else $error("hem_range_walk: walk done with a wave in flight");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      walk_done_o && (walk_rsp_o.finished || walk_rsp_o.error) |-> mine_q == '0)
+  else $error("hem_range_walk: walk ended with a wave in flight");
 
   assert property (@(posedge clk) disable iff (!rst_n)
       walk_done_o && !walk_rsp_o.finished && !walk_rsp_o.error |->
@@ -578,7 +597,8 @@ module hem_range_walk
       hint_store || !hint_room)
   else $error("hem_range_walk: chunk on its start address not kept in the resume table");
 
-  assert property (@(posedge clk) disable iff (!rst_n) hint_store |-> sep_code_q > start_code_q)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hint_store && sep_addr_q == req_q.from |-> sep_code_q > start_code_q)
   else $error("hem_range_walk: chunk ended without progress");
 
   assert property (@(posedge clk) disable iff (!rst_n)

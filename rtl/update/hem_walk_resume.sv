@@ -1,4 +1,4 @@
-// Resume table of the range walk: the cursor code of a suspended walk, one row per partition.
+// Resume table of the range walk: the exact cursor of a suspended walk, one row per partition.
 module hem_walk_resume
   import hem_pkg::*;
 #(
@@ -6,17 +6,23 @@ module hem_walk_resume
 ) (
     input  logic              clk,
     input  logic              rst_n,
-    input  logic              lookup_i,      // request accepted last cycle
-    input  logic              take_i,        // cycle after the lookup
+    input  logic              lookup_i,              // request accepted last cycle
+    input  logic              take_i,                // cycle after the lookup
     input  logic [ VRF_W-1:0] vrf_i,
     input  logic              family_i,
     input  logic              store_i,
     input  logic [ADDR_W-1:0] store_addr_i,
     input  logic [CODE_W-1:0] store_code_i,
-    output logic              hit_o,         // row of this VRF
-    output logic              room_o,        // a row to stop in
+    input  logic              store_second_valid_i,
+    input  logic [ADDR_W-1:0] store_second_addr_i,
+    input  logic [CODE_W-1:0] store_second_code_i,
+    output logic              hit_o,                 // row of this VRF
+    output logic              room_o,                // a row to stop in
     output logic [ADDR_W-1:0] addr_o,
-    output logic [CODE_W-1:0] code_o
+    output logic [CODE_W-1:0] code_o,
+    output logic              second_valid_o,
+    output logic [ADDR_W-1:0] second_addr_o,
+    output logic [CODE_W-1:0] second_code_o
 );
 
   // A VRF belongs to one partition and a partition holds at most one
@@ -25,17 +31,23 @@ module hem_walk_resume
   localparam int unsigned ROWS = CFG.partitions;
   localparam int unsigned ROW_W = $clog2(ROWS);
 
-  logic [  ROWS-1:0]             valid_q;
-  logic [  ROWS-1:0][ VRF_W-1:0] vrf_q;
-  logic [  ROWS-1:0]             family_q;
-  logic [  ROWS-1:0][ADDR_W-1:0] addr_q;
-  logic [  ROWS-1:0][CODE_W-1:0] code_q;
-  logic [  ROWS-1:0]             match;
-  logic                          hit_q;
-  logic [ ROW_W-1:0]             row_q;  // row of this VRF, else a free one
-  logic                          room_q;
-  logic [ADDR_W-1:0]             addr_sel_q;
-  logic [CODE_W-1:0]             code_sel_q;
+  typedef struct packed {
+    logic [ADDR_W-1:0] addr;
+    logic [CODE_W-1:0] code;
+    logic              second_valid;  // lane 1 probes the next sibling
+    logic [ADDR_W-1:0] second_addr;
+    logic [CODE_W-1:0] second_code;
+  } cursor_t;
+
+  logic    [ ROWS-1:0]            valid_q;
+  logic    [ ROWS-1:0][VRF_W-1:0] vrf_q;
+  logic    [ ROWS-1:0]            family_q;
+  cursor_t [ ROWS-1:0]            cursor_q;
+  logic    [ ROWS-1:0]            match;
+  logic                           hit_q;
+  logic    [ROW_W-1:0]            row_q;  // row of this VRF, else a free one
+  logic                           room_q;
+  cursor_t                        cursor_sel_q;
 
   // LOOKUP
   always_comb begin
@@ -68,21 +80,22 @@ module hem_walk_resume
 
   always_ff @(posedge clk) begin
     if (lookup_i) begin
-      addr_sel_q <= '0;
-      code_sel_q <= '0;
+      cursor_sel_q <= '0;
       for (int unsigned row = 0; row < ROWS; row++) begin
         if (match[row]) begin
-          addr_sel_q <= addr_q[row];
-          code_sel_q <= code_q[row];
+          cursor_sel_q <= cursor_q[row];
         end
       end
     end
   end
 
-  assign hit_o  = hit_q;
-  assign room_o = room_q;
-  assign addr_o = addr_sel_q;
-  assign code_o = code_sel_q;
+  assign hit_o          = hit_q;
+  assign room_o         = room_q;
+  assign addr_o         = cursor_sel_q.addr;
+  assign code_o         = cursor_sel_q.code;
+  assign second_valid_o = cursor_sel_q.second_valid;
+  assign second_addr_o  = cursor_sel_q.second_addr;
+  assign second_code_o  = cursor_sel_q.second_code;
 
   // ROWS
   // The row of this VRF is used once, then cleared or written again.
@@ -98,10 +111,15 @@ module hem_walk_resume
 
   always_ff @(posedge clk) begin
     if (store_i) begin
-      vrf_q[row_q]    <= vrf_i;
+      vrf_q[row_q] <= vrf_i;
       family_q[row_q] <= family_i;
-      addr_q[row_q]   <= store_addr_i;
-      code_q[row_q]   <= store_code_i;
+      cursor_q[row_q] <= '{
+          addr: store_addr_i,
+          code: store_code_i,
+          second_valid: store_second_valid_i,
+          second_addr: store_second_addr_i,
+          second_code: store_second_code_i
+      };
     end
   end
 
@@ -114,6 +132,11 @@ module hem_walk_resume
 
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(match))
   else $error("hem_walk_resume: two rows for one VRF");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      store_i && store_second_valid_i |-> {store_second_addr_i, store_second_code_i} >
+      {store_addr_i, store_code_i})
+  else $error("hem_walk_resume: second key not above the cursor");
 `endif
   // verilator lint_on SYNCASYNCNET
 

@@ -419,7 +419,7 @@ module tb;
   localparam int DUT_S_RESUME = 11;
 
   int waiting_chunks = 0;  // chunks with another partition waiting throughout
-  int table_stops = 0;  // chunks that stopped on their start address
+  int table_stops = 0;  // chunks that kept their cursor in the resume table
   int table_resumes = 0;
   int table_full = 0;  // chunks that went on past their start address
   bit chunk_past_start = 0;
@@ -1158,8 +1158,8 @@ module tb;
     $display("largest chunk overrun %0d frames, %0d with the resume table full", max_over,
              max_over_full);
     $display("chunks with another partition waiting %0d", waiting_chunks);
-    $display("chunks stopped on their start address %0d, resumed from the table %0d, %0d %s",
-             table_stops, table_resumes, table_full, "went on with the table full");
+    $display("chunks kept in the resume table %0d, resumed from it %0d, %0d %s", table_stops,
+             table_resumes, table_full, "went on past their start address with the table full");
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "range walk testbench failed");
     $finish;
