@@ -353,23 +353,27 @@ either before or after its rewrite. While a walk runs, a key in ``[s, e]``
 can be answered with the old or the new route. Once the completion is
 written, every lookup sees the new table.
 
-A long walk runs in chunks. Each chunk is one step of the partition and
+A long walk runs in chunks. Each chunk is one step of the partition. It
 ends at the first node boundary after the step has held the update engine
 for ``WALK_CHUNK.FRAMES`` (B) frames, counting every frame of the step
-(probes and writes alike). The command is then suspended with its place in
-the range, the partition stays eligible, and other partitions run their steps
-before the walk goes on. A chunk always finishes at least one node, so every
-walk ends. The partition's later commands wait until the walk has completed.
-A chunk that resumes may read again the last node of the previous chunk.
-Such a node is not written again.
+(probes and writes alike). It also ends at the first node boundary at which
+another partition is eligible (see Partitions), so a partition that becomes
+eligible during a walk waits for the node in progress rather than for a
+whole chunk. With no other partition eligible a chunk runs to B frames.
+Either way the step is charged every frame it held. The command is then
+suspended with its place in the range, the partition stays eligible, and
+other partitions run their steps before the walk goes on. A chunk always
+finishes at least one node, so every walk ends. The partition's later
+commands wait until the walk has completed. A chunk that resumes may read
+again the last node of the previous chunk. Such a node is not written again.
 
 A walk step holds the update engine for at most B + 12 frames, or for the
 frames the step brought in plus 12 when those already reach B. Every frame
 the sequencer gives to another source is added, and so are 4 frames for each
 extra probe or read made to get around an uncorrectable word. This is the
-longest step ``C`` of the partition arbiter for a walk. The rewriter keeps a
-place inside one address for each partition, so the bound holds however many
-entries share an address.
+longest step ``C`` of the partition arbiter for a walk. The rewriter keeps
+the exact place of each partition's suspended walk, even inside one address,
+so the bound holds however many entries share an address.
 
 A word that reads as uncorrectable in both copies stops the walk. The
 command then completes with ``ECC_ERROR`` when it has written nothing yet,
@@ -491,6 +495,11 @@ pop and taking a freed word within two cycles each:
      - 10
    * - deferred free and the completion
      - 2
+
+A walk chunk ends at its next node boundary while another partition is
+eligible (see Range walks). ``C`` still takes the longest step, because a
+step that started while no other partition was eligible may have held the
+engine that long and is charged for it.
 
 A partition is eligible only while its completion ring has room for a
 completion of every command it has started. A partition whose software

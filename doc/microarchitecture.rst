@@ -234,6 +234,10 @@ Update path
    round robin, and pushes them into the partition's queue.
 2. The scheduler picks a partition by deficit round robin and grants one
    step. It takes a completion place for the command at its first grant.
+   While the step runs, ``others_wait_o`` tells the range rewriter
+   whether another partition is eligible, two cycles after the queue and
+   ring inputs that make it so, and the rewriter then ends its chunk at the
+   next batch boundary.
 3. The engine checks the command, reads the partition of its VRF from the
    VRF map, and probes the tree, the overflow table or the default table.
 4. The engine asks the allocator for every word the command may need, at
@@ -474,6 +478,26 @@ acceptance to the done pulse the rewriter owns the slot, so the engine's
 ready is low. The scrubber's write detection watches the rewriter's output,
 so it sees the walk's writes too.
 
+``hem_range_walk`` holds the batch state machine, the frame count, the waves
+in flight and the pass-through to the sequencer. Its submodules are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Work
+   * - ``hem_walk_path``
+     - both lanes' captures, the path view after an error, the missing
+       words, the writes still to make and the separator, also registered
+       ahead of the leaf
+   * - ``hem_walk_rewrite``
+     - one per lane in ``hem_walk_path``: each path node rewritten as its
+       tap arrives
+   * - ``hem_walk_resume``
+     - the resume table
+   * - ``hem_walk_waves``
+     - probe, read and write waves, the leaf write buffer and the wave offer
+
 .. list-table:: Ports
    :header-rows: 1
 
@@ -486,6 +510,9 @@ so it sees the walk's writes too.
    * - ``chunk_frames_i``
      - in
      - ``WALK_CHUNK.FRAMES`` (B), at least 1
+   * - ``others_wait_i``
+     - in
+     - another partition is eligible, from the scheduler
    * - ``walk_valid_i``, ``walk_ready_o``, ``walk_i``
      - in, out, in
      - walk request (``hem_walk_req_t``)
@@ -546,7 +573,7 @@ cycles before the leaf's. We register it and compare it with ``to`` while
 the leaf is still in the rewrite pipeline. A lane whose path reached its
 leaf with no bad word is judged without waiting for its answer. When the
 batch needs no write above the leaves, no bad word was seen and the chunk
-has frames left, the next probe is offered in the cycle after the leaf is
+is not ending, the next probe is offered in the cycle after the leaf is
 rewritten, which is in time for the next slot. Such a batch costs three
 frames instead of four. Otherwise the batch goes through the judge and next
 steps and costs four frames or more. In the unit testbench (reduced
@@ -563,17 +590,31 @@ Chunks
 
 The rewriter counts every slot-0 cycle from acceptance to the done pulse on
 top of the frames that the request brings. At each batch boundary it stops
-when that count has reached B, and then waits for its waves to finish. The
-last batch and the drain take at most 12 frames at full size: one frame for
-the probe's slot, four until the answers are judged, four write waves and
-three frames for the last wave to pass the leaf stage.
+when that count has reached B or ``others_wait_i`` is set, and then waits
+until its write waves have been taken. A walk that ends also waits for its
+last wave to leave the pipeline, so that the engine's completion follows
+every write. A chunk that stops does not, because its resume probes in a
+later frame and sees those writes, and the next step can take the
+following slot. A batch boundary comes only after a batch has been
+judged and written, so a chunk that stops for another partition has still
+finished one node. The flag also holds back the early probe of the next
+batch, which would otherwise start a second path. The last batch and the
+drain take at most 12 frames at full size: one frame for the probe's slot,
+four until the answers are judged, four write waves and three frames for the
+last wave to pass the leaf stage.
+
+With another partition waiting throughout, a walk takes one chunk per
+batch. In the unit testbench (seed 3) a wide IPv4 tree of 135 leaves takes
+79 chunks that way, and one of 126 leaves takes 21 chunks with B = 12 and
+nobody waiting.
 
 The cursor is a full ``{addr, code}`` key, but the engine keeps only the
-address (``next_key``). A resume probes ``{next_key, 0}``, which lands on the
-leaf before the separator, so that leaf is read again. When many entries
-share one address, a chunk that stopped inside that address would start
-over at its first leaf on every resume and might never get past it. We keep
-the code of such a cursor in a resume table:
+address (``next_key``). A probe of ``{next_key, 0}`` lands on the leaf
+before the separator whenever the separator's code is above 0, so that leaf
+would be read again. When many entries share one address, a chunk that
+stopped inside that address would even start over at its first leaf on
+every resume and might never get past it. Every chunk that stops therefore
+keeps the code of its cursor in a resume table:
 
 - The table has one row per partition, with the VRF, family, address and
   code. A VRF belongs to one partition and a partition holds one suspended
@@ -581,12 +622,16 @@ the code of such a cursor in a resume table:
 - A request looks up its VRF in the cycle after acceptance. In the next
   cycle a row whose address equals ``from`` gives the cursor's code, and the
   row is freed whether it matched or not.
-- A chunk whose next cursor is still at ``from`` stops with
-  ``next_key = from`` and writes the cursor into the row of its VRF, or into
-  a free row.
-- With no row free (only after a suspended walk was dropped), the chunk goes
-  on until the cursor is above ``from``, as the bound above then cannot be
-  kept otherwise.
+- A chunk that stops writes its cursor into the row of its VRF, or into a
+  free row, and reports the cursor's address as ``next_key``, which may
+  equal ``from``.
+- The row also keeps lane 1's key when the cursor is a separator of the
+  parent of the leaves, so the first batch of a resumed chunk reaches two
+  leaves like any other batch.
+- With no row free (only after a suspended walk was dropped), the resume
+  probes ``{next_key, 0}`` and reads the last leaf again, and a chunk whose
+  cursor is still at ``from`` goes on until the cursor is above ``from``, as
+  the bound above then cannot be kept otherwise.
 
 The lookup adds two cycles to every request.
 
@@ -623,7 +668,7 @@ flops per lane, and the write wave register and leaf buffer add about
 value compare and a 15-input OR. The select of the rewritten word and of
 the next entry uses one-hot masks over the 15 entries.
 
-The resume table holds 16 rows of 85 bits at full size, about 1,400 flops.
+The resume table holds 16 rows of 157 bits at full size, about 2,500 flops.
 Its lookup is split over two cycles: the VRF compare and row select, then
 the 64-bit address compare. The separator registered ahead of the leaf adds
 about 150 flops, and its compare with ``to`` has a cycle of its own.
