@@ -51,6 +51,7 @@ module tb_formal_sched
       .grant_o        (grant_o),
       .step_valid_i   (step_valid_i),
       .step_i         (step_i),
+      .others_wait_o  (),
       .suspended_vrf_o()
   );
   // verilator lint_on PINCONNECTEMPTY
