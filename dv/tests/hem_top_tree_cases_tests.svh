@@ -425,9 +425,9 @@
     IC_DEL_START_OWN,     // delete, internal start entry holding the value at s
     IC_DEL_START_OTHER,   // delete, internal start entry, a longer route starts at s
     IC_DEL_BOUNDARY,      // delete, lone internal boundary, predecessor in the start's leaf
-    IC_DEL_BOUNDARY_FAR,  // the same with the predecessor in another leaf (status 9)
+    IC_DEL_BOUNDARY_FAR,  // the same with the predecessor in another leaf
     IC_DEL_BOUNDARY_KEPT, // delete, internal boundary shared with another route
-    IC_DEL_BOTH,          // delete, start entry and boundary both internal (status 9)
+    IC_DEL_BOTH,          // delete, start entry and boundary both internal
     IC_DEL_TWO_LEAF,      // delete, start and boundary in two leaves at their minimum
     IC_COUNT
   } internal_case_e;
@@ -444,9 +444,9 @@
       IC_DEL_START_OTHER: return "delete of an internal start entry under a longer route";
       IC_DEL_BOUNDARY: return "delete of an internal boundary";
       IC_DEL_BOUNDARY_FAR:
-      return "delete of an internal boundary whose predecessor is in another leaf, refused";
+      return "delete of an internal boundary whose predecessor is in another leaf";
       IC_DEL_BOUNDARY_KEPT: return "delete lowering the count of an internal boundary";
-      IC_DEL_BOTH: return "delete with both entries internal, refused as unsupported";
+      IC_DEL_BOTH: return "delete with both entries internal";
       IC_DEL_TWO_LEAF: return "delete from two leaves at their minimum";
       default: return "none";
     endcase
@@ -667,14 +667,6 @@
       note($sformatf("%s: %s, route %h/%0d, start in stage %0d, boundary in stage %0d", name,
                      internal_case_name(c), where.start, where.len, where.start_search.found_stage,
                      where.end_search.found_stage));
-      // The specification keeps these deletes unsupported, and the status
-      // is then checked on its own
-      if (c == IC_DEL_BOTH || c == IC_DEL_BOUNDARY_FAR) begin
-        expect_status(cmd, ST_UNSUPPORTED);
-        strict_command(cmd, shape);
-        internal_cases[family][c]++;
-        return;
-      end
       if (c == IC_DEL_TWO_LEAF) two_leaf_delete(cmd, shape);
       else strict_command(cmd, shape);
       if (last_ok()) internal_cases[family][c]++;
