@@ -59,8 +59,10 @@ module hem_ram_rows #(
   // ASSERTIONS
 `ifndef SYNTHESIS
   initial begin
-    assert (PAD_W >= WIDTH && ADDR_W >= MACRO_A)
+    assert (PAD_W >= WIDTH)
     else $error("hem_ram_rows: %0d columns do not hold %0d bits", PAD_W, WIDTH);
+    assert (ROWS == 1 || ADDR_W >= MACRO_A)
+    else $error("hem_ram_rows: %0d rows need more than %0d address bits", ROWS, ADDR_W);
   end
 `endif
 
