@@ -36,11 +36,11 @@ missing.
      - A chunk is bounded by every frame the step holds the engine.
      - Top-level ``walk_grant``: 255.0.0.0/8 over its two /9 halves and
        2,000 /24s, at B = 16 and 4, while a second partition's commands are
-       timed against the grant bound. The delete of the case's 10.0.0.0/8
-       has its boundary in another leaf than its start entry, which the
-       specification leaves unsupported, so the test moves the case to the
-       top of the address space, where the insert and the delete both walk.
+       timed against the grant bound. The case sits at the top of the
+       address space, where the insert and the delete both walk.
        ``walk_chunk`` times two partitions the same way at B from 1 to 255.
+       A chunk also ends after its first node while another partition is
+       eligible (range rewriter unit test).
    * - R3
      - A partition whose host stops draining completions blocks the engine,
        drops a completion or needs an unbounded buffer.
@@ -103,10 +103,10 @@ missing.
      - Scheduler unit test (flooding partition). The top-level
        ``isolation`` and ``walk_isolation`` measure the victim median with
        and without a tenfold flood, the second with walks and splits in
-       the flood and the victim's reservation allocated during it. With
-       walks in the flood the target is missed (victim median 301 cycles
-       against 98 alone, simulator, seed 1), because a flood step can be a
-       walk chunk of B = 16 frames. It is listed as a known issue.
+       the flood and the victim's reservation allocated during it. A walk
+       chunk ends at its next node while another partition is eligible, so
+       a flood of walks holds the victim for about one node at a time. The
+       medians are in the README's results table.
    * - R8
      - The grant bound ignores a deficit driven far below zero by a step
        dearer than the quantum, and the scrubber's frames.
@@ -127,8 +127,12 @@ missing.
      - Lane unit test and top-level tests use eight IPv6 stages.
        ``tree_capacity`` fills one VRF per family in ascending and in
        descending order at the reduced size and prints the entries at the
-       first refusal against the specification's per-VRF figure. It has not
-       yet been run to its end, so the count is not yet known.
+       first refusal against the specification's per-VRF figure. At the
+       reduced size the leaf class runs out before any tree is full: in
+       ascending order the first refusal was no space at 38,475 IPv4 and
+       37,009 IPv6 routes, with the leaf class at its reserve and the IPv4
+       root, in its top stage, holding one entry (simulator, seed 1). The
+       full-size figure is not measured.
    * - R10
      - A shadow word between allocation and link, and the maintenance
        reserve, belong to none of tree, free list and deferred free.

@@ -370,8 +370,10 @@ again the last node of the previous chunk. Such a node is not written again.
 A walk step holds the update engine for at most B + 12 frames, or for the
 frames the step brought in plus 12 when those already reach B. Every frame
 the sequencer gives to another source is added, and so are 4 frames for each
-extra probe or read made to get around an uncorrectable word. This is the
-longest step ``C`` of the partition arbiter for a walk. The rewriter keeps
+extra probe or read made to get around an uncorrectable word. These are the
+frames of the walk alone. A step that also writes the structure of its
+command holds the engine longer, and the longest step ``C`` of the
+partition arbiter is given under Partitions. The rewriter keeps
 the exact place of each partition's suspended walk, even inside one address,
 so the bound holds however many entries share an address.
 

@@ -387,12 +387,7 @@ Commands over two leaves and internal entries
 These tests grow a tree in address order, which leaves every node but the
 rightmost of each stage at its minimum, then read the tree through the
 memories' testbench copies to aim each command at the entries under test.
-A completion with status 9 fails them, except for the deletes that the
-specification still lists as unsupported and that ``tree_internal`` aims
-at on purpose, which must be refused with status 9. A delete whose start
-entry and boundary are searched into two leaves, with the boundary in
-neither, is one of those cases, but the test expects it carried out, so
-``tree_internal`` stays in the known issues until that case is removed.
+A completion with status 9 fails them.
 The tree is checked after every command and the VRF is swept after each
 group of cases.
 
@@ -435,7 +430,7 @@ group of cases.
        that lowers its count, and a delete from two leaves at their minimum
        repaired by a merge and by a borrow; a delete with both entries
        internal, and one of a lone internal boundary whose predecessor sits
-       in another leaf, are counted when met and must end with status 9. A delete that must
+       in another leaf, are counted when met and must succeed. A delete that must
        move a leaf entry into an internal node from an empty leaf needs a
        leaf minimum of one entry, so it is left to the update-engine test at
        the proof size
@@ -466,8 +461,9 @@ must rewrite values in many nodes. Both lanes run at full rate throughout,
 half of the lookups inside the covering ranges, and each lookup must give
 its answer from before or after the command in progress.
 
-Status 9 is taken only for the deletes that the specification still
-leaves unsupported: start entry and boundary searched into different
+These tests still accept status 9 for the deletes that an earlier
+version of the specification left unsupported, which the design now
+carries out in two passes: start entry and boundary searched into different
 leaves with the boundary not held in an internal node, both entries
 internal, a leaf entry to move up from a leaf left empty, and an internal
 boundary ending no other route whose predecessor is not the last entry of
