@@ -17,11 +17,15 @@ import time
 SIMULATORS = ("sim", "verilator")
 VERDICT = re.compile(r"^\s*(\d+) passed, (\d+) failed\s*$")
 RUN_TIMEOUT = 600
-BUILD_TIMEOUT = 3600
+BUILD_TIMEOUT = 5400
 
+# The C++ is compiled at -O1: the top-level testbench's initial block
+# becomes one coroutine of several hundred thousand lines, which the
+# compiler's default -Os took most of an hour to build.
 VERILATOR_BUILD = [
     "verilator", "--binary", "--timing", "--assert", "-O3",
     "--x-assign", "unique", "--x-initial", "unique",
+    "-MAKEFLAGS", "OPT_FAST=-O1",
 ]
 VERILATOR_RUN = ["+verilator+rand+reset+2"]
 
