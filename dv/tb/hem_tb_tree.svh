@@ -4,9 +4,6 @@
   // both replicas and checks the B-tree invariants. It predicts nothing:
   // answers still come from the model.
   localparam int unsigned LAST_STAGE = CFG.stages - 1;
-  localparam int unsigned REG_ACCT_SELECT = 'h040;
-  localparam int unsigned REG_CLASS_FREE = 'h050;
-  localparam int unsigned REG_CLASS_DEFERRED = 'h054;
 
   typedef logic [ADDR_W+CODE_W-1:0] order_key_t;  // {addr, code}
 

@@ -166,6 +166,11 @@
     int unsigned counts[$];
   } repair_t;
 
+  typedef struct {
+    order_key_t  key;
+    int unsigned count;
+  } leaf_goal_t;
+
   // TWO LEAVES
   typedef enum int unsigned {
     TL_NEITHER,
@@ -247,6 +252,7 @@
     int unsigned len;
     del_shape_t  d;
     order_key_t  keep[$];
+    leaf_goal_t  goals[$];
     two_leaf_e   seen;
 
     case (want)
@@ -264,57 +270,58 @@
     delete_shape(vrf, family, start, len, d);
     keep = '{d.start_key, d.end_key};
 
-    // Leaf counts for the case
+    // Leaf counts for the case, set in order
     case (want)
       TL_NEITHER: begin
-        set_leaf(vrf, family, d.start_key, minimum + 1, keep, shape, ok);
-        if (ok) set_leaf(vrf, family, d.end_key, minimum + 1, keep, shape, ok);
+        goals.push_back('{d.start_key, minimum + 1});
+        goals.push_back('{d.end_key, minimum + 1});
       end
       TL_START_BORROW_LEFT: begin
-        set_leaf(vrf, family, first_key_of(family, sibling_ptr(d.at_start, 1'b0)), minimum + 2, keep,
-                 shape, ok);
-        if (ok) set_leaf(vrf, family, d.end_key, minimum + 1, keep, shape, ok);
-        if (ok) set_leaf(vrf, family, d.start_key, minimum, keep, shape, ok);
+        goals.push_back('{first_key_of(family, sibling_ptr(d.at_start, 1'b0)), minimum + 2});
+        goals.push_back('{d.end_key, minimum + 1});
+        goals.push_back('{d.start_key, minimum});
       end
       TL_START_BORROW_RIGHT: begin
         if (sibling_ptr(d.at_start, 1'b1) == d.at_end.leaf) begin
-          set_leaf(vrf, family, d.end_key, minimum + 2, keep, shape, ok);
+          goals.push_back('{d.end_key, minimum + 2});
         end else begin
-          set_leaf(vrf, family, first_key_of(family, sibling_ptr(d.at_start, 1'b1)), minimum + 2,
-                   keep, shape, ok);
-          if (ok) set_leaf(vrf, family, d.end_key, minimum + 1, keep, shape, ok);
+          goals.push_back('{first_key_of(family, sibling_ptr(d.at_start, 1'b1)), minimum + 2});
+          goals.push_back('{d.end_key, minimum + 1});
         end
-        if (ok) set_leaf(vrf, family, d.start_key, minimum, keep, shape, ok);
+        goals.push_back('{d.start_key, minimum});
       end
       TL_START_MERGE: begin
-        set_leaf(vrf, family, d.end_key, minimum + 1, keep, shape, ok);
-        if (ok) set_leaf(vrf, family, d.start_key, minimum, keep, shape, ok);
+        goals.push_back('{d.end_key, minimum + 1});
+        goals.push_back('{d.start_key, minimum});
       end
       TL_END_BORROW_LEFT: begin
         if (sibling_ptr(d.at_end, 1'b0) == d.at_start.leaf) begin
-          set_leaf(vrf, family, d.start_key, minimum + 2, keep, shape, ok);
+          goals.push_back('{d.start_key, minimum + 2});
         end else begin
-          set_leaf(vrf, family, first_key_of(family, sibling_ptr(d.at_end, 1'b0)), minimum + 2,
-                   keep, shape, ok);
-          if (ok) set_leaf(vrf, family, d.start_key, minimum + 1, keep, shape, ok);
+          goals.push_back('{first_key_of(family, sibling_ptr(d.at_end, 1'b0)), minimum + 2});
+          goals.push_back('{d.start_key, minimum + 1});
         end
-        if (ok) set_leaf(vrf, family, d.end_key, minimum, keep, shape, ok);
+        goals.push_back('{d.end_key, minimum});
       end
       TL_END_BORROW_RIGHT: begin
-        set_leaf(vrf, family, first_key_of(family, sibling_ptr(d.at_end, 1'b1)), minimum + 2, keep,
-                 shape, ok);
-        if (ok) set_leaf(vrf, family, d.start_key, minimum + 1, keep, shape, ok);
-        if (ok) set_leaf(vrf, family, d.end_key, minimum, keep, shape, ok);
+        goals.push_back('{first_key_of(family, sibling_ptr(d.at_end, 1'b1)), minimum + 2});
+        goals.push_back('{d.start_key, minimum + 1});
+        goals.push_back('{d.end_key, minimum});
       end
       TL_END_MERGE: begin
-        set_leaf(vrf, family, d.start_key, minimum + 1, keep, shape, ok);
-        if (ok) set_leaf(vrf, family, d.end_key, minimum, keep, shape, ok);
+        goals.push_back('{d.start_key, minimum + 1});
+        goals.push_back('{d.end_key, minimum});
       end
       default: begin
-        set_leaf(vrf, family, d.start_key, minimum, keep, shape, ok);
-        if (ok) set_leaf(vrf, family, d.end_key, minimum, keep, shape, ok);
+        goals.push_back('{d.start_key, minimum});
+        goals.push_back('{d.end_key, minimum});
       end
     endcase
+
+    // One call site keeps the expanded test small in the C++ model
+    foreach (goals[i]) begin
+      if (ok) set_leaf(vrf, family, goals[i].key, goals[i].count, keep, shape, ok);
+    end
 
     delete_shape(vrf, family, start, len, d);
     seen = two_leaf_case(family, d);
