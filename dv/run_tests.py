@@ -17,14 +17,18 @@ import time
 SIMULATORS = ("sim", "verilator")
 VERDICT = re.compile(r"^\s*(\d+) passed, (\d+) failed\s*$")
 RUN_TIMEOUT = 600
-BUILD_TIMEOUT = 5400
+BUILD_TIMEOUT = 1800
 
-# The C++ is compiled at -O1: the top-level testbench's initial block
-# becomes one coroutine of several hundred thousand lines, which the
-# compiler's default -Os took most of an hour to build.
+# Tasks and functions stay out of line (-fno-inline-funcs). Inlined into
+# their callers, the top-level tests expand into about 150 MB of C++ and
+# take most of an hour to compile; out of line they add a few MB. IMPURE
+# flags out-of-line tasks that touch module variables, which the
+# testbench's tasks do by design; it is a lint rule, and lint runs on the
+# design, never on the testbench.
 VERILATOR_BUILD = [
     "verilator", "--binary", "--timing", "--assert", "-O3",
     "--x-assign", "unique", "--x-initial", "unique",
+    "-fno-inline-funcs", "-Wno-IMPURE",
     "-MAKEFLAGS", "OPT_FAST=-O1",
 ]
 VERILATOR_RUN = ["+verilator+rand+reset+2"]
