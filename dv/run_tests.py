@@ -19,16 +19,11 @@ VERDICT = re.compile(r"^\s*(\d+) passed, (\d+) failed\s*$")
 RUN_TIMEOUT = 600
 BUILD_TIMEOUT = 1800
 
-# Tasks and functions stay out of line (-fno-inline-funcs). Inlined into
-# their callers, the top-level tests expand into about 150 MB of C++ and
-# take most of an hour to compile; out of line they add a few MB. IMPURE
-# flags out-of-line tasks that touch module variables, which the
-# testbench's tasks do by design; it is a lint rule, and lint runs on the
-# design, never on the testbench.
+# The C++ is compiled at -O1, which builds large models faster than the
+# compiler's default -Os.
 VERILATOR_BUILD = [
     "verilator", "--binary", "--timing", "--assert", "-O3",
     "--x-assign", "unique", "--x-initial", "unique",
-    "-fno-inline-funcs", "-Wno-IMPURE",
     "-MAKEFLAGS", "OPT_FAST=-O1",
 ]
 VERILATOR_RUN = ["+verilator+rand+reset+2"]
@@ -72,10 +67,17 @@ class Test:
 
 def read_list(path, root):
     tests = []
+    top_options = {}
     with open(path) as handle:
         for number, line in enumerate(handle, 1):
             fields = line.split("#", 1)[0].split()
-            if fields:
+            if fields and fields[0] == "options":
+                if len(fields) < 3:
+                    raise ValueError(f"{path}:{number}: expected options, top and options")
+                top_options.setdefault(fields[1], []).extend(fields[2:])
+            elif fields:
+                if len(fields) >= 5:
+                    fields = fields[:5] + top_options.get(fields[2], []) + fields[5:]
                 tests.append(Test(fields, f"{path}:{number}", root))
     names = [test.name for test in tests]
     duplicates = sorted({name for name in names if names.count(name) > 1})
