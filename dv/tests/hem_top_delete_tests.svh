@@ -777,6 +777,8 @@
     order_key_t  keep[$];
     int unsigned minimum = min_entries(CFG, family);
     string       what;
+    string       path;
+    string       fate;
     span_insert(family, vrf, cousins ? LAST_PARENT - 1 : LAST_PARENT, SIDE_ANY, shape, ok, start,
                 len);
     if (!ok) begin
@@ -796,9 +798,12 @@
     end
     shape_delete(vrf, family, start, len, shape);
     if (!last_ok()) return;
+    // Literals of a ternary are packed and padded to the longer one, so
+    // they go through string variables before they name a cover point
+    path = d.end_on_path ? "on" : "off";
+    fate = leaf_under(family, d.at_start, d.start_loss) ? "start leaf under" : "start leaf kept";
     what = $sformatf("lone internal boundary %s the start path, predecessor in another leaf, %s",
-                     d.end_on_path ? "on" : "off", leaf_under(family, d.at_start, d.start_loss) ?
-                     "start leaf under" : "start leaf kept");
+                     path, fate);
     cover_hit(family, what);
   endtask
 
@@ -835,6 +840,7 @@
     order_key_t  keep[$];
     tree_addr_t  host;
     string       what;
+    string       sharing;
     span_insert(family, vrf, LAST_PARENT - 1, SIDE_ANY, shape, ok, start, len);
     if (!ok) begin
       fail($sformatf("vrf %0d %s: no separator above the leaves' parents", vrf,
@@ -861,8 +867,8 @@
     end
     shape_delete(vrf, family, start, len, shape);
     if (!last_ok()) return;
-    what = $sformatf("internal boundary off the start path, %s, start leaf under",
-                     shared ? "shared" : "lone");
+    sharing = shared ? "shared" : "lone";
+    what = $sformatf("internal boundary off the start path, %s, start leaf under", sharing);
     cover_hit(family, what);
     if (shared) shape_delete(vrf, family, host, tree_bits(family), shape);
   endtask
@@ -954,10 +960,10 @@
         for (int order = 0; order < 2; order++) begin
           int unsigned vrf;
           tree_shape_t shape;
+          string       first = (order == 1) ? "host route first" : "longer route first";
           fresh_tree(family, 2, vrf, shape);
           shared_boundary(family, vrf, shared_e'(w), order == 1, shape);
-          want_cover(family, $sformatf("shared boundary %s, %s", shared_name(shared_e'(w)),
-                                       (order == 1) ? "host route first" : "longer route first"));
+          want_cover(family, $sformatf("shared boundary %s, %s", shared_name(shared_e'(w)), first));
           case_sweep(vrf);
         end
       end
