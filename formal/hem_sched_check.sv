@@ -163,6 +163,9 @@ module hem_sched_check
   end
 
   // ENGINE IDLE GAP
+  // Cycles with a partition waiting, no grant offered and no step running.
+  // The limit is one frame, which the round length of the grant bound allows
+  // for every step as the least weight.
   count_t gap_q;
 
   always_ff @(posedge clk or negedge rst_n) begin

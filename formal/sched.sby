@@ -11,7 +11,7 @@ abc bmc3
 
 [script]
 bound: read_slang -D SYNTHESIS hem_pkg.sv hem_ram_pkg.sv hem_ram_rows.sv hem_ram_sp.sv hem_sched.sv hem_sched_check.sv tb_formal_sched.sv --top tb_formal_sched
-gap: read_slang -D SYNTHESIS -G GAP_LIMIT=16 hem_pkg.sv hem_ram_pkg.sv hem_ram_rows.sv hem_ram_sp.sv hem_sched.sv hem_sched_check.sv tb_formal_sched.sv --top tb_formal_sched
+gap: read_slang -D SYNTHESIS -G CHECK_GAP=1 hem_pkg.sv hem_ram_pkg.sv hem_ram_rows.sv hem_ram_sp.sv hem_sched.sv hem_sched_check.sv tb_formal_sched.sv --top tb_formal_sched
 prep -top tb_formal_sched
 memory_map
 opt -fast

@@ -5,7 +5,7 @@ module tb_formal_sched
     parameter hem_cfg_t CFG = HEM_CFG_PROOF,
     parameter int unsigned MAX_WEIGHT = 2,
     parameter int unsigned MAX_FRAMES = 2,
-    parameter int unsigned GAP_LIMIT = 0,
+    parameter bit CHECK_GAP = 1'b0,
     localparam int unsigned P = CFG.partitions
 ) (
     input logic                                   clk,
@@ -58,7 +58,7 @@ module tb_formal_sched
 
   hem_sched_check #(
       .CFG      (CFG),
-      .GAP_LIMIT(GAP_LIMIT)
+      .GAP_LIMIT(CHECK_GAP ? CFG.frame_len : 0)
   ) u_check (
       .clk            (clk),
       .rst_n          (rst_n),

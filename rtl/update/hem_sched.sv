@@ -189,14 +189,19 @@ module hem_sched
 
   // ELIGIBILITY
   // A queued command needs a completion place beyond those held by started
-  // commands. A suspended command already holds its place.
+  // commands. A suspended command already holds its place. The ring's count
+  // drops in the cycle after a completion is taken, one cycle before the
+  // started count, so the registered completion is added back to avoid a
+  // one-cycle drop of eligibility that would cost a fast-forward.
   logic [P-1:0] elig_d;
   logic [P-1:0] idle;
   logic [P-1:0] charge_pending;
 
   always_comb begin
     for (int unsigned p = 0; p < P; p++) begin
-      elig_d[p] = susp_q[p] || (queue_valid_i[p] && !active_q[p] && cpl_free_i[p] > started_q[p]);
+      logic [RING_IDX_W:0] places;
+      places = {1'b0, cpl_free_i[p]} + (RING_IDX_W + 1)'(cpl_valid_q && cpl_partition_q == idx_t'(p));
+      elig_d[p] = susp_q[p] || (queue_valid_i[p] && !active_q[p] && places > {1'b0, started_q[p]});
       charge_pending[p] = (charge_frames_valid_q && charge_frames_partition_q == idx_t'(p))
           || (charge_amount_valid_q && charge_amount_partition_q == idx_t'(p));
       idle[p] = !queue_valid_i[p] && !active_q[p] && !charge_pending[p];
@@ -314,7 +319,10 @@ module hem_sched
   // most one step, so it lasts at most (P - 1) * C engine frames, which is
   // below the sum over the others of (w_q + C) in frames of quantum. Rounds
   // in which no eligible partition would turn positive are skipped by the
-  // fast-forward, which costs FAST_FORWARD_STAGES + 1 cycles.
+  // fast-forward, which costs FAST_FORWARD_STAGES + 1 cycles. A fast-forward
+  // that would leave no eligible partition positive is held back, because
+  // its shift was found for a set that has changed since, and the pipeline
+  // gives a fresh shift in the next cycle.
   logic [P-1:0] cand_round;
   logic charge_busy;
   logic start_normal;
@@ -330,7 +338,8 @@ module hem_sched
   assign start_normal = state_q == S_PICK && cand_round == '0 && !charge_busy
       && settle_q >= SETTLE_W'(1) && (elig_q & one_round_positive_q) != '0;
   assign start_fast_forward = state_q == S_PICK && cand_round == '0 && !charge_busy
-      && settle_q >= SETTLE_W'(FAST_FORWARD_STAGES) && (elig_q & one_round_positive_q) == '0 && advanced_valid_q;
+      && settle_q >= SETTLE_W'(FAST_FORWARD_STAGES) && (elig_q & one_round_positive_q) == '0
+      && advanced_valid_q && (elig_q & advanced_positive_q) != '0;
   assign round_start = start_normal || start_fast_forward;
   assign new_set = start_normal ? (elig_q & one_round_positive_q) : (elig_q & advanced_positive_q);
   assign pick_set = round_start ? new_set : cand_round;
@@ -478,22 +487,29 @@ module hem_sched
     end
   end
 
-  // OTHERS ELIGIBLE
-  // Set while a step runs and another partition is eligible, so that a walk
-  // chunk can end at its next node.
+  // OTHERS WAITING
+  // Set while a step runs and another partition could take the next grant,
+  // so that a walk chunk can end at its next node. A partition counts when it
+  // is eligible and one more round of credit leaves it positive. One still
+  // owing for a step cannot be granted before the holder is charged too, so
+  // ending the chunk early would only shorten the holder's turn.
   logic [P-1:0] holder;
+  logic [P-1:0] grantable;
   logic         others_wait_q;
 
   always_comb begin
     holder            = '0;
     holder[grant_idx] = 1'b1;
+    for (int unsigned p = 0; p < P; p++) begin
+      grantable[p] = elig_q[p] && !charge_pending[p] && one_round[p] > 0;
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       others_wait_q <= 1'b0;
     end else begin
-      others_wait_q <= state_q == S_STEP && (elig_q & ~holder) != '0;
+      others_wait_q <= state_q == S_STEP && (grantable & ~holder) != '0;
     end
   end
 

@@ -15,6 +15,9 @@ module tb;
   localparam int IDLE_LIMIT = 12;
   // Scheduling cycles between the end of one step and the next grant.
   localparam int OVERHEAD = 12;
+  // Cycles without commands after which a partition holds no credit, its
+  // last charge included.
+  localparam int EMPTY_CYCLES = 8;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -76,7 +79,7 @@ module tb;
   // COMMANDS
   // A command is named by its partition and sequence number. Its VRF, its
   // number of steps and its step cost follow from the name.
-  int unsigned multi_step;  // 1: commands take one to three steps
+  int unsigned multi_step;  // 1: one to three steps per command, 2: six steps
   int unsigned max_frames[P];
   int unsigned fixed_frames;  // nonzero: every step costs this many frames
   int unsigned frame_cycles;  // engine cycles per charged frame
@@ -99,6 +102,7 @@ module tb;
   endfunction
 
   function automatic int unsigned steps_of(int unsigned p, int unsigned seq);
+    if (multi_step == 2) return 6;
     return multi_step != 0 ? 1 + mix(p, seq) % 3 : 1;
   endfunction
 
@@ -162,6 +166,8 @@ module tb;
   int unsigned idle_worst;
   bit idle_check;
   int unsigned cmax;  // largest step cost in frames of the current phase
+  bit fresh[P];  // no grant since reset or since it was without commands
+  int unsigned empty_cycles[P];  // cycles without a queued or running command
 
   function automatic bit model_eligible(int p);
     return out_susp[p] || (!out_valid[p] && q_tail[p] != q_head[p]
@@ -213,6 +219,8 @@ module tb;
         frames_served[p] <= 0;
         wait_steps[p] <= 0;
         free_since[p] <= 0;
+        fresh[p] <= 1'b1;
+        empty_cycles[p] <= 0;
       end
     end else begin
       int started_delta[P];
@@ -314,6 +322,20 @@ module tb;
         end
       end
 
+      // credit known to be zero
+      for (int p = 0; p < P; p++) begin
+        if (out_valid[p] || q_tail[p] != q_head[p] || (engine_busy && int'(engine_part) == p)) begin
+          empty_cycles[p] <= 0;
+        end else if (empty_cycles[p] < EMPTY_CYCLES) begin
+          empty_cycles[p] <= empty_cycles[p] + 1;
+        end
+        if (handshake && gp == p) begin
+          fresh[p] <= 1'b0;
+        end else if (empty_cycles[p] >= EMPTY_CYCLES) begin
+          fresh[p] <= 1'b1;
+        end
+      end
+
       // steps
       step_valid <= 1'b0;
       if (engine_busy) begin
@@ -393,42 +415,82 @@ module tb;
     end
   end
 
-  // OTHERS ELIGIBLE
-  // While a step runs the flag tells whether a partition other than the one
-  // holding the engine is eligible. It lags the model by a few cycles, so it
-  // is compared once the model has held for OTHERS_LAG cycles, and it must be
-  // clear once no step has run for that long.
+  // OTHERS WAITING
+  // While a step runs the flag tells whether another partition could take the
+  // next grant, that is, whether it is eligible and one more round of credit
+  // leaves it positive. The model holds no credits, so it checks the cases
+  // that follow from the rules alone: the flag is clear with no other
+  // partition eligible, and set while an eligible partition has had no grant
+  // since it was last without commands, as it then holds no credit. The flag
+  // lags the model by a few cycles, so it is compared once the model has held
+  // for OTHERS_LAG cycles, and it must be clear once no step has run for that
+  // long.
+  //
+  // With pair_check set, two partitions run at the largest weight with steps
+  // of four frames. A step is charged more than the credit at its grant plus
+  // one weight, so a partition that takes a grant while the flag shows the
+  // other waiting leaves that one waiting without credit in its own step: the
+  // flag is never set in two steps in a row.
   localparam int OTHERS_LAG = 4;
-  bit others_model = 0;
+  bit pair_check = 0;
+  int others_model = 0;
   int unsigned others_held = 0;
   int unsigned engine_idle = 0;
-  int unsigned others_seen[2] = '{0, 0};
+  int unsigned others_seen[3] = '{0, 0, 0};
+  int unsigned pair_steps[2] = '{0, 0};  // steps without and with the flag
+  bit pair_flag = 0;  // flag seen in the running step
+  bit pair_last = 0;  // flag seen in the step before
+  bit busy_last = 0;
   int unsigned others_wrong = 0;
 
   always @(posedge clk) begin
-    bit now;
+    bit any;
+    bit sure;
+    int now;
     bit wrong;
-    now = 0;
+    any  = 0;
+    sure = 0;
     for (int q = 0; q < P; q++) begin
-      if (engine_busy && q != int'(engine_part) && model_eligible(q)) now = 1;
+      if (engine_busy && q != int'(engine_part) && model_eligible(q)) begin
+        any = 1;
+        if (fresh[q]) sure = 1;
+      end
     end
+    // 0 clear, 1 set, 2 either
+    now = !any ? 0 : sure ? 1 : 2;
     wrong = 0;
     if (!rst_n) begin
       others_held = 0;
       engine_idle = 0;
+      pair_flag   = 0;
+      pair_last   = 0;
+      busy_last   = 0;
     end else begin
       others_held = (engine_busy && now == others_model) ? others_held + 1 : 0;
       engine_idle = engine_busy ? 0 : engine_idle + 1;
       if (others_held >= OTHERS_LAG) begin
         others_seen[now]++;
-        if (others_eligible != now) wrong = 1;
+        if (now != 2 && others_eligible != now[0]) wrong = 1;
       end
       if (engine_idle >= OTHERS_LAG && others_eligible) wrong = 1;
+      if (pair_check) begin
+        if (engine_busy && others_eligible) pair_flag = 1;
+        if (busy_last && !engine_busy) begin
+          pair_steps[pair_flag]++;
+          if (pair_flag && pair_last) begin
+            wrong = 1;
+            $display("FAIL %0t: others waiting flag set in two steps in a row", $time);
+          end
+          pair_last = pair_flag;
+          pair_flag = 0;
+        end
+      end
+      busy_last = engine_busy;
     end
     if (wrong) begin
       others_wrong++;
       if (others_wrong <= 5) begin
-        $display("FAIL %0t: others eligible flag %0d, model %0d, step of %0d %s", $time,
+        $display("FAIL %0t: others waiting flag %0d, model %0d, step of %0d %s", $time,
                  others_eligible, now, engine_part, engine_busy ? "running" : "not running");
       end
     end
@@ -445,6 +507,7 @@ module tb;
     ready_percent = 70;
     idle_check = 0;
     idle_worst = 0;
+    pair_check = 0;
     cmax = 4;
     max_weight = 8'd16;
     for (int p = 0; p < P; p++) begin
@@ -612,6 +675,29 @@ module tb;
     check(n < 200000, "victim finished");
   endtask
 
+  // Two partitions run six-step commands, as two walks would, and then a
+  // third sends single commands now and then.
+  task automatic phase_walk_pair();
+    start_phase("two walking partitions");
+    multi_step = 2;
+    fixed_frames = 4;
+    frame_cycles = FRAME;
+    cmax = 4;
+    ready_percent = 100;
+    push_budget[0] = 30;
+    push_budget[1] = 30;
+    release_reset();
+    pair_check = 1;
+    repeat (3000) @(posedge clk);
+    pair_check = 0;
+    push_budget[2] = 4;
+    push_gap[2] = 400;
+    run_until_done(100000);
+    $display("   steps of the pair: %0d with the flag clear, %0d with it set", pair_steps[0],
+             pair_steps[1]);
+    check(pair_steps[0] > 20 && pair_steps[1] > 20, "pair steps seen with the flag set and clear");
+  endtask
+
   // A partition whose host stops reading completions stops alone and
   // resumes, with nothing lost, when its host reads again.
   task automatic phase_ring_full();
@@ -656,13 +742,14 @@ module tb;
     phase_flood(255, 1, 1);
     phase_flood(1, 255, 1);
     phase_ring_full();
+    phase_walk_pair();
     phase_random();
     phase_shares();
-    $display("others eligible flag compared in %0d cycles set and %0d clear, %0d wrong",
+    $display("others waiting flag compared in %0d cycles set and %0d clear, %0d wrong",
              others_seen[1], others_seen[0], others_wrong);
-    check(others_wrong == 0, "others eligible flag follows the model");
+    check(others_wrong == 0, "others waiting flag follows the model");
     check(others_seen[1] > 1000 && others_seen[0] > 1000,
-          "others eligible flag seen both set and clear");
+          "others waiting flag seen both set and clear");
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
       $fatal(1, "tb_sched failed");
