@@ -1066,6 +1066,85 @@ module tb;
     end
   endtask
 
+  // Two partitions walk wide trees in alternating chunks at equal weights.
+  // The waiting input follows the scheduler's rule from a credit model in
+  // frames: a visit adds one frame to both while neither is positive, a chunk
+  // is charged its frames, and the partner waits only while one more visit
+  // leaves it positive. After the first round the partner mostly owes for
+  // its last chunk, and a chunk that does not end its walk then runs to B
+  // rather than stopping after one path.
+  task automatic alternating_walks(logic family);
+    hem_walk_req_t req[2];
+    bit done[2];
+    int nodes[2][int];
+    int credit[2];
+    int chunks[2];
+    int short_chunks;
+    int owing_chunks;
+    int turn;
+    clear_tables();
+    near_len = $urandom_range(width_of(family), 1);
+    for (int w = 0; w < 2; w++) begin
+      logic [ADDR_W-1:0] addrs[$];
+      tree_nodes.delete();
+      build_tree(family, w + 1, CFG.stages < 3 ? CFG.stages : 3, max_entries(CFG, family), 0,
+                 near_len, addrs);
+      foreach (tree_nodes[i]) nodes[w][tree_nodes[i]] = 1;
+      req[w] = random_req(family, w + 1, addrs, near_len);
+      req[w].from = addrs[0];
+      req[w].to = addrs[addrs.size()-1];
+      done[w] = 0;
+      credit[w] = 0;
+      chunks[w] = 0;
+    end
+    expect_mem = node_mem;
+    for (int w = 0; w < 2; w++) begin
+      target_nodes = nodes[w];
+      expect_walk(req[w]);
+    end
+    chunk_frames = FRAMES_W'(12);
+    short_chunks = 0;
+    owing_chunks = 0;
+    turn = 0;
+    while (!(done[0] && done[1]) && chunks[0] + chunks[1] < 5000) begin
+      hem_walk_rsp_t rsp;
+      int other;
+      while (!(credit[0] > 0 && !done[0]) && !(credit[1] > 0 && !done[1])) begin
+        credit[0]++;
+        credit[1]++;
+      end
+      if (!(credit[turn] > 0 && !done[turn])) turn = 1 - turn;
+      other = 1 - turn;
+      @(negedge clk);
+      others_waiting = !done[other] && credit[other] + 1 > 0;
+      req[turn].frames = '0;
+      run_chunk(req[turn], rsp);
+      chunks[turn]++;
+      credit[turn] -= int'(rsp.frames);
+      if (!others_waiting) begin
+        owing_chunks++;
+        if (!rsp.finished && rsp.frames < chunk_frames) short_chunks++;
+      end
+      if (rsp.finished || rsp.error) begin
+        check(rsp.finished && !rsp.error, "alternating walk did not finish cleanly");
+        done[turn] = 1;
+      end else begin
+        req[turn].from = rsp.next_key;
+      end
+      turn = other;
+    end
+    @(negedge clk);
+    others_waiting = 1'b0;
+    check(done[0] && done[1], "alternating walks did not finish in 5000 chunks");
+    check(short_chunks == 0, $sformatf("%0d chunks ended before B with the partner owing",
+                                       short_chunks));
+    check(2 * owing_chunks > chunks[0] + chunks[1], $sformatf(
+          "partner owed in only %0d of %0d chunks", owing_chunks, chunks[0] + chunks[1]));
+    check_tables($sformatf("alternating walks, %0d and %0d chunks", chunks[0], chunks[1]));
+    $display("%s alternating walks: %0d and %0d chunks", family ? "IPv6" : "IPv4", chunks[0],
+             chunks[1]);
+  endtask
+
   task automatic empty_walk(logic family);
     hem_walk_req_t req;
     hem_walk_rsp_t rsp;
@@ -1138,6 +1217,8 @@ module tb;
       adjacent_walks(family[0]);
       case_label = family ? "IPv6 other partition waiting" : "IPv4 other partition waiting";
       waiting_walks(family[0]);
+      case_label = family ? "IPv6 alternating" : "IPv4 alternating";
+      alternating_walks(family[0]);
       case_label = family ? "IPv6 interleaved" : "IPv4 interleaved";
       for (int n = 0; n < 4; n++) interleaved_walks(family[0]);
       case_label = family ? "IPv6 one bad replica" : "IPv4 one bad replica";
