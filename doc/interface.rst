@@ -498,10 +498,19 @@ pop and taking a freed word within two cycles each:
    * - deferred free and the completion
      - 2
 
-A walk chunk ends at its next node boundary while another partition is
-eligible (see Range walks). ``C`` still takes the longest step, because a
-step that started while no other partition was eligible may have held the
-engine that long and is charged for it.
+While a partition is eligible and no step runs, the arbiter offers the
+next grant within one frame of the end of the last step. That frame is
+part of the weight term of the round length above.
+
+A walk chunk ends at its next node boundary while another partition can
+take the next grant (see Range walks). A partition can take it when it is
+eligible and one more visit of the arbiter leaves its credit positive. A
+partition that holds no command keeps no credit, so one that becomes
+eligible during a walk always counts. One that still owes for its own last
+step does not count, because ending the chunk would not bring its turn
+forward. ``C`` still takes the longest step, because a step that started
+while no other partition could take the grant may have held the engine that
+long and is charged for it.
 
 A partition is eligible only while its completion ring has room for a
 completion of every command it has started. A partition whose software

@@ -235,9 +235,9 @@ Update path
 2. The scheduler picks a partition by deficit round robin and grants one
    step. It takes a completion place for the command at its first grant.
    While the step runs, ``others_wait_o`` tells the range rewriter
-   whether another partition is eligible, two cycles after the queue and
-   ring inputs that make it so, and the rewriter then ends its chunk at the
-   next batch boundary.
+   whether another partition can take the next grant, two cycles after the
+   queue and ring inputs that make it so, and the rewriter then ends its
+   chunk at the next batch boundary.
 3. The engine checks the command, reads the partition of its VRF from the
    VRF map, and probes the tree, the overflow table or the default table.
 4. The engine asks the allocator for every word the command may need, at
@@ -246,6 +246,60 @@ Update path
    ring engine after the last write wave has passed the last stage.
 6. Words that a command unlinks go to deferred free and return to their
    free list after the pipeline has drained.
+
+Scheduler
+---------
+
+The scheduler (``hem_sched``) runs deficit round robin in rounds. A round
+credits every eligible partition with its weight and then grants one step
+to each partition whose deficit became positive, in rotating order. A
+partition that turns eligible during a round joins the next one. A step's
+charge (frames times ``MAX_WEIGHT``) is multiplied in a register stage and
+applied three cycles after the step ends. A partition with no command left
+has its deficit cleared once its charge is in.
+
+When one round would leave no eligible partition positive, we skip rounds.
+A four-stage pipeline finds the smallest power of two of rounds that makes
+some eligible partition positive and adds that many rounds of credit to
+every eligible deficit in one cycle. The pipeline restarts on every deficit
+change. A fast-forward that would leave no eligible partition positive is
+held back, since its shift was found for an eligible set that has changed,
+and the next cycle brings a shift for the current set.
+
+Eligibility is registered. The completion writer's free count drops in the
+cycle after a completion is taken, one cycle before the scheduler's count of
+started commands, so the completion taken in the last cycle is added back.
+Without that a partition would leave the eligible set for one cycle and
+restart a fast-forward.
+
+The engine idles between steps only while the scheduler picks. The longest
+idle time comes with a fast-forward after a step whose partition has no
+command left:
+
+.. list-table:: Cycles from the end of a step to the next grant
+   :header-rows: 1
+
+   * - Part
+     - Cycles
+   * - charge multiplied and applied
+     - 3
+   * - deficit of the emptied partition cleared
+     - 1
+   * - fast-forward pipeline
+     - 4
+   * - pick and context read, grant offered in the next cycle
+     - 1
+
+That is 9 cycles, within the frame that the specification allows. The gap
+check of the scheduler proof holds the limit at one frame, and the unit
+testbench measured 9 cycles for a lone partition of weight 1 against a
+largest weight of 100.
+
+``others_wait_o`` is set while a step runs and another partition is
+eligible with a deficit that one more round leaves positive. A partition
+whose charge is still in the pipeline is left out until the charge is
+applied, so a partition that has just finished a step does not hold the
+flag up at the start of the next partition's step.
 
 Tree update engine
 ------------------
@@ -512,7 +566,7 @@ in flight and the pass-through to the sequencer. Its submodules are:
      - ``WALK_CHUNK.FRAMES`` (B), at least 1
    * - ``others_wait_i``
      - in
-     - another partition is eligible, from the scheduler
+     - another partition can take the next grant, from the scheduler
    * - ``walk_valid_i``, ``walk_ready_o``, ``walk_i``
      - in, out, in
      - walk request (``hem_walk_req_t``)
