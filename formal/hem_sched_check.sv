@@ -1,10 +1,14 @@
-// Grant bound and grant rules of the update scheduler, checked from its ports.
+// Grant rules, grant bound and idle gap of the update scheduler, with the invariants that make them inductive.
 module hem_sched_check
   import hem_pkg::*;
 #(
     parameter hem_cfg_t CFG = HEM_CFG_PROOF,
+    parameter bit CHECK_RULES = 1'b1,  // input and grant rules
+    parameter bit CHECK_BOUND = 1'b1,  // grant bound
     parameter int unsigned GAP_LIMIT = 0,  // cycles from a free engine to the next grant, 0 when unchecked
-    localparam int unsigned P = CFG.partitions
+    localparam int unsigned P = CFG.partitions,
+    localparam int unsigned IDX_W = (P > 1) ? $clog2(P) : 1,
+    localparam int unsigned DEFICIT_W = FRAMES_W + WEIGHT_W + 2
 ) (
     input logic                                      clk,
     input logic                                      rst_n,
@@ -21,11 +25,28 @@ module hem_sched_check
     // verilator lint_off UNUSEDSIGNAL
     input hem_grant_t                                grant_o,
     input logic                                      step_valid_i,
-    input hem_step_t                                 step_i
+    input hem_step_t                                 step_i,
     // verilator lint_on UNUSEDSIGNAL
+    // scheduler state, for the invariants that make the proofs inductive
+    input logic       [         1:0]                 dut_state_i,
+    input logic       [       P-1:0]                 dut_active_i,
+    input logic       [       P-1:0]                 dut_susp_i,
+    input logic       [       P-1:0][RING_IDX_W-1:0] dut_started_i,
+    input logic                                      dut_cpl_valid_i,
+    input logic       [   IDX_W-1:0]                 dut_cpl_partition_i,
+    input logic       [       P-1:0][ DEFICIT_W-1:0] dut_deficit_i,
+    input logic       [       P-1:0]                 dut_elig_i,
+    input logic       [       P-1:0]                 dut_round_i,
+    input logic                                      dut_round_start_i,
+    input logic       [   IDX_W-1:0]                 dut_pick_i,
+    input logic                                      dut_charge_frames_valid_i,
+    input logic       [   IDX_W-1:0]                 dut_charge_frames_partition_i,
+    input logic       [  FRAMES_W-1:0]               dut_charge_frames_i,
+    input logic                                      dut_charge_amount_valid_i,
+    input logic       [   IDX_W-1:0]                 dut_charge_amount_partition_i,
+    input logic       [DEFICIT_W-3:0]                dut_charge_amount_i
 );
 
-  localparam int unsigned IDX_W = (P > 1) ? $clog2(P) : 1;
   localparam int unsigned WAIT_W = 8;
   localparam int unsigned CHARGE_W = FRAMES_W + WEIGHT_W;
 
@@ -135,29 +156,47 @@ module hem_sched_check
   // So the others get at most (P - 1) * (R + 1) grants, which is checked as
   // (g - 2) * w_p < C * M for g = ceil(others / (P - 1)) above one.
   logic [P-1:0] bound_ok;
+  logic [P-1:0] waiting;
+  count_t [P-1:0] groups;
+  count_t [P-1:0] credits;
 
   for (genvar p = 0; p < P; p++) begin : g_wait
     count_t groups_q;  // ceil(others / (P - 1))
     count_t within_q;  // others counted in the current group
+    count_t credits_q;  // round starts that credited p
+    logic waiting_q;
     logic [WAIT_W+WEIGHT_W-1:0] product;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        groups_q <= '0;
-        within_q <= '0;
+        groups_q  <= '0;
+        within_q  <= '0;
+        credits_q <= '0;
+        waiting_q <= 1'b0;
       end else if (!pending[p] || (handshake && grant_idx == idx_t'(p)) || weight_change) begin
-        groups_q <= '0;
-        within_q <= '0;
-      end else if (handshake) begin
-        if (within_q == '0 || within_q == count_t'(P - 1)) begin
-          groups_q <= groups_q + 1'b1;
-          within_q <= count_t'(1);
-        end else begin
-          within_q <= within_q + 1'b1;
+        groups_q  <= '0;
+        within_q  <= '0;
+        credits_q <= '0;
+        waiting_q <= 1'b0;
+      end else begin
+        waiting_q <= 1'b1;
+        if (dut_round_start_i && dut_elig_i[p] && credits_q != '1) begin
+          credits_q <= credits_q + 1'b1;
+        end
+        if (handshake) begin
+          if (within_q == '0 || within_q == count_t'(P - 1)) begin
+            groups_q <= groups_q + 1'b1;
+            within_q <= count_t'(1);
+          end else begin
+            within_q <= within_q + 1'b1;
+          end
         end
       end
     end
 
+    assign waiting[p] = waiting_q;
+    assign groups[p]  = groups_q;
+    assign credits[p] = credits_q;
     assign product = (WAIT_W + WEIGHT_W)'(groups_q - count_t'(2)) * (WAIT_W + WEIGHT_W)'(weight_i[p]);
     assign bound_ok[p] = groups_q <= count_t'(1) || product < charge_max;
   end
@@ -200,40 +239,156 @@ module hem_sched_check
     end
   end
 
+  // SCHEDULER STATE
+  // The scheduler's own view of grants and commands matches the one kept
+  // here, and its deficits stay in their range. Its started count lags by
+  // the completion registered in the last cycle.
+  localparam logic [1:0] DUT_S_LOAD = 2'd1;  // state codes of the scheduler
+  localparam logic [1:0] DUT_S_GRANT = 2'd2;
+  localparam logic [1:0] DUT_S_STEP = 2'd3;
+  localparam int DEFICIT_LOW = -(2 ** (DEFICIT_W - 2));
+  localparam int DEFICIT_HIGH = 2 ** (DEFICIT_W - 2) - 1;
+
+  logic state_ok;
+
+  always_comb begin
+    state_ok = (dut_state_i == DUT_S_STEP) == outstanding_q && dut_active_i == active_q
+        && dut_susp_i == susp_q && (susp_q & ~active_q) == '0;
+    for (int unsigned p = 0; p < P; p++) begin
+      logic lag;
+      lag = dut_cpl_valid_i && dut_cpl_partition_i == idx_t'(p);
+      if (dut_started_i[p] != started_q[p] + places_t'(lag)) begin
+        state_ok = 1'b0;
+      end
+      if (int'($signed(dut_deficit_i[p])) < DEFICIT_LOW
+          || int'($signed(dut_deficit_i[p])) > DEFICIT_HIGH) begin
+        state_ok = 1'b0;
+      end
+    end
+  end
+
+  // CREDIT INVARIANTS
+  // Every deficit stays above minus the largest charge, because a step is
+  // granted only on a positive deficit and charged at most that much. A
+  // partition in the round, picked, holding the engine or with its charge
+  // on the way has a positive deficit.
+  logic credit_ok;
+
+  always_comb begin
+    credit_ok = frames_max_q != '0
+        && !(dut_charge_frames_valid_i && dut_charge_frames_i > frames_max_q)
+        && !(dut_charge_amount_valid_i && CHARGE_W'(dut_charge_amount_i) > charge_max);
+    for (int unsigned p = 0; p < P; p++) begin
+      logic held;
+      held = dut_round_i[p]
+          || (dut_state_i == DUT_S_LOAD && dut_pick_i == idx_t'(p))
+          || ((dut_state_i == DUT_S_GRANT || dut_state_i == DUT_S_STEP) && grant_idx == idx_t'(p))
+          || (dut_charge_frames_valid_i && dut_charge_frames_partition_i == idx_t'(p))
+          || (dut_charge_amount_valid_i && dut_charge_amount_partition_i == idx_t'(p));
+      if (int'($signed(dut_deficit_i[p])) <= -int'(charge_max)) begin
+        credit_ok = 1'b0;
+      end
+      if (held && $signed(dut_deficit_i[p]) <= 0) begin
+        credit_ok = 1'b0;
+      end
+      if (dut_round_i[p] && !dut_susp_i[p] && !(queue_valid_q[p] && !queue_pop_q[p])) begin
+        credit_ok = 1'b0;
+      end
+    end
+  end
+
+  // WAIT INVARIANTS
+  // With two partitions, while p waits the other is granted at most once
+  // more than the round starts that credited p, each credit raises the
+  // deficit by a weight at least, and a credited p with a positive deficit
+  // is in the round or picked, so it is credited no further.
+  logic wait_ok;
+
+  always_comb begin
+    wait_ok = 1'b1;
+    if (P == 2) begin
+      for (int unsigned p = 0; p < P; p++) begin
+        int credit_count;
+        int group_count;
+        int weight;
+        int deficit;
+        logic own_pick;
+        logic other_queued;
+        credit_count = int'(credits[p]);
+        group_count = int'(groups[p]);
+        weight = int'(weight_i[p]);
+        deficit = int'($signed(dut_deficit_i[p]));
+        own_pick = (dut_state_i == DUT_S_LOAD && dut_pick_i == idx_t'(p))
+            || (dut_state_i == DUT_S_GRANT && grant_idx == idx_t'(p));
+        other_queued = (dut_round_i & ~(P'(1) << p)) != '0
+            || (dut_state_i == DUT_S_LOAD && dut_pick_i != idx_t'(p))
+            || (dut_state_i == DUT_S_GRANT && grant_idx != idx_t'(p));
+        if (waiting[p]) begin
+          if (!dut_elig_i[p] || group_count > credit_count + 1
+              || deficit + int'(charge_max) <= credit_count * weight) begin
+            wait_ok = 1'b0;
+          end
+          if (group_count == credit_count + 1 && other_queued) begin
+            wait_ok = 1'b0;
+          end
+          if (credit_count >= 1 && deficit > 0 && !dut_round_i[p] && !own_pick) begin
+            wait_ok = 1'b0;
+          end
+          if (credit_count >= 1 && (credit_count - 1) * weight >= int'(charge_max)) begin
+            wait_ok = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
   // ASSERTIONS
   // Each property is one clocked expression, so the formal tools read it too.
-  assert property (@(posedge clk) !rst_n || rule_step)
-  else $error("hem_sched_check: step without an outstanding grant of its partition");
+  assert property (@(posedge clk) !rst_n || state_ok)
+  else $error("hem_sched_check: scheduler state differs from the grants and steps seen");
 
-  assert property (@(posedge clk) !rst_n || rule_cpl)
-  else
-    $error(
-        "hem_sched_check: completion of partition %0d with no finished command", cpl_partition_i
-    );
+  assert property (@(posedge clk) !rst_n || credit_ok)
+  else $error("hem_sched_check: deficit outside the range its grants and charges allow");
 
-  assert property (@(posedge clk) !rst_n || rule_queue)
-  else $error("hem_sched_check: queued command withdrawn without a pop");
+  assert property (@(posedge clk) !rst_n || wait_ok)
+  else $error("hem_sched_check: waiting partition's credit does not match the grants of others");
 
-  assert property (@(posedge clk) !rst_n || rule_weight)
-  else $error("hem_sched_check: weight outside 1 to the largest weight");
+  if (CHECK_RULES) begin : g_rules
+    assert property (@(posedge clk) !rst_n || rule_step)
+    else $error("hem_sched_check: step without an outstanding grant of its partition");
 
-  // One grant outstanding
-  assert property (@(posedge clk) !rst_n || !(grant_valid_o && outstanding_q))
-  else $error("hem_sched_check: grant while a step is outstanding");
+    assert property (@(posedge clk) !rst_n || rule_cpl)
+    else
+      $error(
+          "hem_sched_check: completion of partition %0d with no finished command", cpl_partition_i
+      );
 
-  // Pops only at a first grant, and every first grant pops
-  assert property (@(posedge clk) !rst_n || queue_pop_o == (first_grant ? (P)'(1) << grant_idx : '0))
-  else $error("hem_sched_check: pop %b outside a first grant", queue_pop_o);
+    assert property (@(posedge clk) !rst_n || rule_queue)
+    else $error("hem_sched_check: queued command withdrawn without a pop");
 
-  assert property (@(posedge clk) !rst_n || !first_grant || !active_q[grant_idx])
-  else $error("hem_sched_check: new command of partition %0d while one runs", grant_idx);
+    assert property (@(posedge clk) !rst_n || rule_weight)
+    else $error("hem_sched_check: weight outside 1 to the largest weight");
 
-  assert property (@(posedge clk) !rst_n || !handshake || grant_o.ctx.valid == susp_q[grant_idx])
-  else $error("hem_sched_check: resume of partition %0d does not match its context", grant_idx);
+    // One grant outstanding
+    assert property (@(posedge clk) !rst_n || !(grant_valid_o && outstanding_q))
+    else $error("hem_sched_check: grant while a step is outstanding");
 
-  // Grant bound
-  assert property (@(posedge clk) !rst_n || bound_ok == '1)
-  else $error("hem_sched_check: partition waited past its grant bound (%b)", bound_ok);
+    // Pops only at a first grant, and every first grant pops
+    assert property (@(posedge clk) !rst_n
+        || queue_pop_o == (first_grant ? (P)'(1) << grant_idx : '0))
+    else $error("hem_sched_check: pop %b outside a first grant", queue_pop_o);
+
+    assert property (@(posedge clk) !rst_n || !first_grant || !active_q[grant_idx])
+    else $error("hem_sched_check: new command of partition %0d while one runs", grant_idx);
+
+    assert property (@(posedge clk) !rst_n || !handshake || grant_o.ctx.valid == susp_q[grant_idx])
+    else $error("hem_sched_check: resume of partition %0d does not match its context", grant_idx);
+  end
+
+  if (CHECK_BOUND) begin : g_bound
+    assert property (@(posedge clk) !rst_n || bound_ok == '1)
+    else $error("hem_sched_check: partition waited past its grant bound (%b)", bound_ok);
+  end
 
   if (GAP_LIMIT != 0) begin : g_gap
     assert property (@(posedge clk) !rst_n || gap_q <= count_t'(GAP_LIMIT))

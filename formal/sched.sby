@@ -3,15 +3,15 @@ bound
 gap
 
 [options]
-mode bmc
-depth 34
+mode prove
+depth 20
 
 [engines]
-abc bmc3
+smtbmc yices
 
 [script]
 bound: read_slang -D SYNTHESIS hem_pkg.sv hem_ram_pkg.sv hem_ram_rows.sv hem_ram_sp.sv hem_sched.sv hem_sched_check.sv tb_formal_sched.sv --top tb_formal_sched
-gap: read_slang -D SYNTHESIS -G CHECK_GAP=1 hem_pkg.sv hem_ram_pkg.sv hem_ram_rows.sv hem_ram_sp.sv hem_sched.sv hem_sched_check.sv tb_formal_sched.sv --top tb_formal_sched
+gap: read_slang -D SYNTHESIS -G CHECK_RULES=0 -G CHECK_BOUND=0 -G CHECK_GAP=1 hem_pkg.sv hem_ram_pkg.sv hem_ram_rows.sv hem_ram_sp.sv hem_sched.sv hem_sched_check.sv tb_formal_sched.sv --top tb_formal_sched
 prep -top tb_formal_sched
 memory_map
 opt -fast

@@ -5,6 +5,8 @@ module tb_formal_sched
     parameter hem_cfg_t CFG = HEM_CFG_PROOF,
     parameter int unsigned MAX_WEIGHT = 2,
     parameter int unsigned MAX_FRAMES = 2,
+    parameter bit CHECK_RULES = 1'b1,
+    parameter bit CHECK_BOUND = 1'b1,
     parameter bit CHECK_GAP = 1'b0,
     localparam int unsigned P = CFG.partitions
 ) (
@@ -57,8 +59,10 @@ module tb_formal_sched
   // verilator lint_on PINCONNECTEMPTY
 
   hem_sched_check #(
-      .CFG      (CFG),
-      .GAP_LIMIT(CHECK_GAP ? CFG.frame_len : 0)
+      .CFG        (CFG),
+      .CHECK_RULES(CHECK_RULES),
+      .CHECK_BOUND(CHECK_BOUND),
+      .GAP_LIMIT  (CHECK_GAP ? CFG.frame_len : 0)
   ) u_check (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -73,7 +77,24 @@ module tb_formal_sched
       .grant_ready_i  (grant_ready_i),
       .grant_o        (grant_o),
       .step_valid_i   (step_valid_i),
-      .step_i         (step_i)
+      .step_i         (step_i),
+      .dut_state_i    (u_dut.state_q),
+      .dut_active_i   (u_dut.active_q),
+      .dut_susp_i     (u_dut.susp_q),
+      .dut_started_i  (u_dut.started_q),
+      .dut_cpl_valid_i(u_dut.cpl_valid_q),
+      .dut_cpl_partition_i(u_dut.cpl_partition_q),
+      .dut_deficit_i  (u_dut.deficit_q),
+      .dut_elig_i     (u_dut.elig_q),
+      .dut_round_i    (u_dut.round_q),
+      .dut_round_start_i(u_dut.round_start),
+      .dut_pick_i     (u_dut.pick_q),
+      .dut_charge_frames_valid_i(u_dut.charge_frames_valid_q),
+      .dut_charge_frames_partition_i(u_dut.charge_frames_partition_q),
+      .dut_charge_frames_i(u_dut.charge_frames_q),
+      .dut_charge_amount_valid_i(u_dut.charge_amount_valid_q),
+      .dut_charge_amount_partition_i(u_dut.charge_amount_partition_q),
+      .dut_charge_amount_i(u_dut.charge_amount_q)
   );
 
   // RESET
@@ -142,6 +163,13 @@ module tb_formal_sched
     for (int unsigned p = 0; p < P; p++) begin
       assume (int'(cpl_free[p]) + int'(cpl_drain_i[p]) <= RING_PLACES);
       assume (cpl_free[p] >= u_check.started_q[p]);
+    end
+  end
+
+  // The largest step the checker has seen is one the environment can give.
+  always_comb begin
+    if (rst_n) begin
+      assert (int'(u_check.frames_max_q) <= MAX_FRAMES);
     end
   end
 
