@@ -498,9 +498,10 @@ pop and taking a freed word within two cycles each:
    * - deferred free and the completion
      - 2
 
-While a partition is eligible and no step runs, the arbiter offers the
-next grant within one frame of the end of the last step. That frame is
-part of the weight term of the round length above.
+While a partition is eligible and the weights are unchanged, the arbiter
+never leaves the update engine for more than one frame without a step
+running or a grant offered. That frame is part of the weight term of the
+round length above.
 
 A walk chunk ends at its next node boundary while another partition can
 take the next grant (see Range walks). A partition can take it when it is

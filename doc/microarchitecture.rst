@@ -290,10 +290,10 @@ command left:
    * - pick and context read, grant offered in the next cycle
      - 1
 
-That is 9 cycles, within the frame that the specification allows. The gap
-check of the scheduler proof holds the limit at one frame, and the unit
-testbench measured 9 cycles for a lone partition of weight 1 against a
-largest weight of 100.
+That is 9 cycles, within the frame that the specification allows. The
+scheduler proof shows the limit of one frame by k-induction, so at every
+depth, and the unit testbench measured 9 cycles for a lone partition of
+weight 1 against a largest weight of 100.
 
 ``others_wait_o`` is set while a step runs and another partition is
 eligible with a deficit that one more round leaves positive. A partition

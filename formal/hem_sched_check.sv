@@ -1,4 +1,4 @@
-// Grant rules, grant bound and idle gap of the update scheduler, with the invariants that make them inductive.
+// Grant rules, grant bound and idle gap of the update scheduler, with invariants for induction.
 module hem_sched_check
   import hem_pkg::*;
 #(
