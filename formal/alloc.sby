@@ -1,15 +1,18 @@
 [tasks]
 bmc
+cover
 
 [options]
-mode bmc
-depth 30
+bmc: mode bmc
+cover: mode cover
+depth 36
 
 [engines]
-abc bmc3
+bmc: abc bmc3
+cover: smtbmc yices
 
 [script]
-read_slang -D SYNTHESIS hem_pkg.sv hem_ram_pkg.sv hem_ram_rows.sv hem_ram_sp.sv hem_ram_1r1w.sv hem_alloc_pkg.sv hem_alloc_accounts.sv hem_alloc_admit.sv hem_alloc_deferred.sv hem_alloc_lists.sv hem_alloc.sv hem_alloc_check.sv tb_formal_alloc.sv --top tb_formal_alloc
+read_slang -D SYNTHESIS hem_pkg.sv hem_ram_pkg.sv hem_ram_rows.sv hem_ram_sp.sv hem_ram_1r1w.sv hem_alloc_pkg.sv hem_alloc_accounts.sv hem_alloc_admit.sv hem_alloc_deferred.sv hem_alloc_lists.sv hem_alloc.sv hem_alloc_check.sv hem_proof_pkg.sv tb_formal_alloc.sv --top tb_formal_alloc
 prep -top tb_formal_alloc
 memory_map
 opt -fast
@@ -27,4 +30,5 @@ rtl/update/hem_alloc_deferred.sv
 rtl/update/hem_alloc_lists.sv
 rtl/update/hem_alloc.sv
 formal/hem_alloc_check.sv
+formal/hem_proof_pkg.sv
 formal/tb_formal_alloc.sv

@@ -260,4 +260,8 @@ module hem_alloc_check
         deferred_words
     );
 
+  // COVER
+  // A freed word is released to its free list within the proof depth.
+  cover property (@(posedge clk) rst_n && release_i);
+
 endmodule

@@ -1,8 +1,9 @@
 // Proof harness of the node allocator with free admissions, pops and frees.
 module tb_formal_alloc
   import hem_pkg::*;
+  import hem_proof_pkg::*;
 #(
-    parameter hem_cfg_t CFG = HEM_CFG_PROOF,
+    parameter hem_cfg_t CFG = alloc_proof_cfg(),
     localparam int unsigned C = NUM_CLASSES
 ) (
     input logic                       clk,

@@ -1,0 +1,21 @@
+// Configurations of the proof harnesses.
+package hem_proof_pkg;
+  import hem_pkg::*;
+
+  // ALLOCATOR PROOF SIZE
+  // The proof size with words in the first IPv6 class and the overflow class
+  // only, which are the classes the harness asks for, and a frame of four
+  // cycles. Every class has its own list, so the others add state and no
+  // behaviour. The free lists then fill in six cycles and a freed word
+  // returns after 16, so release and reuse fall within the proof depth.
+  function automatic hem_cfg_t alloc_proof_cfg();
+    hem_cfg_t cfg;
+    cfg = HEM_CFG_PROOF;
+    cfg.depth4 = '0;
+    cfg.depth6 = '0;
+    cfg.depth6[0] = HEM_CFG_PROOF.depth6[0];
+    cfg.frame_len = 4;
+    return cfg;
+  endfunction
+
+endpackage
