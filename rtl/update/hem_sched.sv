@@ -200,7 +200,8 @@ module hem_sched
   always_comb begin
     for (int unsigned p = 0; p < P; p++) begin
       logic [RING_IDX_W:0] places;
-      places = {1'b0, cpl_free_i[p]} + (RING_IDX_W + 1)'(cpl_valid_q && cpl_partition_q == idx_t'(p));
+      places = {1'b0, cpl_free_i[p]}
+          + (RING_IDX_W + 1)'(cpl_valid_q && cpl_partition_q == idx_t'(p));
       elig_d[p] = susp_q[p] || (queue_valid_i[p] && !active_q[p] && places > {1'b0, started_q[p]});
       charge_pending[p] = (charge_frames_valid_q && charge_frames_partition_q == idx_t'(p))
           || (charge_amount_valid_q && charge_amount_partition_q == idx_t'(p));

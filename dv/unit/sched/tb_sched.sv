@@ -11,8 +11,9 @@ module tb;
   localparam int QCAP = CFG.queue_depth;
   localparam int FRAME = CFG.frame_len;
 
-  // Cycles from the end of a step to the next grant of a partition alone.
-  localparam int IDLE_LIMIT = 12;
+  // Cycles from the end of a step to the next grant of a partition alone,
+  // the specification's limit of one frame.
+  localparam int IDLE_LIMIT = FRAME;
   // Scheduling cycles between the end of one step and the next grant.
   localparam int OVERHEAD = 12;
   // Cycles without commands after which a partition holds no credit, its
