@@ -357,9 +357,9 @@ A long walk runs in chunks. Each chunk is one step of the partition. It
 ends at the first node boundary after the step has held the update engine
 for ``WALK_CHUNK.FRAMES`` (B) frames, counting every frame of the step
 (probes and writes alike). It also ends at the first node boundary at which
-another partition is eligible (see Partitions), so a partition that becomes
-eligible during a walk waits for the node in progress rather than for a
-whole chunk. With no other partition eligible a chunk runs to B frames.
+another partition can take the next grant (see Partitions), so a partition
+that becomes eligible during a walk waits for the node in progress rather
+than for a whole chunk. With no such partition a chunk runs to B frames.
 Either way the step is charged every frame it held. The command is then
 suspended with its place in the range, the partition stays eligible, and
 other partitions run their steps before the walk goes on. A chunk always
