@@ -1352,45 +1352,7 @@ module hem_tree_engine
     end
   end
 
-  // DEFERRED FREE
-  // Replaced words are handed over one per cycle once every wave of the
-  // command is done. The engine holds a word until the allocator takes it.
-  logic      [MAX_STAGES-1:0] free_split_q;  // old words of the rebuilt path nodes
-  logic      [MAX_STAGES-1:0] free_sibling_q;  // old words of the rebuilt siblings
-  logic                       free_one_pending_q;
-  logic      [MAX_STAGES-1:0] free_pick;
-  logic      [MAX_STAGES-1:0] free_sibling_pick;
-  hem_free_t                  free_split;
-
-  always_comb begin
-    logic found;
-    free_pick         = '0;
-    free_split        = '{partition: part_q, class_id: '0, ptr: '0};
-    found             = 1'b0;
-    free_sibling_pick = '0;
-    for (int stage = MAX_STAGES - 1; stage >= 0; stage--) begin
-      if (!found && free_split_q[stage]) begin
-        free_pick[stage]    = 1'b1;
-        free_split.class_id = CLASS_W'(class_of(cmd_q.family, unsigned'(stage)));
-        free_split.ptr      = path_ptr[0][stage];
-        found               = 1'b1;
-      end
-    end
-    for (int stage = MAX_STAGES - 1; stage >= 0; stage--) begin
-      if (!found && free_sibling_q[stage]) begin
-        free_sibling_pick[stage] = 1'b1;
-        free_split.class_id      = CLASS_W'(class_of(cmd_q.family, unsigned'(stage)));
-        free_split.ptr           = read_ptr_q[stage];
-        found                    = 1'b1;
-      end
-    end
-  end
-
-  assign free_valid_o = state_q == S_FREE &&
-      (free_one_pending_q || free_split_q != '0 || free_sibling_q != '0);
-  assign free_o = free_one_pending_q ? free_one_q : free_split;
-
-  // WRITE SET
+  // DEFERRED FREE AND WRITE SET
   logic                       simple_pending_q;
   logic      [MAX_STAGES-1:0] left_pending_q;
   logic      [MAX_STAGES-1:0] right_pending_q;
@@ -1398,160 +1360,91 @@ module hem_tree_engine
   logic                       link_pending_q;
   logic                       link_root_q;
   logic      [   STAGE_W-1:0] top_stage_q;
-  logic      [   STAGE_W-1:0] root_link_stage_q;  // root table entry of the link
+  logic      [   STAGE_W-1:0] root_link_stage_q;
   logic      [     PTR_W-1:0] root_link_ptr_q;
   hem_node_t                  new_root_q;
   logic      [MAX_STAGES-1:0] left_pick_q;
   logic      [MAX_STAGES-1:0] right_pick_q;
   logic                       new_root_pick_q;
   logic                       link_pick_q;
-  logic                       tree_accept;
-  logic                       inner_q;  // internal entry rewritten with the link
-  logic      [   STAGE_W-1:0] inner_stage_q;
-  logic                       inner_done_q;
-  logic                       inner_pending;
   logic                       inner_pick;
   logic                       inner_pick_q;
-  logic                       inner_far_q;  // boundary's node off lane 0's path
-  hem_node_t                  inner_far_node_q;
-  logic      [     PTR_W-1:0] inner_far_ptr_q;
+  logic                       inner_pending;
+  logic                       inner_far_q;
+  logic      [   STAGE_W-1:0] inner_stage_q;
   hem_node_t                  inner_write_node;
   logic      [     PTR_W-1:0] inner_write_ptr;
+  logic      [MAX_STAGES-1:0] free_split_q;
 
-  // The rewritten node goes in the linking wave unless the cascade rebuilt
-  // it, or rewrote it as the link itself. A node off lane 0's path is never
-  // rebuilt by the cascade, so it is always written, in a wave of its own.
-  assign inner_pending = inner_q && !inner_done_q && link_pending_q &&
-      (inner_far_q || (!link_root_q && top_stage_q > inner_stage_q));
-  assign inner_write_node = inner_far_q ? inner_far_node_q : path_node[0][inner_stage_q];
-  assign inner_write_ptr = inner_far_q ? inner_far_ptr_q : path_ptr[0][inner_stage_q];
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      inner_q      <= 1'b0;
-      inner_done_q <= 1'b0;
-    end else if (state_q == S_DECIDE) begin
-      inner_q      <= decide_edit && (inner_delete || bound_inner) && decide_status == ST_SUCCESS;
-      inner_done_q <= 1'b0;
-    end else if (tree_accept && inner_pick_q) begin
-      inner_done_q <= 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      inner_far_q <= 1'b0;
-    end else if (state_q == S_DECIDE) begin
-      inner_far_q <= !inner_delete && bound_inner && !bound_shared;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (state_q == S_DECIDE) begin
-      inner_stage_q    <= inner_delete ? inner_stage : bound_stage;
-      inner_far_node_q <= inner_node;
-      inner_far_ptr_q  <= path_ptr[1][bound_stage];
-    end
-  end
-
-  assign tree_accept = wave_accept && state_q == S_WRITE && edit_tree_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      simple_pending_q   <= 1'b0;
-      left_pending_q     <= '0;
-      right_pending_q    <= '0;
-      new_root_pending_q <= 1'b0;
-      link_pending_q     <= 1'b0;
-      link_root_q        <= 1'b0;
-      top_stage_q        <= '0;
-      root_link_stage_q  <= '0;
-      free_split_q       <= '0;
-      free_sibling_q     <= '0;
-      free_one_pending_q <= 1'b0;
-    end else if (state_q == S_IDLE) begin
-      simple_pending_q   <= 1'b0;
-      left_pending_q     <= '0;
-      right_pending_q    <= '0;
-      new_root_pending_q <= 1'b0;
-      link_pending_q     <= 1'b0;
-      link_root_q        <= 1'b0;
-      free_split_q       <= '0;
-      free_sibling_q     <= '0;
-      free_one_pending_q <= 1'b0;
-    end else begin
-      if (state_next == S_WRITE && state_q != S_WRITE && state_q != S_BUILD) begin
-        simple_pending_q <= 1'b1;
-      end else if (wave_accept && state_q == S_WRITE && !edit_tree_q) begin
-        simple_pending_q <= 1'b0;
-      end
-
-      if (state_q == S_DECIDE) begin
-        free_one_pending_q <= decide_free && decide_status == ST_SUCCESS;
-      end else if (state_q == S_FREE && free_ready_i && free_valid_o && free_one_pending_q) begin
-        free_one_pending_q <= 1'b0;
-      end
-
-      if (build_join && join_nodes_done) begin
-        left_pending_q[build_stage_q]  <= 1'b1;
-        right_pending_q[build_stage_q] <= borrow_q[build_stage_q];
-        free_split_q[build_stage_q]    <= 1'b1;
-        free_sibling_q[build_stage_q]  <= 1'b1;
-      end else if (build_join && join_parent_done && !join_carry) begin
-        link_pending_q <= 1'b1;
-        if (merge_q[build_stage_q] && parent_is_root && shrink_q) begin
-          link_root_q                <= 1'b1;
-          root_link_stage_q          <= build_stage_q;
-          free_split_q[parent_stage] <= 1'b1;
-        end else begin
-          link_root_q <= 1'b0;
-          top_stage_q <= parent_stage;
-        end
-      end else if (build_split && split_done) begin
-        if (split_fits) begin
-          link_pending_q <= 1'b1;
-          link_root_q    <= 1'b0;
-          top_stage_q    <= build_stage_q;
-        end else begin
-          left_pending_q[build_stage_q]  <= 1'b1;
-          right_pending_q[build_stage_q] <= 1'b1;
-          free_split_q[build_stage_q]    <= 1'b1;
-          if (build_at_root) begin
-            new_root_pending_q <= 1'b1;
-            link_pending_q     <= 1'b1;
-            link_root_q        <= 1'b1;
-            root_link_stage_q  <= new_root_stage;
-          end
-        end
-      end else if (tree_accept) begin
-        left_pending_q     <= left_pending_q & ~left_pick_q;
-        right_pending_q    <= right_pending_q & ~right_pick_q;
-        new_root_pending_q <= new_root_pending_q && !new_root_pick_q;
-        link_pending_q     <= link_pending_q && !link_pick_q;
-      end else if (state_q == S_FREE && free_ready_i && free_valid_o && !free_one_pending_q) begin
-        free_split_q   <= free_split_q & ~free_pick;
-        free_sibling_q <= free_sibling_q & ~free_sibling_pick;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (build_join && join_parent_done && !join_carry) begin
-      root_link_ptr_q <= left_ptr_q[build_stage_q];
-    end else if (build_split && split_done && !split_fits && build_at_root) begin
-      root_link_ptr_q <= new_root_ptr_q;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (build_split && split_done && !split_fits && build_at_root) begin
-      new_root_q             <= '0;
-      new_root_q.count       <= COUNT_W'(1);
-      new_root_q.entries[0]  <= split_median;
-      new_root_q.children[0] <= left_ptr_q[build_stage_q];
-      new_root_q.children[1] <= right_ptr_q[build_stage_q];
-    end
-  end
+  hem_write_set u_write_set (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .idle_i            (state_q == S_IDLE),
+      .decide_i          (state_q == S_DECIDE),
+      .write_enter_i     (state_next == S_WRITE && state_q != S_WRITE && state_q != S_BUILD),
+      .write_i           (state_q == S_WRITE),
+      .free_i            (state_q == S_FREE),
+      .wave_accept_i     (wave_accept),
+      .edit_tree_i       (edit_tree_q),
+      .part_i            (part_q),
+      .family_i          (cmd_q.family),
+      .path_node_i       (path_node[0]),
+      .path_ptr_i        (path_ptr),
+      .read_ptr_i        (read_ptr_q),
+      .decide_edit_i     (decide_edit),
+      .decide_status_i   (decide_status),
+      .decide_free_i     (decide_free),
+      .free_one_i        (free_one_q),
+      .inner_delete_i    (inner_delete),
+      .inner_stage_i     (inner_stage),
+      .bound_inner_i     (bound_inner),
+      .bound_shared_i    (bound_shared),
+      .bound_stage_i     (bound_stage),
+      .inner_node_i      (inner_node),
+      .build_split_i     (build_split),
+      .build_join_i      (build_join),
+      .build_at_root_i   (build_at_root),
+      .build_stage_i     (build_stage_q),
+      .parent_stage_i    (parent_stage),
+      .parent_is_root_i  (parent_is_root),
+      .split_done_i      (split_done),
+      .split_fits_i      (split_fits),
+      .split_median_i    (split_median),
+      .join_nodes_done_i (join_nodes_done),
+      .join_parent_done_i(join_parent_done),
+      .join_carry_i      (join_carry),
+      .borrow_i          (borrow_q),
+      .merge_i           (merge_q),
+      .shrink_i          (shrink_q),
+      .left_ptr_i        (left_ptr_q),
+      .right_ptr_i       (right_ptr_q),
+      .new_root_ptr_i    (new_root_ptr_q),
+      .new_root_stage_i  (new_root_stage),
+      .left_pick_i       (left_pick_q),
+      .right_pick_i      (right_pick_q),
+      .new_root_pick_i   (new_root_pick_q),
+      .link_pick_i       (link_pick_q),
+      .inner_pick_i      (inner_pick_q),
+      .simple_pending_o  (simple_pending_q),
+      .left_pending_o    (left_pending_q),
+      .right_pending_o   (right_pending_q),
+      .new_root_pending_o(new_root_pending_q),
+      .link_pending_o    (link_pending_q),
+      .link_root_o       (link_root_q),
+      .top_stage_o       (top_stage_q),
+      .root_link_stage_o (root_link_stage_q),
+      .root_link_ptr_o   (root_link_ptr_q),
+      .new_root_o        (new_root_q),
+      .inner_pending_o   (inner_pending),
+      .inner_far_o       (inner_far_q),
+      .inner_stage_o     (inner_stage_q),
+      .inner_write_node_o(inner_write_node),
+      .inner_write_ptr_o (inner_write_ptr),
+      .free_split_o      (free_split_q),
+      .free_valid_o      (free_valid_o),
+      .free_ready_i      (free_ready_i),
+      .free_o            (free_o)
+  );
 
   // WAVES
   logic                       tree_pending;
@@ -1860,7 +1753,15 @@ module hem_tree_engine
   // Kept for the assertions below only.
   logic unused_assertion_state;
   assign unused_assertion_state = ^{
-    plan_valid, cpl_taken_q, walk_busy, build_start_q, build_insert_q, probes_q, yielded_q, walk_step_q
+    plan_valid,
+    cpl_taken_q,
+    walk_busy,
+    build_start_q,
+    build_insert_q,
+    probes_q,
+    yielded_q,
+    walk_step_q,
+    free_split_q
   };
 
   // ASSERTIONS
@@ -2018,12 +1919,6 @@ module hem_tree_engine
 
   assert property (@(posedge clk) disable iff (!rst_n) free_valid_o |-> flight_q == '0 && !offer_q)
   else $error("hem_tree_engine: word freed while a wave of the command may still write");
-
-  assert property (@(posedge clk) disable iff (!rst_n)
-      free_valid_o && !free_ready_i |=> free_valid_o && $stable(
-      free_o
-  ))
-  else $error("hem_tree_engine: free dropped or changed before it was taken");
 
   assert property (@(posedge clk) disable iff (!rst_n)
       cpl_valid_o && !cpl_ready_i |=> cpl_valid_o && $stable(
