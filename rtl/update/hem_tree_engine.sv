@@ -1634,121 +1634,58 @@ module hem_tree_engine
     endcase
   end
 
-  // SCHEDULER AND MAP PORTS
-  // No grant is taken while the engine is held in reset.
-  logic awake_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      awake_q <= 1'b0;
-    end else begin
-      awake_q <= 1'b1;
-    end
-  end
-
-  assign grant_ready_o = awake_q && state_q == S_IDLE;
-  assign engine_vrf_o  = '{valid: state_q != S_IDLE, vrf: cmd_q.vrf};
-
-  assign cpl_valid_o   = state_q == S_CPL;
-  assign cpl_o         = '{partition: part_q, cookie: cmd_q.cookie, status: status_q};
-
-  assign step_valid_o  = state_q == S_STEP;
-
-  // Slot-0 cycles from the grant to the step, both ends included. A step
-  // that saw none is still charged one frame so that no step runs free.
-  logic [FRAMES_W-1:0] frames_total;
-
-  always_comb begin
-    frames_total = frames_q;
-    if (slot_i == '0 && frames_q != '1) begin
-      frames_total = frames_q + 1'b1;
-    end
-    if (frames_total == '0) begin
-      frames_total = FRAMES_W'(1);
-    end
-  end
-
-  always_comb begin
-    step_o           = '0;
-    step_o.partition = part_q;
-    step_o.frames    = frames_total;
-    step_o.finished  = !suspend_q;
-    if (suspend_q) begin
-      step_o.ctx = walk_ctx;
-    end
-  end
-
-  // STEP LENGTH
-  // Probes a step has made, frames in which its offered wave was left for
-  // another source, and whether it ran a walk. They bound the frames of a
-  // step without a walk.
-  localparam int unsigned PROBES_W = 3;
-
-  logic [PROBES_W-1:0] probes_q;
-  logic [FRAMES_W-1:0] yielded_q;
-  logic                walk_step_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      probes_q    <= '0;
-      yielded_q   <= '0;
-      walk_step_q <= 1'b0;
-    end else if (grant_valid_i && grant_ready_o) begin
-      probes_q    <= '0;
-      yielded_q   <= '0;
-      walk_step_q <= 1'b0;
-    end else begin
-      if (probe_accept && probes_q != '1) begin
-        probes_q <= probes_q + 1'b1;
-      end
-      if (slot_i == '0 && wave_valid_o && !wave_ready_i && yielded_q != '1) begin
-        yielded_q <= yielded_q + 1'b1;
-      end
-      if (walk_launch) begin
-        walk_step_q <= 1'b1;
-      end
-    end
-  end
-
-  // A word read uncorrectable marks the VRF faulted, whether or not the
-  // command had written, and so does any partly applied command. A refusal
-  // because of the mark does not mark again.
-  logic mark_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      mark_q <= 1'b0;
-    end else if (state_q == S_IDLE) begin
-      mark_q <= 1'b0;
-    end else if (state_q == S_DECIDE && !map_faulted_q &&
-                 (decide_status == ST_ECC_ERROR || (written && decide_status != ST_SUCCESS))) begin
-      mark_q <= 1'b1;
-    end else if (state_q == S_WALK && walk_done && walk_error) begin
-      mark_q <= 1'b1;
-    end else if (state_q == S_ADMIT && adm_done_i && !adm_rsp_i.ok && written) begin
-      mark_q <= 1'b1;
-    end
-  end
-
-  assign fault_o = '{valid: state_q == S_CPL && state_last_q != S_CPL && mark_q, vrf: cmd_q.vrf};
-
-  assign route_delta_o = '{valid: step_valid_o && delta_q, vrf: cmd_q.vrf, decrement: remove_q};
-
-  // ALLOCATOR PORTS
-  always_comb begin
-    adm_o = '0;
-    adm_o.partition = part_q;
-    if (edit_tree_q) begin
-      adm_o.count  = count_q;
-      adm_o.shadow = shadow_q;
-    end else begin
-      adm_o.count[alloc_class_q] = 3'd1;
-    end
-  end
-
-  // Admission requests are single-cycle pulses, sent on entering their
-  // state. The allocator starts a new request in every cycle it sees one.
-  assign adm_valid_o = state_q == S_ADMIT && state_last_q != S_ADMIT;
+  // SCHEDULER, MAP AND ALLOCATOR PORTS
+  hem_engine_ports #(
+      .CFG(CFG)
+  ) u_ports (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .slot_i         (slot_i),
+      .grant_valid_i  (grant_valid_i),
+      .grant_ready_o  (grant_ready_o),
+      .idle_i         (state_q == S_IDLE),
+      .decide_i       (state_q == S_DECIDE),
+      .admit_i        (state_q == S_ADMIT),
+      .last_admit_i   (state_last_q == S_ADMIT),
+      .walk_i         (state_q == S_WALK),
+      .cpl_i          (state_q == S_CPL),
+      .last_cpl_i     (state_last_q == S_CPL),
+      .step_i         (state_q == S_STEP),
+      .part_i         (part_q),
+      .vrf_i          (cmd_q.vrf),
+      .cookie_i       (cmd_q.cookie),
+      .remove_i       (remove_q),
+      .status_i       (status_q),
+      .frames_i       (frames_q),
+      .suspend_i      (suspend_q),
+      .walk_ctx_i     (walk_ctx),
+      .delta_i        (delta_q),
+      .map_faulted_i  (map_faulted_q),
+      .decide_status_i(decide_status),
+      .written_i      (written),
+      .walk_launch_i  (walk_launch),
+      .walk_done_i    (walk_done),
+      .walk_error_i   (walk_error),
+      .probe_accept_i (probe_accept),
+      .wave_valid_i   (wave_valid_o),
+      .wave_ready_i   (wave_ready_i),
+      .edit_tree_i    (edit_tree_q),
+      .alloc_class_i  (alloc_class_q),
+      .count_i        (count_q),
+      .shadow_i       (shadow_q),
+      .adm_done_i     (adm_done_i),
+      .adm_ok_i       (adm_rsp_i.ok),
+      .engine_vrf_o   (engine_vrf_o),
+      .cpl_valid_o    (cpl_valid_o),
+      .cpl_ready_i    (cpl_ready_i),
+      .cpl_o          (cpl_o),
+      .step_valid_o   (step_valid_o),
+      .step_o         (step_o),
+      .fault_o        (fault_o),
+      .route_delta_o  (route_delta_o),
+      .adm_valid_o    (adm_valid_o),
+      .adm_o          (adm_o)
+  );
 
   // Kept for the assertions below only.
   logic unused_assertion_state;
@@ -1758,9 +1695,6 @@ module hem_tree_engine
     walk_busy,
     build_start_q,
     build_insert_q,
-    probes_q,
-    yielded_q,
-    walk_step_q,
     free_split_q
   };
 
@@ -1850,25 +1784,6 @@ module hem_tree_engine
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  localparam int unsigned STEP_BASE_FRAMES = 4;
-  localparam int unsigned PROBE_FRAMES = 36;  // most frames of one pass
-
-  // The specification's bound on a structural step (Partitions).
-  assert property (@(posedge clk) disable iff (!rst_n)
-      step_valid_o && !walk_step_q |-> 32'(step_o.frames) <=
-      STEP_BASE_FRAMES + PROBE_FRAMES * 32'(probes_q) + 32'(yielded_q))
-  else
-    $error(
-        "hem_tree_engine: step of %0d probes held %0d frames, %0d of them yielded",
-        probes_q,
-        step_o.frames,
-        yielded_q
-    );
-
-  assert property (@(posedge clk) disable iff (!rst_n)
-      grant_valid_i && grant_ready_o |-> state_q == S_IDLE)
-  else $error("hem_tree_engine: grant taken while a command is held");
-
   assert property (@(posedge clk) disable iff (!rst_n) step_valid_o |-> cpl_taken_q == step_o.finished)
   else $error("hem_tree_engine: step and completion disagree");
 
@@ -1920,23 +1835,8 @@ module hem_tree_engine
   assert property (@(posedge clk) disable iff (!rst_n) free_valid_o |-> flight_q == '0 && !offer_q)
   else $error("hem_tree_engine: word freed while a wave of the command may still write");
 
-  assert property (@(posedge clk) disable iff (!rst_n)
-      cpl_valid_o && !cpl_ready_i |=> cpl_valid_o && $stable(
-      cpl_o
-  ))
-  else $error("hem_tree_engine: completion changed before it was taken");
-
   assert property (@(posedge clk) disable iff (!rst_n) cpl_valid_o |-> flight_q == '0)
   else $error("hem_tree_engine: completion before the last wave is done");
-
-  assert property (@(posedge clk) disable iff (!rst_n) adm_valid_o |=> !adm_valid_o)
-  else $error("hem_tree_engine: admission request longer than one cycle");
-
-  assert property (@(posedge clk) disable iff (!rst_n)
-      state_q == S_ADMIT && state_last_q == S_ADMIT |-> adm_o == $past(
-      adm_o
-  ))
-  else $error("hem_tree_engine: admission request changed while it is decided");
 
   assert property (@(posedge clk) disable iff (!rst_n)
       part_query_o.valid && !part_answer_i.valid |=> part_query_o.valid && $stable(
