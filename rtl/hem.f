@@ -58,6 +58,7 @@ rtl/update/hem_cascade.sv
 rtl/update/hem_write_set.sv
 rtl/update/hem_engine_ports.sv
 rtl/update/hem_internal_fix.sv
+rtl/update/hem_wave_issue.sv
 rtl/update/hem_walk_rewrite.sv
 rtl/update/hem_walk_path.sv
 rtl/update/hem_walk_resume.sv

@@ -210,34 +210,14 @@ module hem_tree_engine
   assign part_query_o = '{valid: query_pending_q, vrf: cmd_q.vrf, partition: '0};
 
   // WAVES IN FLIGHT
-  // Waves leave in the order they were taken, so a done names the oldest of
-  // ours or a wave of another source.
   logic                                wave_accept;
-  logic                                wave_retire;
   logic [ FLIGHT_W-1:0]                flight_q;
-  logic [MAX_WAVES-1:0][WAVE_ID_W-1:0] flight_id_q;
+  logic [MAX_WAVES-1:0][WAVE_ID_W-1:0] flight_id_q;  // oldest first
+  logic                                offer_q;
+  logic                                want_offer;
+  logic                                tree_pending;
 
   assign wave_accept = wave_valid_o && wave_ready_i;
-  assign wave_retire = wave_done_i && flight_q != '0 && wave_done_id_i == flight_id_q[0];
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      flight_q <= '0;
-    end else begin
-      flight_q <= flight_q + FLIGHT_W'(wave_accept) - FLIGHT_W'(wave_retire);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int unsigned i = 0; i < MAX_WAVES; i++) begin
-      logic [WAVE_ID_W-1:0] id;
-      id = (wave_retire && i + 1 < MAX_WAVES) ? flight_id_q[i+1] : flight_id_q[i];
-      if (wave_accept && FLIGHT_W'(i) == flight_q - FLIGHT_W'(wave_retire)) begin
-        id = wave_id_i;
-      end
-      flight_id_q[i] <= id;
-    end
-  end
 
   // PROBE WAVE
   logic                 probe_accept;
@@ -751,7 +731,6 @@ module hem_tree_engine
   logic [MAX_STAGES-1:0]            read_pending_q;
   logic [MAX_STAGES-1:0]            read_pick_q;
   logic [MAX_STAGES-1:0][PTR_W-1:0] read_ptr_q;
-  logic [MAX_STAGES-1:0]            read_pick;
   logic [MAX_STAGES-1:0]            sibling_tap;
   logic                             sibling_wave;
 
@@ -1233,7 +1212,6 @@ module hem_tree_engine
   logic      [MAX_STAGES-1:0] right_pick_q;
   logic                       new_root_pick_q;
   logic                       link_pick_q;
-  logic                       inner_pick;
   logic                       inner_pick_q;
   logic                       inner_pending;
   logic                       inner_far_q;
@@ -1313,28 +1291,35 @@ module hem_tree_engine
   );
 
   // WAVES
-  logic                       tree_pending;
-  logic                       want_offer;
-  logic                       offer_q;
-  hem_wave_t                  wave_build;
-  hem_wave_t                  wave_q;
-  logic      [MAX_STAGES-1:0] left_pick;
-  logic      [MAX_STAGES-1:0] right_pick;
-  logic                       new_root_pick;
-  logic                       link_pick;
-
-  assign tree_pending = left_pending_q != '0 || right_pending_q != '0 || new_root_pending_q ||
-      link_pending_q;
-  assign want_offer = 32'(flight_q) < MAX_WAVES && (state_q == S_PROBE ||
-      (state_q == S_READ && read_pending_q != '0) ||
-      (state_q == S_WRITE && (edit_tree_q ? tree_pending : simple_pending_q)));
-
-  hem_wave_build #(
-      .CFG(CFG)
-  ) u_wave_build (
+  hem_wave_issue #(
+      .CFG      (CFG),
+      .MAX_WAVES(MAX_WAVES),
+      .FLIGHT_W (FLIGHT_W)
+  ) u_wave_issue (
       .clk               (clk),
       .rst_n             (rst_n),
+      .wave_valid_o      (wave_valid_o),
+      .wave_ready_i      (wave_ready_i),
+      .wave_accept_i     (wave_accept),
+      .wave_o            (wave_o),
+      .wave_id_i         (wave_id_i),
+      .wave_done_i       (wave_done_i),
+      .wave_done_id_i    (wave_done_id_i),
+      .flight_o          (flight_q),
+      .flight_id_o       (flight_id_q),
+      .offer_o           (offer_q),
+      .want_offer_o      (want_offer),
+      .tree_pending_o    (tree_pending),
       .probe_i           (state_q == S_PROBE),
+      .read_i            (state_q == S_READ),
+      .write_i           (state_q == S_WRITE),
+      .edit_tree_i       (edit_tree_q),
+      .simple_pending_i  (simple_pending_q),
+      .read_pending_i    (read_pending_q),
+      .left_pending_i    (left_pending_q),
+      .right_pending_i   (right_pending_q),
+      .new_root_pending_i(new_root_pending_q),
+      .link_pending_i    (link_pending_q),
       .default_i         (default_q),
       .overflow_i        (overflow_q),
       .remove_i          (remove_q),
@@ -1354,22 +1339,13 @@ module hem_tree_engine
       .node_ptr_i        (node_ptr_q),
       .node_i            (node_q),
       .ovf_index_i       (ovf_index_q),
-      .read_i            (state_q == S_READ),
-      .read_pending_i    (read_pending_q),
       .read_ptr_i        (read_ptr_q),
-      .read_pick_o       (read_pick),
-      .tree_i            (state_q == S_WRITE && edit_tree_q),
-      .left_pending_i    (left_pending_q),
-      .right_pending_i   (right_pending_q),
-      .new_root_pending_i(new_root_pending_q),
-      .link_pending_i    (link_pending_q),
       .link_root_i       (link_root_q),
       .inner_pending_i   (inner_pending),
       .inner_alone_i     (inner_far_q),
       .inner_stage_i     (inner_stage_q),
       .inner_ptr_i       (inner_write_ptr),
       .inner_node_i      (inner_write_node),
-      .inner_pick_o      (inner_pick),
       .left_node_i       (path_node[0]),
       .right_node_i      (path_node[1]),
       .left_ptr_i        (left_ptr_q),
@@ -1381,35 +1357,13 @@ module hem_tree_engine
       .new_root_ptr_i    (new_root_ptr_q),
       .root_link_stage_i (root_link_stage_q),
       .root_link_ptr_i   (root_link_ptr_q),
-      .left_pick_o       (left_pick),
-      .right_pick_o      (right_pick),
-      .new_root_pick_o   (new_root_pick),
-      .link_pick_o       (link_pick),
-      .wave_o            (wave_build)
+      .read_pick_o       (read_pick_q),
+      .left_pick_o       (left_pick_q),
+      .right_pick_o      (right_pick_q),
+      .new_root_pick_o   (new_root_pick_q),
+      .link_pick_o       (link_pick_q),
+      .inner_pick_o      (inner_pick_q)
   );
-
-  // The wave is registered, so it is offered from the cycle after the
-  // state it was built from, and never in the cycle after an accept.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      offer_q <= 1'b0;
-    end else begin
-      offer_q <= want_offer && !wave_accept;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    wave_q          <= wave_build;
-    read_pick_q     <= read_pick;
-    left_pick_q     <= left_pick;
-    right_pick_q    <= right_pick;
-    new_root_pick_q <= new_root_pick;
-    link_pick_q     <= link_pick;
-    inner_pick_q    <= inner_pick;
-  end
-
-  assign wave_valid_o = offer_q;
-  assign wave_o       = wave_q;
 
   // CONTROL
   always_comb begin
@@ -1570,59 +1524,6 @@ module hem_tree_engine
 `ifndef SYNTHESIS
   // The checks read only the fields they judge.
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic bit node_sorted(hem_node_t node);
-    for (int unsigned i = 1; i < MAX_ENTRIES; i++) begin
-      if (COUNT_W'(i) < node.count &&
-          {node.entries[i-1].addr, node.entries[i-1].code} >=
-          {node.entries[i].addr, node.entries[i].code}) begin
-        return 1'b0;
-      end
-    end
-    return 1'b1;
-  endfunction
-
-  function automatic bit ops_disjoint(hem_wave_t wave);
-    for (int unsigned a = 0; a < WAVE_WRITES; a++) begin
-      for (int unsigned b = a + 1; b < WAVE_WRITES; b++) begin
-        if (wave.ops[a].valid && wave.ops[b].valid && wave.ops[a].target == wave.ops[b].target &&
-            (wave.ops[a].target != TGT_NODE ||
-             (wave.ops[a].family == wave.ops[b].family && wave.ops[a].stage == wave.ops[b].stage)))
-        begin
-          return 1'b0;
-        end
-      end
-    end
-    return 1'b1;
-  endfunction
-
-  function automatic bit node_writes_ok(hem_wave_t wave);
-    for (int unsigned a = 0; a < WAVE_WRITES; a++) begin
-      if (wave.ops[a].valid && wave.ops[a].target == TGT_NODE && wave.ops[a].op == MNT_WRITE &&
-          (!node_sorted(
-              wave.ops[a].node
-          ) || 32'(wave.ops[a].node.count) > max_entries(
-              CFG, wave.ops[a].family
-          ))) begin
-        return 1'b0;
-      end
-    end
-    return 1'b1;
-  endfunction
-
-  function automatic bit root_writes_ok(hem_wave_t wave);
-    for (int unsigned a = 0; a < WAVE_WRITES; a++) begin
-      if (wave.ops[a].valid && wave.ops[a].target == TGT_ROOT && wave.ops[a].root.valid &&
-          (!has_memory(
-              CFG, wave.ops[a].family, 32'(wave.ops[a].root.stage)
-          ) || 32'(wave.ops[a].root.ptr) >= depth(
-              CFG, wave.ops[a].family, 32'(wave.ops[a].root.stage)
-          ))) begin
-        return 1'b0;
-      end
-    end
-    return 1'b1;
-  endfunction
-
   // A non-root node written by a tree wave holds at least the minimum fill.
   function automatic bit fill_ok(hem_wave_t wave, logic [STAGE_W-1:0] root_stage, logic new_root);
     for (int unsigned a = 0; a < WAVE_WRITES; a++) begin
@@ -1662,27 +1563,6 @@ module hem_tree_engine
   assert property (@(posedge clk) disable iff (!rst_n)
       state_q == S_WALK && walk_done && !walk_error |-> walk_finished || !cpl_taken_q)
   else $error("hem_tree_engine: walk after the completion");
-
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(flight_q) <= MAX_WAVES)
-  else $error("hem_tree_engine: %0d waves in flight", flight_q);
-
-  assert property (@(posedge clk) disable iff (!rst_n) wave_valid_o |-> 32'(flight_q) < MAX_WAVES)
-  else $error("hem_tree_engine: wave offered with three in flight");
-
-  assert property (@(posedge clk) disable iff (!rst_n)
-      wave_valid_o && !wave_ready_i |=> wave_valid_o && $stable(
-      wave_o
-  ))
-  else $error("hem_tree_engine: wave changed before it was taken");
-
-  assert property (@(posedge clk) disable iff (!rst_n) wave_valid_o |-> ops_disjoint(wave_o))
-  else $error("hem_tree_engine: two operations on one memory in a wave");
-
-  assert property (@(posedge clk) disable iff (!rst_n) wave_valid_o |-> node_writes_ok(wave_o))
-  else $error("hem_tree_engine: node write unsorted or over full");
-
-  assert property (@(posedge clk) disable iff (!rst_n) wave_valid_o |-> root_writes_ok(wave_o))
-  else $error("hem_tree_engine: root write outside the root stage's memory");
 
   assert property (@(posedge clk) disable iff (!rst_n)
       wave_valid_o && state_q == S_WRITE && edit_tree_q |-> fill_ok(
