@@ -292,6 +292,21 @@ that carry another id (a scrubber read, an older wave) are ignored.
    * - ``hem_pass_seq``
      - the boundary pass and start pass of a two-leaf insert or a split
        delete, and the key each pass probes
+   * - ``hem_internal_fix``
+     - a deleted start entry held above the leaf, a boundary held in an
+       internal node, and the leaf and node words they leave
+   * - ``hem_write_set``
+     - the tree writes a command still owes and the words it hands to
+       deferred free once its waves are done
+   * - ``hem_wave_issue``
+     - the offer of each wave built by ``hem_wave_build``, the writes it
+       carries, and the engine's waves in flight
+   * - ``hem_engine_ports``
+     - the completion, step, fault, route count and admission ports, and
+       the frames and probes of each step
+
+The engine file itself holds the command registers, the probe, the sibling
+reads, the decision and the state machine, and connects the modules above.
 
 A tree command runs through these steps:
 
