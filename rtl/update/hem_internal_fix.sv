@@ -6,7 +6,7 @@ module hem_internal_fix
 ) (
     input logic clk,
     input logic rst_n,
-    input logic decide_i,  // engine in its decide state
+    input logic decide_i,  // decision inputs final (decide state or the plan's last cycle)
     input logic remove_i,
     input logic [CODE_W-1:0] len_i,
     input logic bound_pass_i,

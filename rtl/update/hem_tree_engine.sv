@@ -284,7 +284,7 @@ module hem_tree_engine
   // Lane 1 serves the plan and the boundary value only.
   logic unused_lane1;
   assign unused_lane1 = ^{root_seen[1], root[1], default_seen[1], dflt[1], leaf_tap[1],
-                          leaf_tap_node[1], inner_touch[1], inner_match[1], inner_other,
+                          leaf_tap_node[1], inner_touch[1], inner_match[1], inner_other[1],
                           path_index[1], inner_longer[1], inner_longer_value[1],
                           inner_longer_under[1], inner_bound_addr[0], inner_bound_value[0]};
 
@@ -448,6 +448,7 @@ module hem_tree_engine
   // SPLIT PLAN
   logic                        plan_ready;
   logic                        plan_start;
+  logic                        decide_view;  // the decision's inputs are final
   logic                        plan_valid;
   logic                        leaf_shared;
   logic [ MAX_STAGES-1:0]      plan_split;
@@ -461,6 +462,11 @@ module hem_tree_engine
   assign plan_ready = map_done_q && (kind != KIND_TREE ||
       (edit_started_q && edit_done && path_busy == '0));
   assign plan_start = state_q == S_PLAN && plan_ready;
+
+  // The plan's last cycle already sees what the decision will see, so the
+  // sibling reads can be offered a cycle ahead of it.
+  assign decide_view = state_q == S_DECIDE || plan_start;
+
   assign leaf_shared = path_seen[0][LEAF_STAGE] && path_seen[1][LEAF_STAGE] &&
       path_ptr[0][LEAF_STAGE] == path_ptr[1][LEAF_STAGE];
 
@@ -653,7 +659,7 @@ module hem_tree_engine
   ) u_internal_fix (
       .clk             (clk),
       .rst_n           (rst_n),
-      .decide_i        (state_q == S_DECIDE),
+      .decide_i        (decide_view),
       .remove_i        (remove_q),
       .len_i           (len_q),
       .bound_pass_i    (bound_pass_q),
@@ -727,7 +733,10 @@ module hem_tree_engine
 
   // SIBLING READS
   // Siblings land in lane 1's path buffer, which a delete no longer needs
-  // once its leaf is known to be shared.
+  // once its leaf is known to be shared. The first read wave is offered from
+  // the plan's last cycle, so that it takes the slot right after the probe,
+  // and may be taken while the decision is made.
+  logic                             read_next;  // the decision goes on to sibling reads
   logic [MAX_STAGES-1:0]            read_pending_q;
   logic [MAX_STAGES-1:0]            read_pick_q;
   logic [MAX_STAGES-1:0][PTR_W-1:0] read_ptr_q;
@@ -754,7 +763,7 @@ module hem_tree_engine
     if (!rst_n) begin
       read_pending_q <= '0;
     end else if (state_q == S_DECIDE) begin
-      read_pending_q <= decide_edit && remove_q && decide_status == ST_SUCCESS ? merge_read : '0;
+      read_pending_q <= read_next ? merge_read & ~(wave_accept ? read_pick_q : '0) : '0;
     end else if (wave_accept && state_q == S_READ) begin
       read_pending_q <= read_pending_q & ~read_pick_q;
     end
@@ -768,6 +777,7 @@ module hem_tree_engine
   // them, so that every address changes its answer once. A replace that
   // reaches beyond its leaf is a walk only.
   logic                      rightmost;  // lane 0's leaf is the last of the tree
+  logic                      walk_skip;  // delete whose leaf holds all of [s, e]
   logic                      walk_first;  // decision starts a walk before any write
   logic                      walk_after_q;  // the insert walks once its waves are done
   logic                      walk_enter;
@@ -795,11 +805,18 @@ module hem_tree_engine
     end
   end
 
+  // A delete whose boundary is held in an internal node on lane 0's path,
+  // with no other internal entry of the path in [s, e+1], finds every entry
+  // of [s, e] in lane 0's leaf, and the leaf edit gives them their value.
+  assign walk_skip = remove_q && !drop_q && bound_inner && bound_shared && bound_adjacent &&
+      !inner_match[0] && !inner_other[0];
   assign walk_need = kind == KIND_TREE && root[0].valid &&
-      (!leaf_shared || inner_touch[0] || (!bound_valid_q && !rightmost));
+      (((!leaf_shared || inner_touch[0]) && !walk_skip) || (!bound_valid_q && !rightmost));
   assign walk_first = decide_status == ST_SUCCESS &&
       (decide_replace || (remove_q && (walk_need || decide_split) && !walked_q));
   assign split_start = decide_status == ST_SUCCESS && decide_split && !walk_first;
+  assign read_next = decide_status == ST_SUCCESS && !two_leaf && !split_start && !walk_first &&
+      !adm_held_q && !needs_words && decide_edit && remove_q && merge_read != '0;
   assign walk_enter = state_q != S_WALK && state_next == S_WALK;
   assign walk_launch = state_q == S_WALK && state_last_q != S_WALK;
 
@@ -1311,11 +1328,11 @@ module hem_tree_engine
       .want_offer_o      (want_offer),
       .tree_pending_o    (tree_pending),
       .probe_i           (state_q == S_PROBE),
-      .read_i            (state_q == S_READ),
+      .read_i            (state_q == S_READ || (decide_view && read_next)),
       .write_i           (state_q == S_WRITE),
       .edit_tree_i       (edit_tree_q),
       .simple_pending_i  (simple_pending_q),
-      .read_pending_i    (read_pending_q),
+      .read_pending_i    (decide_view ? merge_read : read_pending_q),
       .left_pending_i    (left_pending_q),
       .right_pending_i   (right_pending_q),
       .new_root_pending_i(new_root_pending_q),
@@ -1339,7 +1356,7 @@ module hem_tree_engine
       .node_ptr_i        (node_ptr_q),
       .node_i            (node_q),
       .ovf_index_i       (ovf_index_q),
-      .read_ptr_i        (read_ptr_q),
+      .read_ptr_i        (decide_view ? sibling_ptr : read_ptr_q),
       .link_root_i       (link_root_q),
       .inner_pending_i   (inner_pending),
       .inner_alone_i     (inner_far_q),
@@ -1394,7 +1411,7 @@ module hem_tree_engine
           state_next = S_POP;
         end else if (needs_words) begin
           state_next = S_ADMIT;
-        end else if (decide_edit && remove_q && merge_read != '0) begin
+        end else if (read_next) begin
           state_next = S_READ;
         end else if (decide_edit) begin
           state_next = S_BUILD;
@@ -1636,6 +1653,12 @@ module hem_tree_engine
       state_q == S_DECIDE && map_ok_q |->
       (kind != KIND_DEFAULT || default_seen[0]) && (kind != KIND_OVF || ovf_seen_q))
   else $error("hem_tree_engine: probe wave ended without its answer");
+
+  // A read wave offered in the plan's last cycle stays offered, so the
+  // decision must go on to the reads.
+  assert property (@(posedge clk) disable iff (!rst_n)
+      plan_start && read_next |=> state_q == S_DECIDE && read_next)
+  else $error("hem_tree_engine: sibling reads offered ahead of a decision without them");
 `endif
   // verilator lint_on SYNCASYNCNET
 
