@@ -33,6 +33,8 @@ module tb;
   localparam int unsigned FLAG_LATENCY = 2;  // completion within LATENCY_LIMIT of the grant
   localparam int unsigned FLAG_SAME_WORDS = 4;  // as many words linked after as before
   localparam int unsigned FLAG_TWO_PASS = 8;  // a delete that one removal pass cannot do
+  localparam int unsigned FLAG_NO_WALK = 16;  // no walk request
+  localparam int unsigned FLAG_EARLY_READ = 32;  // first read wave in the slot after the probe
   localparam int ROOT_ANY = -1;
   localparam int ROOT_NONE = -2;  // root entry invalid after the command
   localparam logic [63:0] V6_BASE = 64'h2001_0db8_0000_0000;
@@ -499,16 +501,16 @@ module tb;
     // borrows: the leaf at an edge loses two entries next to a full sibling
     add_action(ACT_PRELOAD, 8, "borrow from the right");
     add_cmd("borrow from the right", DEL, FAM_V6, 44, v6(64'h2001_0db8_0000_0000, 0), 64, 0,
-            ST_SUCCESS, FLAG_SAME_WORDS, -1, LEAF_STAGE - 1);
+            ST_SUCCESS, FLAG_SAME_WORDS | FLAG_EARLY_READ, -1, LEAF_STAGE - 1);
     add_action(ACT_PRELOAD, 9, "borrow from the left");
     add_cmd("borrow from the left", DEL, FAM_V6, 45, v6(64'h2001_0db8_0000_000c, 0), 64, 0,
-            ST_SUCCESS, FLAG_SAME_WORDS, -1, LEAF_STAGE - 1);
+            ST_SUCCESS, FLAG_SAME_WORDS | FLAG_EARLY_READ, -1, LEAF_STAGE - 1);
     add_action(ACT_PRELOAD, 10, "borrow from the right");
     add_cmd("borrow from the right", DEL, FAM_V4, 46, v4(10, 0, 0, 0), 32, 0, ST_SUCCESS,
-            FLAG_SAME_WORDS, -1, LEAF_STAGE - 1);
+            FLAG_SAME_WORDS | FLAG_EARLY_READ, -1, LEAF_STAGE - 1);
     add_action(ACT_PRELOAD, 11, "borrow from the left");
     add_cmd("borrow from the left", DEL, FAM_V4, 47, v4(10, 0, 0, 26), 32, 0, ST_SUCCESS,
-            FLAG_SAME_WORDS, -1, LEAF_STAGE - 1);
+            FLAG_SAME_WORDS | FLAG_EARLY_READ, -1, LEAF_STAGE - 1);
 
     // two borrows back to back with the leaf class at its reserve, so both
     // take their shadow words from it
@@ -532,12 +534,26 @@ module tb;
     add_action(ACT_PRELOAD, 12, "internal delete");
     add_cmd("internal delete", DEL, FAM_V6, 48, v6(64'h2001_0db8_0000_0004, 0), 64, 0);
     add_cmd("internal delete", DEL, FAM_V6, 48, v6(64'h2001_0db8_0000_000a, 0), 64, 0,
-            ST_SUCCESS);
+            ST_SUCCESS, FLAG_NO_WALK);
     for (int i = 0; i < 7; i++) begin
       if (i == 2) continue;
       add_cmd("internal delete", DEL, FAM_V6, 48, v6(64'h2001_0db8_0000_0000 + 2 * i, 0), 64, 0);
     end
     add_cmd("internal delete", DEL, FAM_V6, 48, v6(64'hffff_ffff_ffff_ffff, 0), 64, 0);
+
+    // the boundary right after the start entry's leaf, held in the root:
+    // every value of the range is in that leaf, so no walk runs, and a leaf
+    // left under its minimum reads its sibling in the slot after the probe
+    add_action(ACT_PRELOAD, 44, "boundary after its leaf");
+    add_cmd("boundary after its leaf", DEL, FAM_V4, 80, v4(10, 0, 0, 22), 32, 0, ST_SUCCESS,
+            FLAG_NO_WALK | FLAG_LATENCY, -1, LEAF_STAGE - 1);
+    add_cmd("boundary after its leaf", DEL, FAM_V4, 80, v4(10, 0, 0, 6), 32, 0, ST_SUCCESS,
+            FLAG_NO_WALK | FLAG_EARLY_READ | FLAG_SAME_WORDS, -1, LEAF_STAGE - 1);
+    add_action(ACT_UNLOAD, 80, "boundary after its leaf");
+    add_action(ACT_PRELOAD, 45, "boundary after its leaf");
+    add_cmd("boundary after its leaf", DEL, FAM_V6, 81, v6(V6_BASE + 2, 0), 64, 0, ST_SUCCESS,
+            FLAG_NO_WALK | FLAG_EARLY_READ, -1, LEAF_STAGE - 1);
+    add_action(ACT_UNLOAD, 1000 + 81, "boundary after its leaf");
 
     // /63 routes that end where a host route ends, some of them at a boundary
     // held in an internal node, which counts up in place; then their deletes
@@ -881,6 +897,18 @@ module tb;
       28: preload_shape(FAM_V4, 60, LEAF_STAGE - 2, 1, 1'b0, 64'h0a00_0039);
       30, 31, 32, 33, 34, 35, 36, 37, 38, 39, 40, 41:
       preload_split((id - 30) / 2, 1'((id - 30) % 2), 62 + id - 30);
+      // the boundary of the last route of a leaf opens the next leaf's
+      // range in the root
+      44: begin
+        host_routes(FAM_V4, 80, 64'h0a00_0000, 31, added);
+        sizes = '{7, 15, 7};
+        preload_table(FAM_V4, 80, added, sizes);
+      end
+      45: begin
+        host_routes(FAM_V6, 81, V6_BASE, 15, added);
+        sizes = '{3, 4, 6};
+        preload_table(FAM_V6, 81, added, sizes);
+      end
       // proof size: the start entry in the root, and its successor's leaf
       // holds only the boundary
       42, 43: begin
@@ -1573,6 +1601,15 @@ module tb;
     end
     if ((current.flags & FLAG_TWO_PASS) != 0 && ref_why == "") begin
       fail($sformatf("%s: the reference sees a delete that one removal pass does", cmd_text()));
+    end
+    if ((current.flags & FLAG_NO_WALK) != 0 && walk_count != 0) begin
+      fail($sformatf("%s: %0d walks, expected none", cmd_text(), walk_count));
+    end
+    // The probe is done 27 cycles after its slot, so the slot 30 cycles
+    // after it is the first that can carry the sibling reads.
+    if ((current.flags & FLAG_EARLY_READ) != 0 && (cmd_read_slots < 0 || cmd_read_slots > 2)) begin
+      fail($sformatf("%s: first read wave after %0d free slots, expected at most 2", cmd_text(),
+                     cmd_read_slots));
     end
     if ((current.flags & FLAG_LATENCY) != 0 && latency > LATENCY_LIMIT) begin
       fail(

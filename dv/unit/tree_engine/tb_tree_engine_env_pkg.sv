@@ -182,11 +182,15 @@ package tb_tree_engine_env_pkg;
   hem_adm_req_t cmd_adm_req;
   int cmd_adm_waits;
   int cmd_serial;  // numbers the commands, so a wave knows its own
+  int cmd_idle_slots;  // slots the engine could have taken since its last probe
+  int cmd_read_slots;  // of those, the slots before its first read wave, or -1
 
   function automatic void cmd_clear();
     cmd_serial++;
     cmd_adm_req = '0;
     cmd_adm_waits = 0;
+    cmd_idle_slots = 0;
+    cmd_read_slots = -1;
     for (int unsigned class_id = 0; class_id < NUM_CLASSES; class_id++) begin
       cmd_class_pops[class_id]  = 0;
       cmd_class_frees[class_id] = 0;
@@ -2058,6 +2062,12 @@ package tb_tree_engine_env_pkg;
       if (flight.writes && (!engine_vrf.valid || engine_vrf.vrf != cmd.vrf)) begin
         fail("engine_vrf does not show the command's vrf during a write wave");
       end
+      if (probing) begin
+        cmd_idle_slots = 0;
+        cmd_read_slots = -1;
+      end else if (!flight.writes && cmd_read_slots < 0) begin
+        cmd_read_slots = cmd_idle_slots;
+      end
       cmd_waves++;
       if (flight.writes) begin
         cmd_write_waves++;
@@ -2342,6 +2352,7 @@ package tb_tree_engine_env_pkg;
         end
         if (accepted) wave_accept(wave, wave_id, engine_vrf);
         else if (!wave_ready || random_below(100) < scrub_idle_pct) scrub_accept(wave_id);
+        if (wave_ready && !accepted) cmd_idle_slots++;
         bubble_id++;
       end
       engine_flights = 0;
