@@ -322,7 +322,11 @@ A tree command runs through these steps:
    read waves, one per level that can underflow (a level can only if its
    parent holds exactly the minimum), up to three reads to a wave. The
    siblings land in lane 1's buffer, which a delete does not need once its
-   two probes share a leaf.
+   two probes share a leaf. The first read wave is offered in the last
+   cycle of the plan, a cycle ahead of the decision, which would be one
+   cycle late for the slot 30 cycles after the probe. That slot is the
+   first that can carry the read, because the probe reads the leaf's parent
+   word 21 cycles after its own slot.
 4. Admission asks for every word of the command at once. A split pops two
    words per node, one of which is shadow. A borrow pops two shadow words,
    a merge one, and a new root one that is not shadow.
@@ -374,6 +378,16 @@ ends at the all-ones address starts in a leaf that is not the last one
 (some child index on the path is below its node's count). The walk is
 offered only with none of the engine's waves in flight, and the engine
 offers no wave while it runs.
+
+A delete needs no walk when its boundary is held in an internal node on
+lane 0's path and no other internal entry on that path has an address in
+``[s, e+1]``. Lane 0 then passes just left of the boundary and takes the
+rightmost child at every level below it, so every entry of ``[s, e]`` lies
+in lane 0's leaf and the leaf edit gives it its value. The delete runs in
+one pass from its first probe, with the boundary's predecessor taking its
+slot or its count lowered as above. In the top-level random table test
+(4K prefixes per family), 110 of the 824 deletes made while the table
+loaded had this shape.
 
 .. list-table::
    :header-rows: 1
