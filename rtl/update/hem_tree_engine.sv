@@ -210,34 +210,14 @@ module hem_tree_engine
   assign part_query_o = '{valid: query_pending_q, vrf: cmd_q.vrf, partition: '0};
 
   // WAVES IN FLIGHT
-  // Waves leave in the order they were taken, so a done names the oldest of
-  // ours or a wave of another source.
   logic                                wave_accept;
-  logic                                wave_retire;
   logic [ FLIGHT_W-1:0]                flight_q;
-  logic [MAX_WAVES-1:0][WAVE_ID_W-1:0] flight_id_q;
+  logic [MAX_WAVES-1:0][WAVE_ID_W-1:0] flight_id_q;  // oldest first
+  logic                                offer_q;
+  logic                                want_offer;
+  logic                                tree_pending;
 
   assign wave_accept = wave_valid_o && wave_ready_i;
-  assign wave_retire = wave_done_i && flight_q != '0 && wave_done_id_i == flight_id_q[0];
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      flight_q <= '0;
-    end else begin
-      flight_q <= flight_q + FLIGHT_W'(wave_accept) - FLIGHT_W'(wave_retire);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int unsigned i = 0; i < MAX_WAVES; i++) begin
-      logic [WAVE_ID_W-1:0] id;
-      id = (wave_retire && i + 1 < MAX_WAVES) ? flight_id_q[i+1] : flight_id_q[i];
-      if (wave_accept && FLIGHT_W'(i) == flight_q - FLIGHT_W'(wave_retire)) begin
-        id = wave_id_i;
-      end
-      flight_id_q[i] <= id;
-    end
-  end
 
   // PROBE WAVE
   logic                 probe_accept;
@@ -304,7 +284,7 @@ module hem_tree_engine
   // Lane 1 serves the plan and the boundary value only.
   logic unused_lane1;
   assign unused_lane1 = ^{root_seen[1], root[1], default_seen[1], dflt[1], leaf_tap[1],
-                          leaf_tap_node[1], inner_touch[1], inner_match[1], inner_other,
+                          leaf_tap_node[1], inner_touch[1], inner_match[1], inner_other[1],
                           path_index[1], inner_longer[1], inner_longer_value[1],
                           inner_longer_under[1], inner_bound_addr[0], inner_bound_value[0]};
 
@@ -383,130 +363,17 @@ module hem_tree_engine
   logic unused_ovf;
   assign unused_ovf = ^{ovf_rsp_q.valid, ovf_rsp_q.wave, ovf_rsp_q.entry};
 
-  // INTERNAL ENTRY OF A DELETE
-  // A deleted start entry held above the leaf is replaced by its successor,
-  // the first entry of the leaf that lane 0 reaches, since the probe passes
-  // to the right of it and then down the leftmost children.
-  logic                     inner_delete;
-  logic       [STAGE_W-1:0] inner_stage;
-  logic       [  COUNT_W:0] inner_slot;
-  hem_value_t               inner_under;  // covering route of the deleted entry
-  logic       [ CODE_W-1:0] inner_len;  // value length of the deleted entry
-  logic                     inner_left;
-  logic                     inner_keep;  // shared boundary above the leaf counts down
-  logic                     inner_keep_q;
-
-  assign inner_delete = remove_q && inner_match[0];
-
-  always_comb begin
-    inner_stage = '0;
-    inner_slot  = '0;
-    inner_under = '0;
-    inner_len   = '0;
-    for (int unsigned stage = 0; stage < LEAF_STAGE; stage++) begin
-      if (path_seen[0][stage] && path_match[0][stage]) begin
-        inner_stage = STAGE_W'(stage);
-        inner_slot  = path_index[0][stage] - 1'b1;
-      end
-    end
-    for (int unsigned j = 0; j < MAX_ENTRIES; j++) begin
-      if ((COUNT_W + 1)'(j) == inner_slot) begin
-        inner_under = path_node[0][inner_stage].entries[j].aux;
-        inner_len   = path_node[0][inner_stage].entries[j].value.len;
-      end
-    end
-  end
-
-  // Entries at s that come before {s, L} (starts of covering routes, the
-  // boundary of a route ending at s-1) sit in its left subtree, which no
-  // probe reads. They carry the value at s, so they need a rewrite whenever
-  // the deleted route holds it.
-  assign inner_left = inner_len == len_q;
-
-  // The boundary pass of a split delete finds {e+1, 0} as lane 0's own
-  // entry. With other routes still ending at e it keeps its place and counts
-  // down, and otherwise it goes as a start entry does, to its successor.
-  // The decision rewrites the entry in lane 0's buffer, so the choice is
-  // kept from then on.
-  assign inner_keep = state_q == S_DECIDE ?
-      inner_delete && bound_pass_q && inner_under != VALUE_W'(1) : inner_keep_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      inner_keep_q <= 1'b0;
-    end else if (state_q == S_DECIDE) begin
-      inner_keep_q <= inner_keep;
-    end
-  end
-
-  // BOUNDARY IN AN INTERNAL NODE
-  // Lane 1 finds a boundary held above the leaves. An insert adds one to its
-  // count in place. A delete takes one from it, or, when it ends no other
-  // route, gives its place to its predecessor, the last entry of lane 0's
-  // leaf. The node need not lie on lane 0's path, since lane 0 leaves lane
-  // 1's path wherever a separator falls between s and e+1. Such a node is
-  // kept apart from lane 0's buffer, which the cascade rebuilds.
-  logic                     bound_inner;
-  logic                     bound_shared;  // node also on lane 0's path
-  logic       [STAGE_W-1:0] bound_stage;
-  logic       [  COUNT_W:0] bound_slot;
-  hem_node_t                bound_node;
-  hem_entry_t               bound_entry;
-  logic                     bound_last;
-
-  always_comb begin
-    bound_inner  = 1'b0;
-    bound_shared = 1'b0;
-    bound_stage  = '0;
-    bound_slot   = '0;
-    bound_entry  = '0;
-    for (int unsigned stage = 0; stage < LEAF_STAGE; stage++) begin
-      if (path_seen[1][stage] && path_match[1][stage]) begin
-        bound_inner  = key_bound_valid && !bound_done_q;
-        bound_shared = path_seen[0][stage] && path_ptr[0][stage] == path_ptr[1][stage];
-        bound_stage  = STAGE_W'(stage);
-        bound_slot   = path_index[1][stage] - 1'b1;
-      end
-    end
-    bound_node = bound_shared ? path_node[0][bound_stage] : path_node[1][bound_stage];
-    for (int unsigned j = 0; j < MAX_ENTRIES; j++) begin
-      if ((COUNT_W + 1)'(j) == bound_slot) begin
-        bound_entry = bound_node.entries[j];
-      end
-    end
-  end
-
-  assign bound_last = remove_q && bound_entry.aux == VALUE_W'(1);
-
-  // The last entry of lane 0's leaf is the boundary's predecessor only when
-  // lane 0 takes the child just left of the boundary and then the rightmost
-  // child at every level below it.
-  logic bound_adjacent;
-
-  always_comb begin
-    bound_adjacent = bound_shared && path_index[0][bound_stage] == bound_slot;
-    for (int unsigned stage = 0; stage < LEAF_STAGE; stage++) begin
-      if (STAGE_W'(stage) > bound_stage && path_seen[0][stage] &&
-          path_index[0][stage] != (COUNT_W + 1)'(path_node[0][stage].count)) begin
-        bound_adjacent = 1'b0;
-      end
-    end
-  end
-
-  // The decision rewrites the node in lane 0's buffer, so whether the leaf
-  // gave up its last entry is kept from then on.
-  logic take_last;
-  logic take_last_q;
-
-  assign take_last = state_q == S_DECIDE ? bound_inner && bound_last : take_last_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      take_last_q <= 1'b0;
-    end else if (state_q == S_DECIDE) begin
-      take_last_q <= bound_inner && bound_last;
-    end
-  end
+  // INTERNAL ENTRY AND BOUNDARY
+  logic                         inner_delete;
+  logic       [    STAGE_W-1:0] inner_stage;
+  hem_value_t                   inner_under;  // covering route of the deleted entry
+  logic                         inner_left;
+  logic                         bound_inner;
+  logic                         bound_shared;  // node also on lane 0's path
+  logic       [    STAGE_W-1:0] bound_stage;
+  logic                         bound_last;
+  logic                         bound_adjacent;
+  hem_node_t                    new_leaf;
 
   // LEAF EDIT
   // The edit starts in the cycle of lane 0's leaf tap, so that it is done
@@ -581,6 +448,7 @@ module hem_tree_engine
   // SPLIT PLAN
   logic                        plan_ready;
   logic                        plan_start;
+  logic                        decide_view;  // the decision's inputs are final
   logic                        plan_valid;
   logic                        leaf_shared;
   logic [ MAX_STAGES-1:0]      plan_split;
@@ -594,6 +462,11 @@ module hem_tree_engine
   assign plan_ready = map_done_q && (kind != KIND_TREE ||
       (edit_started_q && edit_done && path_busy == '0));
   assign plan_start = state_q == S_PLAN && plan_ready;
+
+  // The plan's last cycle already sees what the decision will see, so the
+  // sibling reads can be offered a cycle ahead of it.
+  assign decide_view = state_q == S_DECIDE || plan_start;
+
   assign leaf_shared = path_seen[0][LEAF_STAGE] && path_seen[1][LEAF_STAGE] &&
       path_ptr[0][LEAF_STAGE] == path_ptr[1][LEAF_STAGE];
 
@@ -781,61 +654,40 @@ module hem_tree_engine
       .new_entries_o          (edited_entries)
   );
 
-  // The successor of a deleted internal entry, or the predecessor of a
-  // removed internal boundary, leaves the leaf and takes the entry's slot.
-  hem_entry_t last_entry;
-  hem_entry_t bound_kept;
+  hem_internal_fix #(
+      .CFG(CFG)
+  ) u_internal_fix (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .decide_i        (decide_view),
+      .remove_i        (remove_q),
+      .len_i           (len_q),
+      .bound_pass_i    (bound_pass_q),
+      .bound_done_i    (bound_done_q),
+      .bound_valid_i   (key_bound_valid),
+      .inner_match_i   (inner_match[0]),
+      .path_seen_i     (path_seen),
+      .path_match_i    (path_match),
+      .path_index_i    (path_index),
+      .path_ptr_i      (path_ptr),
+      .path_node_i     (path_node),
+      .edited_count_i  (edited_count),
+      .edited_entries_i(edited_entries),
+      .inner_delete_o  (inner_delete),
+      .inner_stage_o   (inner_stage),
+      .inner_under_o   (inner_under),
+      .inner_left_o    (inner_left),
+      .bound_inner_o   (bound_inner),
+      .bound_shared_o  (bound_shared),
+      .bound_stage_o   (bound_stage),
+      .bound_last_o    (bound_last),
+      .bound_adjacent_o(bound_adjacent),
+      .new_count_o     (new_count),
+      .new_entries_o   (new_entries),
+      .inner_node_o    (inner_node),
+      .new_leaf_o      (new_leaf)
+  );
 
-  always_comb begin
-    last_entry = '0;
-    for (int unsigned j = 0; j < MAX_ENTRIES; j++) begin
-      if ((COUNT_W + 1)'(j) + 1'b1 == edited_count) begin
-        last_entry = edited_entries[j];
-      end
-    end
-    bound_kept     = bound_entry;
-    bound_kept.aux = remove_q ? bound_entry.aux - 1'b1 : bound_entry.aux + 1'b1;
-
-    new_count      = edited_count;
-    new_entries    = edited_entries;
-    if (inner_delete && !inner_keep) begin
-      new_count = edited_count - 1'b1;
-      for (int unsigned j = 0; j < MAX_ENTRIES + 2; j++) begin
-        new_entries[j] = j + 1 < MAX_ENTRIES + 2 ? edited_entries[j+1<MAX_ENTRIES+2?j+1 : 0] : '0;
-      end
-    end else if (take_last) begin
-      new_count = edited_count - 1'b1;
-      for (int unsigned j = 0; j < MAX_ENTRIES + 2; j++) begin
-        if ((COUNT_W + 1)'(j) + 1'b1 == edited_count) begin
-          new_entries[j] = '0;
-        end
-      end
-    end
-
-    inner_node = inner_delete ? path_node[0][inner_stage] : bound_node;
-    for (int unsigned j = 0; j < MAX_ENTRIES; j++) begin
-      if (inner_delete && (COUNT_W + 1)'(j) == inner_slot) begin
-        inner_node.entries[j] = edited_entries[0];
-        if (inner_keep) begin
-          inner_node.entries[j]     = path_node[0][inner_stage].entries[j];
-          inner_node.entries[j].aux = inner_under - 1'b1;
-        end
-      end
-      if (!inner_delete && (COUNT_W + 1)'(j) == bound_slot) begin
-        inner_node.entries[j] = bound_last ? last_entry : bound_kept;
-      end
-    end
-  end
-
-  hem_node_t new_leaf;
-
-  always_comb begin
-    new_leaf.count    = new_count[COUNT_W-1:0];
-    new_leaf.children = '0;
-    for (int unsigned j = 0; j < MAX_ENTRIES; j++) begin
-      new_leaf.entries[j] = new_entries[j];
-    end
-  end
 
   logic                        needs_words;
 
@@ -881,11 +733,13 @@ module hem_tree_engine
 
   // SIBLING READS
   // Siblings land in lane 1's path buffer, which a delete no longer needs
-  // once its leaf is known to be shared.
+  // once its leaf is known to be shared. The first read wave is offered from
+  // the plan's last cycle, so that it takes the slot right after the probe,
+  // and may be taken while the decision is made.
+  logic                             read_next;  // the decision goes on to sibling reads
   logic [MAX_STAGES-1:0]            read_pending_q;
   logic [MAX_STAGES-1:0]            read_pick_q;
   logic [MAX_STAGES-1:0][PTR_W-1:0] read_ptr_q;
-  logic [MAX_STAGES-1:0]            read_pick;
   logic [MAX_STAGES-1:0]            sibling_tap;
   logic                             sibling_wave;
 
@@ -909,7 +763,7 @@ module hem_tree_engine
     if (!rst_n) begin
       read_pending_q <= '0;
     end else if (state_q == S_DECIDE) begin
-      read_pending_q <= decide_edit && remove_q && decide_status == ST_SUCCESS ? merge_read : '0;
+      read_pending_q <= read_next ? merge_read & ~(wave_accept ? read_pick_q : '0) : '0;
     end else if (wave_accept && state_q == S_READ) begin
       read_pending_q <= read_pending_q & ~read_pick_q;
     end
@@ -923,6 +777,7 @@ module hem_tree_engine
   // them, so that every address changes its answer once. A replace that
   // reaches beyond its leaf is a walk only.
   logic                      rightmost;  // lane 0's leaf is the last of the tree
+  logic                      walk_skip;  // delete whose leaf holds all of [s, e]
   logic                      walk_first;  // decision starts a walk before any write
   logic                      walk_after_q;  // the insert walks once its waves are done
   logic                      walk_enter;
@@ -950,11 +805,18 @@ module hem_tree_engine
     end
   end
 
+  // A delete whose boundary is held in an internal node on lane 0's path,
+  // with no other internal entry of the path in [s, e+1], finds every entry
+  // of [s, e] in lane 0's leaf, and the leaf edit gives them their value.
+  assign walk_skip = remove_q && !drop_q && bound_inner && bound_shared && bound_adjacent &&
+      !inner_match[0] && !inner_other[0];
   assign walk_need = kind == KIND_TREE && root[0].valid &&
-      (!leaf_shared || inner_touch[0] || (!bound_valid_q && !rightmost));
+      (((!leaf_shared || inner_touch[0]) && !walk_skip) || (!bound_valid_q && !rightmost));
   assign walk_first = decide_status == ST_SUCCESS &&
       (decide_replace || (remove_q && (walk_need || decide_split) && !walked_q));
   assign split_start = decide_status == ST_SUCCESS && decide_split && !walk_first;
+  assign read_next = decide_status == ST_SUCCESS && !two_leaf && !split_start && !walk_first &&
+      !adm_held_q && !needs_words && decide_edit && remove_q && merge_read != '0;
   assign walk_enter = state_q != S_WALK && state_next == S_WALK;
   assign walk_launch = state_q == S_WALK && state_last_q != S_WALK;
 
@@ -1352,45 +1214,7 @@ module hem_tree_engine
     end
   end
 
-  // DEFERRED FREE
-  // Replaced words are handed over one per cycle once every wave of the
-  // command is done. The engine holds a word until the allocator takes it.
-  logic      [MAX_STAGES-1:0] free_split_q;  // old words of the rebuilt path nodes
-  logic      [MAX_STAGES-1:0] free_sibling_q;  // old words of the rebuilt siblings
-  logic                       free_one_pending_q;
-  logic      [MAX_STAGES-1:0] free_pick;
-  logic      [MAX_STAGES-1:0] free_sibling_pick;
-  hem_free_t                  free_split;
-
-  always_comb begin
-    logic found;
-    free_pick         = '0;
-    free_split        = '{partition: part_q, class_id: '0, ptr: '0};
-    found             = 1'b0;
-    free_sibling_pick = '0;
-    for (int stage = MAX_STAGES - 1; stage >= 0; stage--) begin
-      if (!found && free_split_q[stage]) begin
-        free_pick[stage]    = 1'b1;
-        free_split.class_id = CLASS_W'(class_of(cmd_q.family, unsigned'(stage)));
-        free_split.ptr      = path_ptr[0][stage];
-        found               = 1'b1;
-      end
-    end
-    for (int stage = MAX_STAGES - 1; stage >= 0; stage--) begin
-      if (!found && free_sibling_q[stage]) begin
-        free_sibling_pick[stage] = 1'b1;
-        free_split.class_id      = CLASS_W'(class_of(cmd_q.family, unsigned'(stage)));
-        free_split.ptr           = read_ptr_q[stage];
-        found                    = 1'b1;
-      end
-    end
-  end
-
-  assign free_valid_o = state_q == S_FREE &&
-      (free_one_pending_q || free_split_q != '0 || free_sibling_q != '0);
-  assign free_o = free_one_pending_q ? free_one_q : free_split;
-
-  // WRITE SET
+  // DEFERRED FREE AND WRITE SET
   logic                       simple_pending_q;
   logic      [MAX_STAGES-1:0] left_pending_q;
   logic      [MAX_STAGES-1:0] right_pending_q;
@@ -1398,184 +1222,121 @@ module hem_tree_engine
   logic                       link_pending_q;
   logic                       link_root_q;
   logic      [   STAGE_W-1:0] top_stage_q;
-  logic      [   STAGE_W-1:0] root_link_stage_q;  // root table entry of the link
+  logic      [   STAGE_W-1:0] root_link_stage_q;
   logic      [     PTR_W-1:0] root_link_ptr_q;
   hem_node_t                  new_root_q;
   logic      [MAX_STAGES-1:0] left_pick_q;
   logic      [MAX_STAGES-1:0] right_pick_q;
   logic                       new_root_pick_q;
   logic                       link_pick_q;
-  logic                       tree_accept;
-  logic                       inner_q;  // internal entry rewritten with the link
-  logic      [   STAGE_W-1:0] inner_stage_q;
-  logic                       inner_done_q;
-  logic                       inner_pending;
-  logic                       inner_pick;
   logic                       inner_pick_q;
-  logic                       inner_far_q;  // boundary's node off lane 0's path
-  hem_node_t                  inner_far_node_q;
-  logic      [     PTR_W-1:0] inner_far_ptr_q;
+  logic                       inner_pending;
+  logic                       inner_far_q;
+  logic      [   STAGE_W-1:0] inner_stage_q;
   hem_node_t                  inner_write_node;
   logic      [     PTR_W-1:0] inner_write_ptr;
+  logic      [MAX_STAGES-1:0] free_split_q;
 
-  // The rewritten node goes in the linking wave unless the cascade rebuilt
-  // it, or rewrote it as the link itself. A node off lane 0's path is never
-  // rebuilt by the cascade, so it is always written, in a wave of its own.
-  assign inner_pending = inner_q && !inner_done_q && link_pending_q &&
-      (inner_far_q || (!link_root_q && top_stage_q > inner_stage_q));
-  assign inner_write_node = inner_far_q ? inner_far_node_q : path_node[0][inner_stage_q];
-  assign inner_write_ptr = inner_far_q ? inner_far_ptr_q : path_ptr[0][inner_stage_q];
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      inner_q      <= 1'b0;
-      inner_done_q <= 1'b0;
-    end else if (state_q == S_DECIDE) begin
-      inner_q      <= decide_edit && (inner_delete || bound_inner) && decide_status == ST_SUCCESS;
-      inner_done_q <= 1'b0;
-    end else if (tree_accept && inner_pick_q) begin
-      inner_done_q <= 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      inner_far_q <= 1'b0;
-    end else if (state_q == S_DECIDE) begin
-      inner_far_q <= !inner_delete && bound_inner && !bound_shared;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (state_q == S_DECIDE) begin
-      inner_stage_q    <= inner_delete ? inner_stage : bound_stage;
-      inner_far_node_q <= inner_node;
-      inner_far_ptr_q  <= path_ptr[1][bound_stage];
-    end
-  end
-
-  assign tree_accept = wave_accept && state_q == S_WRITE && edit_tree_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      simple_pending_q   <= 1'b0;
-      left_pending_q     <= '0;
-      right_pending_q    <= '0;
-      new_root_pending_q <= 1'b0;
-      link_pending_q     <= 1'b0;
-      link_root_q        <= 1'b0;
-      top_stage_q        <= '0;
-      root_link_stage_q  <= '0;
-      free_split_q       <= '0;
-      free_sibling_q     <= '0;
-      free_one_pending_q <= 1'b0;
-    end else if (state_q == S_IDLE) begin
-      simple_pending_q   <= 1'b0;
-      left_pending_q     <= '0;
-      right_pending_q    <= '0;
-      new_root_pending_q <= 1'b0;
-      link_pending_q     <= 1'b0;
-      link_root_q        <= 1'b0;
-      free_split_q       <= '0;
-      free_sibling_q     <= '0;
-      free_one_pending_q <= 1'b0;
-    end else begin
-      if (state_next == S_WRITE && state_q != S_WRITE && state_q != S_BUILD) begin
-        simple_pending_q <= 1'b1;
-      end else if (wave_accept && state_q == S_WRITE && !edit_tree_q) begin
-        simple_pending_q <= 1'b0;
-      end
-
-      if (state_q == S_DECIDE) begin
-        free_one_pending_q <= decide_free && decide_status == ST_SUCCESS;
-      end else if (state_q == S_FREE && free_ready_i && free_valid_o && free_one_pending_q) begin
-        free_one_pending_q <= 1'b0;
-      end
-
-      if (build_join && join_nodes_done) begin
-        left_pending_q[build_stage_q]  <= 1'b1;
-        right_pending_q[build_stage_q] <= borrow_q[build_stage_q];
-        free_split_q[build_stage_q]    <= 1'b1;
-        free_sibling_q[build_stage_q]  <= 1'b1;
-      end else if (build_join && join_parent_done && !join_carry) begin
-        link_pending_q <= 1'b1;
-        if (merge_q[build_stage_q] && parent_is_root && shrink_q) begin
-          link_root_q                <= 1'b1;
-          root_link_stage_q          <= build_stage_q;
-          free_split_q[parent_stage] <= 1'b1;
-        end else begin
-          link_root_q <= 1'b0;
-          top_stage_q <= parent_stage;
-        end
-      end else if (build_split && split_done) begin
-        if (split_fits) begin
-          link_pending_q <= 1'b1;
-          link_root_q    <= 1'b0;
-          top_stage_q    <= build_stage_q;
-        end else begin
-          left_pending_q[build_stage_q]  <= 1'b1;
-          right_pending_q[build_stage_q] <= 1'b1;
-          free_split_q[build_stage_q]    <= 1'b1;
-          if (build_at_root) begin
-            new_root_pending_q <= 1'b1;
-            link_pending_q     <= 1'b1;
-            link_root_q        <= 1'b1;
-            root_link_stage_q  <= new_root_stage;
-          end
-        end
-      end else if (tree_accept) begin
-        left_pending_q     <= left_pending_q & ~left_pick_q;
-        right_pending_q    <= right_pending_q & ~right_pick_q;
-        new_root_pending_q <= new_root_pending_q && !new_root_pick_q;
-        link_pending_q     <= link_pending_q && !link_pick_q;
-      end else if (state_q == S_FREE && free_ready_i && free_valid_o && !free_one_pending_q) begin
-        free_split_q   <= free_split_q & ~free_pick;
-        free_sibling_q <= free_sibling_q & ~free_sibling_pick;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (build_join && join_parent_done && !join_carry) begin
-      root_link_ptr_q <= left_ptr_q[build_stage_q];
-    end else if (build_split && split_done && !split_fits && build_at_root) begin
-      root_link_ptr_q <= new_root_ptr_q;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (build_split && split_done && !split_fits && build_at_root) begin
-      new_root_q             <= '0;
-      new_root_q.count       <= COUNT_W'(1);
-      new_root_q.entries[0]  <= split_median;
-      new_root_q.children[0] <= left_ptr_q[build_stage_q];
-      new_root_q.children[1] <= right_ptr_q[build_stage_q];
-    end
-  end
-
-  // WAVES
-  logic                       tree_pending;
-  logic                       want_offer;
-  logic                       offer_q;
-  hem_wave_t                  wave_build;
-  hem_wave_t                  wave_q;
-  logic      [MAX_STAGES-1:0] left_pick;
-  logic      [MAX_STAGES-1:0] right_pick;
-  logic                       new_root_pick;
-  logic                       link_pick;
-
-  assign tree_pending = left_pending_q != '0 || right_pending_q != '0 || new_root_pending_q ||
-      link_pending_q;
-  assign want_offer = 32'(flight_q) < MAX_WAVES && (state_q == S_PROBE ||
-      (state_q == S_READ && read_pending_q != '0) ||
-      (state_q == S_WRITE && (edit_tree_q ? tree_pending : simple_pending_q)));
-
-  hem_wave_build #(
-      .CFG(CFG)
-  ) u_wave_build (
+  hem_write_set u_write_set (
       .clk               (clk),
       .rst_n             (rst_n),
+      .idle_i            (state_q == S_IDLE),
+      .decide_i          (state_q == S_DECIDE),
+      .write_enter_i     (state_next == S_WRITE && state_q != S_WRITE && state_q != S_BUILD),
+      .write_i           (state_q == S_WRITE),
+      .free_i            (state_q == S_FREE),
+      .wave_accept_i     (wave_accept),
+      .edit_tree_i       (edit_tree_q),
+      .part_i            (part_q),
+      .family_i          (cmd_q.family),
+      .path_node_i       (path_node[0]),
+      .path_ptr_i        (path_ptr),
+      .read_ptr_i        (read_ptr_q),
+      .decide_edit_i     (decide_edit),
+      .decide_status_i   (decide_status),
+      .decide_free_i     (decide_free),
+      .free_one_i        (free_one_q),
+      .inner_delete_i    (inner_delete),
+      .inner_stage_i     (inner_stage),
+      .bound_inner_i     (bound_inner),
+      .bound_shared_i    (bound_shared),
+      .bound_stage_i     (bound_stage),
+      .inner_node_i      (inner_node),
+      .build_split_i     (build_split),
+      .build_join_i      (build_join),
+      .build_at_root_i   (build_at_root),
+      .build_stage_i     (build_stage_q),
+      .parent_stage_i    (parent_stage),
+      .parent_is_root_i  (parent_is_root),
+      .split_done_i      (split_done),
+      .split_fits_i      (split_fits),
+      .split_median_i    (split_median),
+      .join_nodes_done_i (join_nodes_done),
+      .join_parent_done_i(join_parent_done),
+      .join_carry_i      (join_carry),
+      .borrow_i          (borrow_q),
+      .merge_i           (merge_q),
+      .shrink_i          (shrink_q),
+      .left_ptr_i        (left_ptr_q),
+      .right_ptr_i       (right_ptr_q),
+      .new_root_ptr_i    (new_root_ptr_q),
+      .new_root_stage_i  (new_root_stage),
+      .left_pick_i       (left_pick_q),
+      .right_pick_i      (right_pick_q),
+      .new_root_pick_i   (new_root_pick_q),
+      .link_pick_i       (link_pick_q),
+      .inner_pick_i      (inner_pick_q),
+      .simple_pending_o  (simple_pending_q),
+      .left_pending_o    (left_pending_q),
+      .right_pending_o   (right_pending_q),
+      .new_root_pending_o(new_root_pending_q),
+      .link_pending_o    (link_pending_q),
+      .link_root_o       (link_root_q),
+      .top_stage_o       (top_stage_q),
+      .root_link_stage_o (root_link_stage_q),
+      .root_link_ptr_o   (root_link_ptr_q),
+      .new_root_o        (new_root_q),
+      .inner_pending_o   (inner_pending),
+      .inner_far_o       (inner_far_q),
+      .inner_stage_o     (inner_stage_q),
+      .inner_write_node_o(inner_write_node),
+      .inner_write_ptr_o (inner_write_ptr),
+      .free_split_o      (free_split_q),
+      .free_valid_o      (free_valid_o),
+      .free_ready_i      (free_ready_i),
+      .free_o            (free_o)
+  );
+
+  // WAVES
+  hem_wave_issue #(
+      .CFG      (CFG),
+      .MAX_WAVES(MAX_WAVES),
+      .FLIGHT_W (FLIGHT_W)
+  ) u_wave_issue (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .wave_valid_o      (wave_valid_o),
+      .wave_ready_i      (wave_ready_i),
+      .wave_accept_i     (wave_accept),
+      .wave_o            (wave_o),
+      .wave_id_i         (wave_id_i),
+      .wave_done_i       (wave_done_i),
+      .wave_done_id_i    (wave_done_id_i),
+      .flight_o          (flight_q),
+      .flight_id_o       (flight_id_q),
+      .offer_o           (offer_q),
+      .want_offer_o      (want_offer),
+      .tree_pending_o    (tree_pending),
       .probe_i           (state_q == S_PROBE),
+      .read_i            (state_q == S_READ || (decide_view && read_next)),
+      .write_i           (state_q == S_WRITE),
+      .edit_tree_i       (edit_tree_q),
+      .simple_pending_i  (simple_pending_q),
+      .read_pending_i    (decide_view ? merge_read : read_pending_q),
+      .left_pending_i    (left_pending_q),
+      .right_pending_i   (right_pending_q),
+      .new_root_pending_i(new_root_pending_q),
+      .link_pending_i    (link_pending_q),
       .default_i         (default_q),
       .overflow_i        (overflow_q),
       .remove_i          (remove_q),
@@ -1595,22 +1356,13 @@ module hem_tree_engine
       .node_ptr_i        (node_ptr_q),
       .node_i            (node_q),
       .ovf_index_i       (ovf_index_q),
-      .read_i            (state_q == S_READ),
-      .read_pending_i    (read_pending_q),
-      .read_ptr_i        (read_ptr_q),
-      .read_pick_o       (read_pick),
-      .tree_i            (state_q == S_WRITE && edit_tree_q),
-      .left_pending_i    (left_pending_q),
-      .right_pending_i   (right_pending_q),
-      .new_root_pending_i(new_root_pending_q),
-      .link_pending_i    (link_pending_q),
+      .read_ptr_i        (decide_view ? sibling_ptr : read_ptr_q),
       .link_root_i       (link_root_q),
       .inner_pending_i   (inner_pending),
       .inner_alone_i     (inner_far_q),
       .inner_stage_i     (inner_stage_q),
       .inner_ptr_i       (inner_write_ptr),
       .inner_node_i      (inner_write_node),
-      .inner_pick_o      (inner_pick),
       .left_node_i       (path_node[0]),
       .right_node_i      (path_node[1]),
       .left_ptr_i        (left_ptr_q),
@@ -1622,35 +1374,13 @@ module hem_tree_engine
       .new_root_ptr_i    (new_root_ptr_q),
       .root_link_stage_i (root_link_stage_q),
       .root_link_ptr_i   (root_link_ptr_q),
-      .left_pick_o       (left_pick),
-      .right_pick_o      (right_pick),
-      .new_root_pick_o   (new_root_pick),
-      .link_pick_o       (link_pick),
-      .wave_o            (wave_build)
+      .read_pick_o       (read_pick_q),
+      .left_pick_o       (left_pick_q),
+      .right_pick_o      (right_pick_q),
+      .new_root_pick_o   (new_root_pick_q),
+      .link_pick_o       (link_pick_q),
+      .inner_pick_o      (inner_pick_q)
   );
-
-  // The wave is registered, so it is offered from the cycle after the
-  // state it was built from, and never in the cycle after an accept.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      offer_q <= 1'b0;
-    end else begin
-      offer_q <= want_offer && !wave_accept;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    wave_q          <= wave_build;
-    read_pick_q     <= read_pick;
-    left_pick_q     <= left_pick;
-    right_pick_q    <= right_pick;
-    new_root_pick_q <= new_root_pick;
-    link_pick_q     <= link_pick;
-    inner_pick_q    <= inner_pick;
-  end
-
-  assign wave_valid_o = offer_q;
-  assign wave_o       = wave_q;
 
   // CONTROL
   always_comb begin
@@ -1681,7 +1411,7 @@ module hem_tree_engine
           state_next = S_POP;
         end else if (needs_words) begin
           state_next = S_ADMIT;
-        end else if (decide_edit && remove_q && merge_read != '0) begin
+        end else if (read_next) begin
           state_next = S_READ;
         end else if (decide_edit) begin
           state_next = S_BUILD;
@@ -1741,126 +1471,68 @@ module hem_tree_engine
     endcase
   end
 
-  // SCHEDULER AND MAP PORTS
-  // No grant is taken while the engine is held in reset.
-  logic awake_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      awake_q <= 1'b0;
-    end else begin
-      awake_q <= 1'b1;
-    end
-  end
-
-  assign grant_ready_o = awake_q && state_q == S_IDLE;
-  assign engine_vrf_o  = '{valid: state_q != S_IDLE, vrf: cmd_q.vrf};
-
-  assign cpl_valid_o   = state_q == S_CPL;
-  assign cpl_o         = '{partition: part_q, cookie: cmd_q.cookie, status: status_q};
-
-  assign step_valid_o  = state_q == S_STEP;
-
-  // Slot-0 cycles from the grant to the step, both ends included. A step
-  // that saw none is still charged one frame so that no step runs free.
-  logic [FRAMES_W-1:0] frames_total;
-
-  always_comb begin
-    frames_total = frames_q;
-    if (slot_i == '0 && frames_q != '1) begin
-      frames_total = frames_q + 1'b1;
-    end
-    if (frames_total == '0) begin
-      frames_total = FRAMES_W'(1);
-    end
-  end
-
-  always_comb begin
-    step_o           = '0;
-    step_o.partition = part_q;
-    step_o.frames    = frames_total;
-    step_o.finished  = !suspend_q;
-    if (suspend_q) begin
-      step_o.ctx = walk_ctx;
-    end
-  end
-
-  // STEP LENGTH
-  // Probes a step has made, frames in which its offered wave was left for
-  // another source, and whether it ran a walk. They bound the frames of a
-  // step without a walk.
-  localparam int unsigned PROBES_W = 3;
-
-  logic [PROBES_W-1:0] probes_q;
-  logic [FRAMES_W-1:0] yielded_q;
-  logic                walk_step_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      probes_q    <= '0;
-      yielded_q   <= '0;
-      walk_step_q <= 1'b0;
-    end else if (grant_valid_i && grant_ready_o) begin
-      probes_q    <= '0;
-      yielded_q   <= '0;
-      walk_step_q <= 1'b0;
-    end else begin
-      if (probe_accept && probes_q != '1) begin
-        probes_q <= probes_q + 1'b1;
-      end
-      if (slot_i == '0 && wave_valid_o && !wave_ready_i && yielded_q != '1) begin
-        yielded_q <= yielded_q + 1'b1;
-      end
-      if (walk_launch) begin
-        walk_step_q <= 1'b1;
-      end
-    end
-  end
-
-  // A word read uncorrectable marks the VRF faulted, whether or not the
-  // command had written, and so does any partly applied command. A refusal
-  // because of the mark does not mark again.
-  logic mark_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      mark_q <= 1'b0;
-    end else if (state_q == S_IDLE) begin
-      mark_q <= 1'b0;
-    end else if (state_q == S_DECIDE && !map_faulted_q &&
-                 (decide_status == ST_ECC_ERROR || (written && decide_status != ST_SUCCESS))) begin
-      mark_q <= 1'b1;
-    end else if (state_q == S_WALK && walk_done && walk_error) begin
-      mark_q <= 1'b1;
-    end else if (state_q == S_ADMIT && adm_done_i && !adm_rsp_i.ok && written) begin
-      mark_q <= 1'b1;
-    end
-  end
-
-  assign fault_o = '{valid: state_q == S_CPL && state_last_q != S_CPL && mark_q, vrf: cmd_q.vrf};
-
-  assign route_delta_o = '{valid: step_valid_o && delta_q, vrf: cmd_q.vrf, decrement: remove_q};
-
-  // ALLOCATOR PORTS
-  always_comb begin
-    adm_o = '0;
-    adm_o.partition = part_q;
-    if (edit_tree_q) begin
-      adm_o.count  = count_q;
-      adm_o.shadow = shadow_q;
-    end else begin
-      adm_o.count[alloc_class_q] = 3'd1;
-    end
-  end
-
-  // Admission requests are single-cycle pulses, sent on entering their
-  // state. The allocator starts a new request in every cycle it sees one.
-  assign adm_valid_o = state_q == S_ADMIT && state_last_q != S_ADMIT;
+  // SCHEDULER, MAP AND ALLOCATOR PORTS
+  hem_engine_ports #(
+      .CFG(CFG)
+  ) u_ports (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .slot_i         (slot_i),
+      .grant_valid_i  (grant_valid_i),
+      .grant_ready_o  (grant_ready_o),
+      .idle_i         (state_q == S_IDLE),
+      .decide_i       (state_q == S_DECIDE),
+      .admit_i        (state_q == S_ADMIT),
+      .last_admit_i   (state_last_q == S_ADMIT),
+      .walk_i         (state_q == S_WALK),
+      .cpl_i          (state_q == S_CPL),
+      .last_cpl_i     (state_last_q == S_CPL),
+      .step_i         (state_q == S_STEP),
+      .part_i         (part_q),
+      .vrf_i          (cmd_q.vrf),
+      .cookie_i       (cmd_q.cookie),
+      .remove_i       (remove_q),
+      .status_i       (status_q),
+      .frames_i       (frames_q),
+      .suspend_i      (suspend_q),
+      .walk_ctx_i     (walk_ctx),
+      .delta_i        (delta_q),
+      .map_faulted_i  (map_faulted_q),
+      .decide_status_i(decide_status),
+      .written_i      (written),
+      .walk_launch_i  (walk_launch),
+      .walk_done_i    (walk_done),
+      .walk_error_i   (walk_error),
+      .probe_accept_i (probe_accept),
+      .wave_valid_i   (wave_valid_o),
+      .wave_ready_i   (wave_ready_i),
+      .edit_tree_i    (edit_tree_q),
+      .alloc_class_i  (alloc_class_q),
+      .count_i        (count_q),
+      .shadow_i       (shadow_q),
+      .adm_done_i     (adm_done_i),
+      .adm_ok_i       (adm_rsp_i.ok),
+      .engine_vrf_o   (engine_vrf_o),
+      .cpl_valid_o    (cpl_valid_o),
+      .cpl_ready_i    (cpl_ready_i),
+      .cpl_o          (cpl_o),
+      .step_valid_o   (step_valid_o),
+      .step_o         (step_o),
+      .fault_o        (fault_o),
+      .route_delta_o  (route_delta_o),
+      .adm_valid_o    (adm_valid_o),
+      .adm_o          (adm_o)
+  );
 
   // Kept for the assertions below only.
   logic unused_assertion_state;
   assign unused_assertion_state = ^{
-    plan_valid, cpl_taken_q, walk_busy, build_start_q, build_insert_q, probes_q, yielded_q, walk_step_q
+    plan_valid,
+    cpl_taken_q,
+    walk_busy,
+    build_start_q,
+    build_insert_q,
+    free_split_q
   };
 
   // ASSERTIONS
@@ -1869,59 +1541,6 @@ module hem_tree_engine
 `ifndef SYNTHESIS
   // The checks read only the fields they judge.
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic bit node_sorted(hem_node_t node);
-    for (int unsigned i = 1; i < MAX_ENTRIES; i++) begin
-      if (COUNT_W'(i) < node.count &&
-          {node.entries[i-1].addr, node.entries[i-1].code} >=
-          {node.entries[i].addr, node.entries[i].code}) begin
-        return 1'b0;
-      end
-    end
-    return 1'b1;
-  endfunction
-
-  function automatic bit ops_disjoint(hem_wave_t wave);
-    for (int unsigned a = 0; a < WAVE_WRITES; a++) begin
-      for (int unsigned b = a + 1; b < WAVE_WRITES; b++) begin
-        if (wave.ops[a].valid && wave.ops[b].valid && wave.ops[a].target == wave.ops[b].target &&
-            (wave.ops[a].target != TGT_NODE ||
-             (wave.ops[a].family == wave.ops[b].family && wave.ops[a].stage == wave.ops[b].stage)))
-        begin
-          return 1'b0;
-        end
-      end
-    end
-    return 1'b1;
-  endfunction
-
-  function automatic bit node_writes_ok(hem_wave_t wave);
-    for (int unsigned a = 0; a < WAVE_WRITES; a++) begin
-      if (wave.ops[a].valid && wave.ops[a].target == TGT_NODE && wave.ops[a].op == MNT_WRITE &&
-          (!node_sorted(
-              wave.ops[a].node
-          ) || 32'(wave.ops[a].node.count) > max_entries(
-              CFG, wave.ops[a].family
-          ))) begin
-        return 1'b0;
-      end
-    end
-    return 1'b1;
-  endfunction
-
-  function automatic bit root_writes_ok(hem_wave_t wave);
-    for (int unsigned a = 0; a < WAVE_WRITES; a++) begin
-      if (wave.ops[a].valid && wave.ops[a].target == TGT_ROOT && wave.ops[a].root.valid &&
-          (!has_memory(
-              CFG, wave.ops[a].family, 32'(wave.ops[a].root.stage)
-          ) || 32'(wave.ops[a].root.ptr) >= depth(
-              CFG, wave.ops[a].family, 32'(wave.ops[a].root.stage)
-          ))) begin
-        return 1'b0;
-      end
-    end
-    return 1'b1;
-  endfunction
-
   // A non-root node written by a tree wave holds at least the minimum fill.
   function automatic bit fill_ok(hem_wave_t wave, logic [STAGE_W-1:0] root_stage, logic new_root);
     for (int unsigned a = 0; a < WAVE_WRITES; a++) begin
@@ -1949,25 +1568,6 @@ module hem_tree_engine
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  localparam int unsigned STEP_BASE_FRAMES = 4;
-  localparam int unsigned PROBE_FRAMES = 36;  // most frames of one pass
-
-  // The specification's bound on a structural step (Partitions).
-  assert property (@(posedge clk) disable iff (!rst_n)
-      step_valid_o && !walk_step_q |-> 32'(step_o.frames) <=
-      STEP_BASE_FRAMES + PROBE_FRAMES * 32'(probes_q) + 32'(yielded_q))
-  else
-    $error(
-        "hem_tree_engine: step of %0d probes held %0d frames, %0d of them yielded",
-        probes_q,
-        step_o.frames,
-        yielded_q
-    );
-
-  assert property (@(posedge clk) disable iff (!rst_n)
-      grant_valid_i && grant_ready_o |-> state_q == S_IDLE)
-  else $error("hem_tree_engine: grant taken while a command is held");
-
   assert property (@(posedge clk) disable iff (!rst_n) step_valid_o |-> cpl_taken_q == step_o.finished)
   else $error("hem_tree_engine: step and completion disagree");
 
@@ -1980,27 +1580,6 @@ module hem_tree_engine
   assert property (@(posedge clk) disable iff (!rst_n)
       state_q == S_WALK && walk_done && !walk_error |-> walk_finished || !cpl_taken_q)
   else $error("hem_tree_engine: walk after the completion");
-
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(flight_q) <= MAX_WAVES)
-  else $error("hem_tree_engine: %0d waves in flight", flight_q);
-
-  assert property (@(posedge clk) disable iff (!rst_n) wave_valid_o |-> 32'(flight_q) < MAX_WAVES)
-  else $error("hem_tree_engine: wave offered with three in flight");
-
-  assert property (@(posedge clk) disable iff (!rst_n)
-      wave_valid_o && !wave_ready_i |=> wave_valid_o && $stable(
-      wave_o
-  ))
-  else $error("hem_tree_engine: wave changed before it was taken");
-
-  assert property (@(posedge clk) disable iff (!rst_n) wave_valid_o |-> ops_disjoint(wave_o))
-  else $error("hem_tree_engine: two operations on one memory in a wave");
-
-  assert property (@(posedge clk) disable iff (!rst_n) wave_valid_o |-> node_writes_ok(wave_o))
-  else $error("hem_tree_engine: node write unsorted or over full");
-
-  assert property (@(posedge clk) disable iff (!rst_n) wave_valid_o |-> root_writes_ok(wave_o))
-  else $error("hem_tree_engine: root write outside the root stage's memory");
 
   assert property (@(posedge clk) disable iff (!rst_n)
       wave_valid_o && state_q == S_WRITE && edit_tree_q |-> fill_ok(
@@ -2019,29 +1598,8 @@ module hem_tree_engine
   assert property (@(posedge clk) disable iff (!rst_n) free_valid_o |-> flight_q == '0 && !offer_q)
   else $error("hem_tree_engine: word freed while a wave of the command may still write");
 
-  assert property (@(posedge clk) disable iff (!rst_n)
-      free_valid_o && !free_ready_i |=> free_valid_o && $stable(
-      free_o
-  ))
-  else $error("hem_tree_engine: free dropped or changed before it was taken");
-
-  assert property (@(posedge clk) disable iff (!rst_n)
-      cpl_valid_o && !cpl_ready_i |=> cpl_valid_o && $stable(
-      cpl_o
-  ))
-  else $error("hem_tree_engine: completion changed before it was taken");
-
   assert property (@(posedge clk) disable iff (!rst_n) cpl_valid_o |-> flight_q == '0)
   else $error("hem_tree_engine: completion before the last wave is done");
-
-  assert property (@(posedge clk) disable iff (!rst_n) adm_valid_o |=> !adm_valid_o)
-  else $error("hem_tree_engine: admission request longer than one cycle");
-
-  assert property (@(posedge clk) disable iff (!rst_n)
-      state_q == S_ADMIT && state_last_q == S_ADMIT |-> adm_o == $past(
-      adm_o
-  ))
-  else $error("hem_tree_engine: admission request changed while it is decided");
 
   assert property (@(posedge clk) disable iff (!rst_n)
       part_query_o.valid && !part_answer_i.valid |=> part_query_o.valid && $stable(
@@ -2095,6 +1653,12 @@ module hem_tree_engine
       state_q == S_DECIDE && map_ok_q |->
       (kind != KIND_DEFAULT || default_seen[0]) && (kind != KIND_OVF || ovf_seen_q))
   else $error("hem_tree_engine: probe wave ended without its answer");
+
+  // A read wave offered in the plan's last cycle stays offered, so the
+  // decision must go on to the reads.
+  assert property (@(posedge clk) disable iff (!rst_n)
+      plan_start && read_next |=> state_q == S_DECIDE && read_next)
+  else $error("hem_tree_engine: sibling reads offered ahead of a decision without them");
 `endif
   // verilator lint_on SYNCASYNCNET
 
