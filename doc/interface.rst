@@ -303,8 +303,11 @@ are changed by a range walk (see Range walks). A walk is needed when the
 start entry and the boundary are searched into different leaves, when an
 internal node on the start entry's path holds an entry with an address in
 ``[s, e+1]``, when a route ending at the all-ones address starts in a
-leaf other than the last, and for every delete in two passes. The order keeps every address's answer changing
-once:
+leaf other than the last, and for every delete in two passes. A delete
+whose boundary is held in an internal node on the start entry's path, with
+no other entry of that path in ``[s, e+1]``, needs no walk, because every
+address of ``[s, e]`` then lies in the start entry's leaf. The order keeps
+every address's answer changing once:
 
 - an insert writes its entries and splits first and walks after them,
 - a replace (an insert of a route already present) is a walk only, or the
