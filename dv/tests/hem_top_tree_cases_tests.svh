@@ -667,8 +667,7 @@
       note($sformatf("%s: %s, route %h/%0d, start in stage %0d, boundary in stage %0d", name,
                      internal_case_name(c), where.start, where.len, where.start_search.found_stage,
                      where.end_search.found_stage));
-      if (c == IC_DEL_TWO_LEAF) two_leaf_delete(cmd, shape);
-      else strict_command(cmd, shape);
+      strict_command(cmd, shape);
       if (last_ok()) internal_cases[family][c]++;
       return;
     end
@@ -704,49 +703,113 @@
     return 1'b0;
   endfunction
 
-  // A two-leaf delete whose start entry's leaf has a left sibling, given
-  // two entries to spare first, so that the leaf borrows from it.
-  task automatic two_leaf_borrow(logic family, int unsigned vrf, ref tree_shape_t shape);
-    hem_ref_table t = model.get_table(vrf, family);
-    route_key_t routes[$] = t.route_list;
+  // A route over a separator of the leaves' parent, with its two leaves
+  // set to their minimum so that both passes leave a leaf short. It is
+  // built in a tree of spaced routes, whose leaves give fillers and
+  // routes to take out wherever they are needed. The start
+  // leaf is never a first child, so it repairs with its left sibling. Held
+  // at the minimum, that sibling merges with it. Held two over, it lends
+  // one entry and the start leaf keeps one to spare, so the boundary leaf
+  // then borrows from the start leaf as well and no leaf is merged.
+  task automatic two_leaf_built(logic family, int unsigned vrf, bit borrow, ref tree_shape_t shape);
     int unsigned minimum = min_entries(CFG, family);
-    foreach (routes[i]) begin
-      placement_t  where;
-      hem_node_t   parent;
-      int unsigned index;
-      if (!is_tree_route(family, int'(routes[i][LEN_W+127:128]))) continue;
-      place(vrf, family, routes[i], where);
-      if (!fits_case(where, IC_DEL_TWO_LEAF, minimum)) continue;
-      if (!leaf_parent(family, where.start_search.leaf, shape, parent, index)) continue;
-      if (index == 0) continue;
-      fill_leaf(vrf, family, entry_key(leaf_node(family, parent.children[index-1]), 0), minimum + 2,
-                shape);
-      place(vrf, family, routes[i], where);
-      if (!fits_case(where, IC_DEL_TWO_LEAF, minimum)) begin
-        fail($sformatf("vrf %0d: two-leaf delete of %h/%0d no longer fits after its sibling filled",
-                       vrf, where.start, where.len));
-        return;
+    string       name = $sformatf("vrf %0d %s", vrf, family ? "IPv6" : "IPv4");
+    string       repair = borrow ? "borrow" : "merge";
+    bit          found = 1'b0;
+    bit          ok = 1'b1;
+    tree_addr_t  start;
+    int unsigned len;
+    order_key_t  keep[$];
+    order_key_t  goal_keys[$];
+    int unsigned goal_counts[$];
+    placement_t  where;
+    hem_node_t   parent;
+    int unsigned index;
+    int unsigned leaves;
+    search_t     end_search;
+
+    check_tree(vrf, family, shape);
+    for (int n = 0; n < shape.ptrs[LAST_PARENT].size() && !found; n++) begin
+      hem_node_t node = mirror_node(0, family, LAST_PARENT, shape.ptrs[LAST_PARENT][n]);
+      for (int unsigned i = 1; i < int'(node.count) && !found; i++) begin
+        hem_node_t outer = leaf_node(family, node.children[i-1]);
+        hem_node_t left = leaf_node(family, node.children[i]);
+        hem_node_t right = leaf_node(family, node.children[i+1]);
+        if (int'(left.count) != int'(minimum) || int'(right.count) != int'(minimum)) continue;
+        if (borrow ? int'(outer.count) > int'(minimum) + 2 : int'(outer.count) != int'(minimum))
+          continue;
+        if (!span_route(vrf, family, entry_key(node, i), entry_key(left, 0),
+                        entry_key(right, right.count - 1), start, len)) begin
+          continue;
+        end
+        search_tree(vrf, family, {start + block_size(family, len), CODE_W'(0)}, end_search);
+        if (end_search.found_stage >= 0) continue;
+        found = 1'b1;
+        goal_keys.push_back(entry_key(outer, 0));
+        goal_counts.push_back(borrow ? minimum + 2 : minimum);
       end
-      note($sformatf("vrf %0d %s: %s next to a sibling with entries to spare, route %h/%0d", vrf,
-                     family ? "IPv6" : "IPv4", internal_case_name(IC_DEL_TWO_LEAF), where.start,
-                     where.len));
-      two_leaf_delete(route_cmd(OP_DELETE, family, vrf, where.start, where.len, 20'h0), shape);
-      if (last_ok()) internal_cases[family][IC_DEL_TWO_LEAF]++;
+    end
+    if (!found) begin
+      fail($sformatf("%s: no separator above the leaves fits a two-leaf delete by %s", name,
+                     repair));
       return;
     end
-    note($sformatf("vrf %0d: no two-leaf delete with a left sibling", vrf));
+
+    strict_command(route_cmd(OP_INSERT, family, vrf, start, len, 20'h6C000 + 20'(len)), shape);
+    if (!last_ok()) return;
+    place(vrf, family, {LEN_W'(len), tree_to_addr(family, start)}, where);
+    keep = '{{start, CODE_W'(len)}, {start + block_size(family, len), CODE_W'(0)}};
+    goal_keys.push_back(keep[1]);
+    goal_counts.push_back(minimum);
+    goal_keys.push_back(keep[0]);
+    goal_counts.push_back(minimum);
+
+    // Leaf counts, set in order
+    foreach (goal_keys[i]) begin
+      if (ok) set_leaf(vrf, family, goal_keys[i], goal_counts[i], keep, shape, ok);
+    end
+
+    place(vrf, family, where.route, where);
+    if (!ok || !fits_case(where, IC_DEL_TWO_LEAF, minimum) ||
+        !leaf_parent(family, where.start_search.leaf, shape, parent, index) || index == 0 ||
+        int'(leaf_node(family, parent.children[index-1]).count) != int'(goal_counts[0]) ||
+        int'(parent.children[index+1]) != where.end_search.leaf) begin
+      fail($sformatf("%s: set-up for a two-leaf delete by %s missed, route %h/%0d: %s", name,
+                     repair, where.start, where.len, ok ? $sformatf(
+                     "leaves %0d and %0d hold %0d and %0d entries, child %0d, sibling %0d entries",
+                     where.start_search.leaf, where.end_search.leaf, where.start_search.leaf_count,
+                     where.end_search.leaf_count, index, (index > 0) ? int'(leaf_node(
+                     family, parent.children[index-1]).count) : -1) : "leaf counts not set"));
+      return;
+    end
+
+    note($sformatf("%s: %s repaired by %s, route %h/%0d", name, internal_case_name(
+                   IC_DEL_TWO_LEAF), repair, where.start, where.len));
+    leaves = shape.nodes[LAST_STAGE].size();
+    two_leaf_delete(route_cmd(OP_DELETE, family, vrf, where.start, where.len, 20'h0), shape);
+    if (!last_ok()) return;
+    internal_cases[family][IC_DEL_TWO_LEAF]++;
+    if (shape.nodes[LAST_STAGE].size() != (borrow ? leaves : leaves - 1)) begin
+      fail($sformatf("%s: %0d leaves before and %0d after a two-leaf delete repaired by %s", name,
+                     leaves, shape.nodes[LAST_STAGE].size(), repair));
+    end else begin
+      pass();
+    end
   endtask
 
   task automatic internal_family(logic family, int unsigned vrf, int unsigned levels);
     tree_shape_t shape;
+    tree_shape_t spaced_shape;
+    int unsigned spaced_vrf = vrf + 2;
     grouped_build(family, vrf, levels, 4, shape);
-    quiet_sweep('{vrf}, 8);
+    grow_to(family, spaced_vrf, LAST_PARENT, 6, 1'b0, spaced_shape);
+    quiet_sweep('{vrf, spaced_vrf}, 8);
     for (int round = 0; round < 2; round++) begin
       for (int c = 0; c < IC_COUNT; c++) begin
-        if (c == IC_DEL_TWO_LEAF && round == 1) two_leaf_borrow(family, vrf, shape);
+        if (c == IC_DEL_TWO_LEAF) two_leaf_built(family, spaced_vrf, round == 1, spaced_shape);
         else internal_case(family, vrf, internal_case_e'(c), shape);
       end
-      quiet_sweep('{vrf}, 8);
+      quiet_sweep('{vrf, spaced_vrf}, 8);
     end
     check_words($sformatf("after the internal-entry commands of vrf %0d", vrf));
   endtask
@@ -757,10 +820,9 @@
     void'($value$plusargs("LEVELS_V6=%d", levels[1]));
     start_test();
     tree_test_defaults();
-    gen.traffic_vrfs = '{31, 32};
+    gen.traffic_vrfs = '{31, 32, 33, 34};
     traffic_on = 1'b1;
-    internal_family(FAM_V4, 31, levels[0]);
-    internal_family(FAM_V6, 32, levels[1]);
+    for (int f = 0; f < 2; f++) internal_family(1'(f), 31 + f, levels[f]);
     traffic_on = 1'b0;
     wait_lookups();
     for (int f = 0; f < 2; f++) begin

@@ -262,6 +262,8 @@
       end
       note($sformatf("%s tree of %0d levels after %0d inserts", name, levels_wanted, count));
 
+      if (round == 0) internal_start_delete(family, vrf, index, shape);
+
       // A tree grown from the top down goes on growing at its left edge,
       // so that the root's first child has entries to spare
       if (round == 2) begin
@@ -303,7 +305,8 @@
       else removals.rsort() with (item.prefix);
       foreach (removals[i]) tree_command(0, removals[i], shape);
 
-      // Routes left with status 9 are tried again while a pass removes any
+      // Fillers of the set-up, and routes left with status 9, go in further
+      // passes while a pass removes any
       for (int pass_index = 0; pass_index < 4; pass_index++) begin
         hem_ref_table t = model.get_table(vrf, family);
         route_key_t keys[$] = t.route_list;
@@ -326,6 +329,30 @@
     expect_events(family, levels_wanted);
   endtask
 
+  // Growth in either address order moves only boundaries up, so a start
+  // entry of a route in the middle is pushed into the leaves' parent with
+  // fillers and the route deleted there, while the tree is at its height.
+  task automatic internal_start_delete(logic family, int unsigned vrf, ref int unsigned index[$],
+                                       ref tree_shape_t shape);
+    int unsigned middle = index.size() / 2;
+    hem_cmd_t    cmd = spaced_cmd(OP_DELETE, family, vrf, index[middle], 1'b0);
+    order_key_t  key = start_key(cmd);
+    order_key_t  keep[$] = '{key, {key_addr(key) + block_size(family, int'(cmd.len)), CODE_W'(0)}};
+    int          stage;
+    bit          ok;
+    push_up(vrf, family, key, keep, shape, ok);
+    stage = entry_stage(vrf, family, key);
+    if (!ok || stage < 0 || stage >= int'(LAST_STAGE)) begin
+      fail($sformatf("%s: start entry %s not moved above the leaves", family ? "IPv6" : "IPv4",
+                     key_text(family, key)));
+      return;
+    end
+    note($sformatf("%s: start entry %s in stage %0d, route deleted", family ? "IPv6" : "IPv4",
+                   key_text(family, key), stage));
+    tree_command(0, cmd, shape);
+    index.delete(middle);
+  endtask
+
   // Second half of route i, ending where it ends.
   function automatic hem_cmd_t half_cmd(hem_opcode_e opcode, logic family, int unsigned vrf,
                                         int unsigned i);
@@ -342,8 +369,7 @@
     start_test();
     tree_test_defaults();
     check_free_lists_full("after init");
-    grow_shrink(FAM_V6, 3, 4, left[1]);
-    grow_shrink(FAM_V4, 4, 3, left[0]);
+    for (int f = 1; f >= 0; f--) grow_shrink(1'(f), 4 - f, (f != 0) ? 4 : 3, left[f]);
     check_words("with both trees emptied");
     if (left[0] == 0 && left[1] == 0) check_free_lists_full("after every route was deleted");
 
