@@ -347,7 +347,11 @@ node, so none of these commands may complete with status 9.
        fills the upper half and deletes from the lowest address up, the
        third grows the tree from the highest address down, without fillers,
        by half as many routes again once it has its height, and deletes
-       from the highest address down. Then 40 routes again
+       from the highest address down. In the first round, once the tree
+       has its height, fillers push the start entry of a route in the
+       middle into the leaves' parent and that route is deleted, because
+       growth in either address order moves only boundaries up. Then 40
+       routes again
      - tree checked after every command; free lists at their init counts
        after init and once both trees are empty; root split, root shrink, a
        split, a merge and a borrow from each side in every stage below the
@@ -420,15 +424,22 @@ group of cases.
        6, 10 and 12, and a longer route sharing the start of unit 2 in odd
        groups (a route at unit 14 in even groups), grown to three (IPv4) or four (IPv6) levels and four groups
        more; then, twice, one command of each case below aimed at entries
-       found in internal nodes, the second time with a leaf next to the
-       two-leaf delete given entries to spare
+       found in internal nodes. The two-leaf delete runs in a second tree
+       per family, of spaced routes grown in address order until the root
+       holds six entries. A route over a separator of the root is inserted
+       and its two leaves are set to their minimum. The start leaf's left
+       sibling is held at the minimum the first time, so the start leaf
+       merges, and two above it the second time, so the start leaf
+       borrows and keeps one to spare for the boundary leaf, which then
+       borrows too
      - success and a cover point per case and family: a replace whose
        start entry is internal, an insert sharing an internal boundary, a
        delete of an internal start entry holding the value at its address,
        one under a longer route, a delete of an internal boundary that ends
        no other route with its predecessor in the start entry's leaf, one
        that lowers its count, and a delete from two leaves at their minimum
-       repaired by a merge and by a borrow; a delete with both entries
+       repaired by a merge (one leaf fewer after it) and by a borrow (as
+       many leaves after it); a delete with both entries
        internal, and one of a lone internal boundary whose predecessor sits
        in another leaf, are counted when met and must succeed. A delete that must
        move a leaf entry into an internal node from an empty leaf needs a
