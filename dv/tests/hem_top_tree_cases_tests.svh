@@ -705,12 +705,12 @@
 
   // A route over a separator of the leaves' parent, with its two leaves
   // set to their minimum so that both passes leave a leaf short. It is
-  // built in a tree of spaced routes, whose leaves give fillers and
-  // routes to take out wherever they are needed. The start
-  // leaf is never a first child, so it repairs with its left sibling. Held
-  // at the minimum, that sibling merges with it. Held two over, it lends
-  // one entry and the start leaf keeps one to spare, so the boundary leaf
-  // then borrows from the start leaf as well and no leaf is merged.
+  // built in a tree of spaced routes, whose leaves always have room for
+  // fillers and routes to take out. The start leaf is never a first child,
+  // so it repairs with its left sibling. Held at the minimum, that sibling
+  // merges with it. Held two over, it lends one entry and the start leaf
+  // keeps one to spare, so the boundary leaf then borrows from the start
+  // leaf as well and no leaf is merged.
   task automatic two_leaf_built(logic family, int unsigned vrf, bit borrow, ref tree_shape_t shape);
     int unsigned minimum = min_entries(CFG, family);
     string       name = $sformatf("vrf %0d %s", vrf, family ? "IPv6" : "IPv4");
