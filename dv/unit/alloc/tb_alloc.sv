@@ -828,6 +828,106 @@ module tb;
     check_usage("after backpressure");
   endtask
 
+  // The leaf class is filled to its reserve, as at the first refusal of a
+  // full table, and then gives words only to the shadow words of borrows
+  // and merges, whose old words come back through deferred free while the
+  // next command is admitted. Every word is accounted for after every
+  // command, then the class is drained and taken again whole.
+  task automatic test_reserve_churn();
+    int counts[C];
+    int shadows[C];
+    int c;
+    int borrows;
+    int merges;
+    int inserts;
+    $display("-- borrows and merges on the reserve");
+    reset_all();
+    while (!init_done) @(negedge clk);
+    c = class_of(FAM_V4, CFG.stages - 1);
+    take(0, c, depth_of(c) - reserve_of(c));
+    acct_class = CLASS_W'(c);
+    borrows = 0;
+    merges = 0;
+    inserts = 0;
+
+    for (int round = 0; round < 300; round++) begin
+      int held;
+      int words;
+      int unlinked;
+      bit shadow;
+      bit expected;
+      bit ok;
+      int pick;
+      held = tree[c].size();
+      pick = $urandom % 8;
+
+      // Command shape
+      if (held < 4 || pick == 0) begin
+        words = 1;
+        unlinked = 0;
+        shadow = 1'b0;
+      end else if (pick < 5) begin
+        words = 2;
+        unlinked = 2;
+        shadow = 1'b1;
+      end else begin
+        words = 1;
+        unlinked = 2;
+        shadow = 1'b1;
+      end
+
+      // Admission against the words not in the tree
+      zero(counts);
+      zero(shadows);
+      counts[c] = words;
+      shadows[c] = shadow ? words : 0;
+      expected = shadow ? depth_of(c) - held >= words
+          : depth_of(c) - held - reserve_of(c) >= words;
+      admit_shadow(0, counts, shadows, ok);
+      check(ok == expected, $sformatf(
+            "round %0d: %0d %s words with %0d in the tree %s", round, words,
+            shadow ? "shadow" : "plain", held, ok ? "admitted" : "refused"));
+      if (ok) begin
+        for (int k = 0; k < words; k++) pop_word(c);
+        wait_pops();
+      end
+      release_admission();
+
+      // Old words of the rebuilt nodes
+      if (ok) begin
+        for (int k = 0; k < unlinked; k++) begin
+          int i;
+          int w;
+          i = $urandom % (tree[c].size() - words);
+          w = tree[c][i];
+          tree[c].delete(i);
+          free_word(c, w);
+        end
+        if (!shadow) inserts++;
+        else if (words == 2) borrows++;
+        else merges++;
+      end
+
+      @(negedge clk);
+      check(int'(class_free) + int'(class_deferred) + tree[c].size() == depth_of(c), $sformatf(
+            "round %0d: %0d free, %0d deferred and %0d in the tree, depth %0d", round, class_free,
+            class_deferred, tree[c].size(), depth_of(c)));
+    end
+    $display("   %0d borrows, %0d merges and %0d inserts", borrows, merges, inserts);
+    check(borrows != 0 && merges != 0, "borrows and merges both reached");
+
+    // Drain and take back
+    while (tree[c].size() > 0) free_random(c);
+    settle_model();
+    check(int'(class_free) == depth_of(c) && class_deferred == '0, $sformatf(
+          "drained class %0d has %0d free and %0d deferred, depth %0d", c, class_free,
+          class_deferred, depth_of(c)));
+    take(1, c, depth_of(c) - reserve_of(c));
+    check(tree[c].size() == depth_of(c) - reserve_of(c), "every word but the reserve taken again");
+    check(int'(class_free) == reserve_of(c), $sformatf("class free %0d at the reserve", class_free));
+    check_usage("after borrows and merges on the reserve");
+  endtask
+
   initial begin
     active_part = 0;
     test_init();
@@ -837,6 +937,7 @@ module tb;
     test_shadow();
     test_accounts();
     test_backpressure();
+    test_reserve_churn();
     $display("frees that waited for ready: %0d", free_waits);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
