@@ -65,9 +65,12 @@
   // WORD OWNERSHIP
   // Words of every tree last checked, per table, and the table owning each
   // word of each class.
-  int unsigned tree_words      [int]        [NUM_CLASSES][$];
-  int          word_owner      [NUM_CLASSES][int];
-  int unsigned tree_checks = 0;
+  int unsigned  tree_words      [int]        [NUM_CLASSES][$];
+  int           word_owner      [NUM_CLASSES][int];
+  hem_ref_table checked_table   [int];
+  int unsigned  checked_entries [int];  // model's tree entries at the last check
+  string        checked_name    [int];
+  int unsigned  tree_checks = 0;
 
   function automatic int unsigned class_depth(int unsigned class_id);
     if (class_id < MAX_STAGES) return depth(CFG, FAM_V6, class_id);
@@ -103,6 +106,9 @@
 
   function automatic void tree_view_clear();
     tree_words.delete();
+    checked_table.delete();
+    checked_entries.delete();
+    checked_name.delete();
     for (int c = 0; c < NUM_CLASSES; c++) word_owner[c].delete();
   endfunction
 
@@ -253,6 +259,9 @@
       pass();
     end
     own_words(model.table_id(vrf, family), words);
+    checked_table[model.table_id(vrf, family)]   = t;
+    checked_entries[model.table_id(vrf, family)] = t.tree_entries();
+    checked_name[model.table_id(vrf, family)]    = name;
   endfunction
 
   // CLASS ACCOUNTS
@@ -277,8 +286,21 @@
 
   // Every word of every tree class is in exactly one of a tree, its free
   // list and deferred free. Trees are counted from their last check, so
-  // every table that has changed must have been checked since.
+  // every table that has changed must have been checked since. A table
+  // whose entry count moved is caught here, one changed back to the same
+  // count is not.
   task automatic check_words(string when);
+    foreach (tree_words[t]) begin
+      if (checked_table.exists(t) && checked_table[t].tree_entries() != checked_entries[t]) begin
+        fail($sformatf(
+             "words %s: %s has %0d tree entries, %0d at its last tree check",
+             when,
+             checked_name[t],
+             checked_table[t].tree_entries(),
+             checked_entries[t]
+             ));
+      end
+    end
     for (int c = 0; c < 2 * MAX_STAGES; c++) begin
       int unsigned free_words;
       int unsigned deferred_words;

@@ -400,7 +400,9 @@
 
   // Deletes every route of the table one at a time, in random order, and
   // goes over the routes left with status 9 again while a pass removes
-  // any. Returns how many are left.
+  // any. Returns how many are left. Every pass ends with a checkpoint, so
+  // that later word counts never take this table's words from before its
+  // last deletes.
   task automatic delete_table(int unsigned p, int unsigned vrf, logic family,
                               int unsigned check_every, output int unsigned left);
     hem_ref_table t = model.get_table(vrf, family);
@@ -412,7 +414,9 @@
       foreach (keys[i]) begin
         run_alone(p, delete_of(family, vrf, keys[i]));
         done++;
-        if (done % check_every == 0) checkpoint('{vrf}, $sformatf("after %0d deletes", done));
+        if (done % check_every == 0 || i == keys.size() - 1) begin
+          checkpoint('{vrf}, $sformatf("after %0d %s deletes", done, family ? "IPv6" : "IPv4"));
+        end
       end
       if (t.size() == before_pass) break;
     end
@@ -599,6 +603,7 @@
   task automatic test_tree_capacity();
     string order = "ascending";
     int unsigned limit = 60000;
+    int unsigned check_every = 4096;
     int unsigned vrf[2] = '{9, 10};
     int unsigned part[2] = '{1, 2};
     int unsigned routes[2] = '{0, 0};
@@ -607,6 +612,7 @@
     tree_shape_t shape;
     void'($value$plusargs("ORDER=%s", order));
     void'($value$plusargs("FILL_LIMIT=%d", limit));
+    void'($value$plusargs("CHECK_EVERY=%d", check_every));
     start_test(8, 8);
     tree_test_defaults();
     model.refusal_allowed = 1'b1;
@@ -648,7 +654,7 @@
     model.refusal_allowed = 1'b0;
 
     // Empty, then fill in part again
-    for (int f = 0; f < 2; f++) delete_table(part[f], vrf[f], 1'(f), 4096, left[f]);
+    for (int f = 0; f < 2; f++) delete_table(part[f], vrf[f], 1'(f), check_every, left[f]);
     random_checkpoint_pair(vrf, "with both trees emptied");
     note($sformatf(
          "routes left with status 9 after the delete: IPv4 %0d, IPv6 %0d", left[0], left[1]));
