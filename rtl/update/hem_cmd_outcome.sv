@@ -24,6 +24,7 @@ module hem_cmd_outcome
     input logic [STAGE_W-1:0] tree_root_stage_i,
     input logic default_seen_i,
     input logic default_present_i,  // default route already set
+    input logic default_error_i,  // default word uncorrectable in both copies
     input logic [1:0] leaf_seen_i,
     input logic [1:0][PTR_W-1:0] leaf_ptr_i,
     input logic inner_match_i,
@@ -149,7 +150,9 @@ module hem_cmd_outcome
       status_o = ST_ECC_ERROR;
     end else if (default_i) begin
       // DEFAULT ROUTE
-      if (!default_seen_i) begin
+      if (default_error_i) begin
+        status_o = ST_ECC_ERROR;
+      end else if (!default_seen_i) begin
         status_o = ST_UNSUPPORTED;
       end else if (remove_i && !default_present_i) begin
         status_o = ST_NOT_FOUND;
@@ -177,10 +180,14 @@ module hem_cmd_outcome
       free_ptr_o   = PTR_W'(ovf_index_i);
     end else begin
       // TREE LEAF
-      if (!rsp_seen_i[0] || !rsp_seen_i[1] || !root_seen_i) begin
+      // A root word bad in both copies is never captured, so the error is
+      // judged ahead of the root.
+      if (!rsp_seen_i[0] || !rsp_seen_i[1]) begin
         status_o = ST_UNSUPPORTED;
       end else if (rsp_i[0].error || rsp_i[1].error) begin
         status_o = ST_ECC_ERROR;
+      end else if (!root_seen_i) begin
+        status_o = ST_UNSUPPORTED;
       end else if (!tree_root_valid_i) begin
         if (remove_i) begin
           status_o = ST_NOT_FOUND;

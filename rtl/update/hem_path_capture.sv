@@ -52,7 +52,8 @@ module hem_path_capture
 
   // TAP SELECT
   // One probe reads one node per stage, three cycles apart, so at most one
-  // tap of the lane is valid in a cycle.
+  // tap of the lane is valid in a cycle. An uncorrectable word is never
+  // taken, so its stage, root or default stays unseen.
   logic          [MAX_STAGES-1:0] tap_hit;
   logic                           any_tap;
   logic          [   STAGE_W-1:0] tap_stage;
@@ -65,7 +66,8 @@ module hem_path_capture
     tap_word  = '0;
     for (int unsigned stage = 0; stage < CFG.stages; stage++) begin
       tap_hit[stage] = enable_i && tap_node_i[family_i][stage].valid &&
-          tap_node_i[family_i][stage].wave == wave_i;
+          tap_node_i[family_i][stage].wave == wave_i &&
+          tap_node_i[family_i][stage].ecc != ECC_UNCORRECTABLE;
       if (tap_hit[stage]) begin
         any_tap   = 1'b1;
         tap_stage = STAGE_W'(stage);
@@ -81,9 +83,11 @@ module hem_path_capture
   logic default_hit;
   logic rsp_hit;
 
-  assign root_hit    = enable_i && tap_root_i.valid && tap_root_i.wave == wave_i;
-  assign default_hit = enable_i && tap_default_i.valid && tap_default_i.wave == wave_i;
-  assign rsp_hit     = enable_i && probe_rsp_i.valid && probe_rsp_i.wave == wave_i;
+  assign root_hit = enable_i && tap_root_i.valid && tap_root_i.wave == wave_i &&
+      tap_root_i.ecc != ECC_UNCORRECTABLE;
+  assign default_hit = enable_i && tap_default_i.valid && tap_default_i.wave == wave_i &&
+      tap_default_i.ecc != ECC_UNCORRECTABLE;
+  assign rsp_hit = enable_i && probe_rsp_i.valid && probe_rsp_i.wave == wave_i;
 
   // ROOT, DEFAULT AND RESPONSE
   always_ff @(posedge clk or negedge rst_n) begin
@@ -290,8 +294,7 @@ module hem_path_capture
   end
 
   logic unused_tap;
-  assign unused_tap = ^{tap_word.valid, tap_word.wave, tap_word.ecc, tap_root_i.ecc,
-                        tap_default_i.ecc};
+  assign unused_tap = ^{tap_word.valid, tap_word.wave, tap_word.ecc};
 
   // ASSERTIONS
   // Lint reads the reset in disable iff as a synchronous use of rst_n.

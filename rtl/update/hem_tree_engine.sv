@@ -48,7 +48,8 @@ module hem_tree_engine
     output hem_walk_req_t                                           walk_o,
     input  logic                                                    walk_done_i,
     input  hem_walk_rsp_t                                           walk_rsp_i,
-    output hem_vrf_use_t                                            fault_o
+    output hem_vrf_use_t                                            fault_o,
+    output hem_ecc_event_t     [          1:0]                      ecc_event_o
 );
 
   localparam int unsigned LEAF_STAGE = CFG.stages - 1;
@@ -244,6 +245,24 @@ module hem_tree_engine
     end
   end
 
+  // READ CHECKS
+  logic                                                   ecc_retry;
+  logic             [           1:0]                      ecc_capture_clear;
+  logic             [           1:0]                      ecc_capture_enable;
+  hem_tap_root_t    [           1:0]                      ecc_capture_root;
+  hem_tap_default_t [           1:0]                      ecc_capture_default;
+  hem_tap_node_t    [           1:0][1:0][MAX_STAGES-1:0] ecc_capture_node;
+  hem_probe_rsp_t   [           1:0]                      ecc_capture_rsp;
+  logic                                                   ecc_default_error;
+  hem_node_t        [MAX_STAGES-1:0]                      ecc_read_node;
+  logic                                                   ecc_read_error;
+  logic             [    ADDR_W-1:0]                      ecc_probe_start;
+  logic                                                   ecc_probe_bound_valid;
+  logic             [     LEN_W-1:0]                      ecc_probe_len;
+  logic                                                   judge_error;
+
+  assign judge_error = state_q == S_JUDGE && ecc_read_error;
+
   // PATH CAPTURE
   // Lane 0 follows {s, L} and lane 1 the boundary {e+1, 0}. Taps of the
   // wave's last cycle are still taken, since its done may coincide with the
@@ -295,8 +314,8 @@ module hem_tree_engine
     ) u_capture (
         .clk            (clk),
         .rst_n          (rst_n),
-        .clear_i        (probe_accept),
-        .enable_i       (probe_live_q),
+        .clear_i        (ecc_capture_clear[lane]),
+        .enable_i       (ecc_capture_enable[lane]),
         .wave_i         (probe_id_q),
         .family_i       (cmd_q.family),
         .key_i          (probe_key[lane]),
@@ -305,10 +324,10 @@ module hem_tree_engine
         .bound_addr_i   (bound_q),
         .bound_valid_i  (key_bound_valid),
         .len_i          (key_len),
-        .tap_root_i     (tap_root_i[lane]),
-        .tap_default_i  (tap_default_i[lane]),
-        .tap_node_i     (tap_node_i[lane]),
-        .probe_rsp_i    (probe_rsp_i[lane]),
+        .tap_root_i     (ecc_capture_root[lane]),
+        .tap_default_i  (ecc_capture_default[lane]),
+        .tap_node_i     (ecc_capture_node[lane]),
+        .probe_rsp_i    (ecc_capture_rsp[lane]),
         .store_i        (store[lane]),
         .store_stage_i  (store_stage[lane]),
         .store_node_i   (store_node[lane]),
@@ -405,7 +424,7 @@ module hem_tree_engine
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       edit_started_q <= 1'b0;
-    end else if (probe_accept) begin
+    end else if (ecc_capture_clear[0]) begin
       edit_started_q <= 1'b0;
     end else if (edit_start) begin
       edit_started_q <= 1'b1;
@@ -415,7 +434,7 @@ module hem_tree_engine
   hem_leaf_edit u_leaf_edit (
       .clk               (clk),
       .rst_n             (rst_n),
-      .clear_i           (probe_accept),
+      .clear_i           (ecc_capture_clear[0]),
       .start_i           (edit_start),
       .node_i            (edit_node),
       .held_node_i       (edit_held),
@@ -609,6 +628,7 @@ module hem_tree_engine
       .tree_root_stage_i      (root[0].stage),
       .default_seen_i         (default_seen[0]),
       .default_present_i      (dflt[0].valid),
+      .default_error_i        (ecc_default_error),
       .leaf_seen_i            ({path_seen[1][LEAF_STAGE], path_seen[0][LEAF_STAGE]}),
       .leaf_ptr_i             ({path_ptr[1][LEAF_STAGE], path_ptr[0][LEAF_STAGE]}),
       .inner_match_i          (inner_match[0]),
@@ -768,6 +788,45 @@ module hem_tree_engine
       read_pending_q <= read_pending_q & ~read_pick_q;
     end
   end
+
+  hem_maint_ecc #(
+      .CFG(CFG)
+  ) u_maint_ecc (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .idle_i             (state_q == S_IDLE),
+      .family_i           (cmd_q.family),
+      .vrf_i              (cmd_q.vrf),
+      .tree_i             (kind == KIND_TREE),
+      .default_i          (kind == KIND_DEFAULT),
+      .accept_i           (probe_accept),
+      .live_i             (probe_live_q),
+      .wave_i             (probe_id_q),
+      .done_i             (probe_done),
+      .start_i            (key_addr),
+      .bound_i            (bound_q),
+      .bound_valid_i      (key_bound_valid),
+      .len_i              (bound_pass_q ? '0 : cmd_q.len),
+      .probe_start_o      (ecc_probe_start),
+      .probe_bound_valid_o(ecc_probe_bound_valid),
+      .probe_len_o        (ecc_probe_len),
+      .retry_o            (ecc_retry),
+      .tap_root_i         (tap_root_i),
+      .tap_default_i      (tap_default_i),
+      .tap_node_i         (tap_node_i),
+      .probe_rsp_i        (probe_rsp_i),
+      .capture_clear_o    (ecc_capture_clear),
+      .capture_enable_o   (ecc_capture_enable),
+      .capture_root_o     (ecc_capture_root),
+      .capture_default_o  (ecc_capture_default),
+      .capture_node_o     (ecc_capture_node),
+      .capture_rsp_o      (ecc_capture_rsp),
+      .default_error_o    (ecc_default_error),
+      .read_tap_i         (sibling_tap),
+      .read_node_o        (ecc_read_node),
+      .read_error_o       (ecc_read_error),
+      .event_o            (ecc_event_o)
+  );
 
   // RANGE WALK
   logic       [FRAMES_W-1:0] frames_q;
@@ -994,6 +1053,14 @@ module hem_tree_engine
           borrow_q <= merge_borrow;
           merge_q  <= merge_merge;
           shrink_q <= merge_shrink;
+          if (ecc_read_error) begin
+            status_q     <= written ? ST_PARTIAL : ST_ECC_ERROR;
+            write_node_q <= 1'b0;
+            edit_tree_q  <= 1'b0;
+            write_root_q <= 1'b0;
+            write_ovf_q  <= 1'b0;
+            delta_q      <= 1'b0;
+          end
         end
 
         S_ADMIT: begin
@@ -1209,7 +1276,7 @@ module hem_tree_engine
       if (sibling_tap[stage]) begin
         store[1]       = 1'b1;
         store_stage[1] = STAGE_W'(stage);
-        store_node[1]  = tap_node_i[0][cmd_q.family][stage].node;
+        store_node[1]  = ecc_read_node[stage];
       end
     end
   end
@@ -1342,11 +1409,11 @@ module hem_tree_engine
       .remove_i          (remove_q),
       .vrf_i             (cmd_q.vrf),
       .family_i          (cmd_q.family),
-      .len_i             (bound_pass_q ? '0 : cmd_q.len),
+      .len_i             (ecc_probe_len),
       .next_hop_i        (cmd_q.next_hop),
-      .start_i           (key_addr),
+      .start_i           (ecc_probe_start),
       .bound_i           (bound_q),
-      .bound_valid_i     (key_bound_valid),
+      .bound_valid_i     (ecc_probe_bound_valid),
       .ovf_prefix_i      (ovf_prefix_q),
       .write_node_i      (write_node_q),
       .write_root_i      (write_root_q),
@@ -1398,7 +1465,7 @@ module hem_tree_engine
         end
       end
       S_PROBE:      if (wave_accept) state_next = S_PROBE_WAIT;
-      S_PROBE_WAIT: if (probe_done) state_next = S_PLAN;
+      S_PROBE_WAIT: if (probe_done) state_next = ecc_retry ? S_PROBE : S_PLAN;
       S_PLAN:       if (plan_ready) state_next = S_DECIDE;
       S_DECIDE: begin
         if (decide_status != ST_SUCCESS) begin
@@ -1421,7 +1488,7 @@ module hem_tree_engine
       end
       S_READ:       if (read_pending_q == '0 && !offer_q) state_next = S_READ_WAIT;
       S_READ_WAIT:  if (flight_q == '0) state_next = S_JUDGE;
-      S_JUDGE:      state_next = S_ADMIT;
+      S_JUDGE:      state_next = ecc_read_error ? S_CPL : S_ADMIT;
       S_ADMIT: begin
         if (adm_done_i) begin
           state_next = adm_rsp_i.ok ? S_POP : S_CPL;
@@ -1481,7 +1548,7 @@ module hem_tree_engine
       .grant_valid_i  (grant_valid_i),
       .grant_ready_o  (grant_ready_o),
       .idle_i         (state_q == S_IDLE),
-      .decide_i       (state_q == S_DECIDE),
+      .decide_i       (state_q == S_DECIDE || judge_error),
       .admit_i        (state_q == S_ADMIT),
       .last_admit_i   (state_last_q == S_ADMIT),
       .walk_i         (state_q == S_WALK),
@@ -1498,7 +1565,7 @@ module hem_tree_engine
       .walk_ctx_i     (walk_ctx),
       .delta_i        (delta_q),
       .map_faulted_i  (map_faulted_q),
-      .decide_status_i(decide_status),
+      .decide_status_i(judge_error ? ST_ECC_ERROR : decide_status),
       .written_i      (written),
       .walk_launch_i  (walk_launch),
       .walk_done_i    (walk_done),

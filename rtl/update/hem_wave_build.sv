@@ -188,14 +188,17 @@ module hem_wave_build
       // Lane 1 repeats lane 0's probe when the route ends at the top of
       // the address space.
       if (default_i) begin
-        wave_o.probe[0] = '{
-            valid: 1'b1,
-            wave: '0,
-            vrf: vrf_i,
-            family: family_i,
-            key: '0,
-            code: '0
-        };
+        // Both lanes read the default word, one copy each.
+        for (int lane = 0; lane < 2; lane++) begin
+          wave_o.probe[lane] = '{
+              valid: 1'b1,
+              wave: '0,
+              vrf: vrf_i,
+              family: family_i,
+              key: '0,
+              code: '0
+          };
+        end
       end else if (overflow_i) begin
         wave_o.ovf_probe = '{
             valid: 1'b1,
