@@ -1,35 +1,45 @@
-// Error log and counts of the ECC events of both lanes.
+// Error log and counts of the ECC events of both lanes and of the update side.
 module hem_ecc_log
   import hem_pkg::*;
 #(
     parameter type event_t = hem_ecc_event_t,
-    parameter type log_t   = hem_ecc_log_t
+    parameter type log_t = hem_ecc_log_t,
+    parameter int unsigned UPDATE_EVENTS = 4  // copy 0 and copy 1 of each update unit
 ) (
-    input  logic                                     clk,
-    input  logic                                     rst_n,
-    input  event_t [            1:0][ECC_EVENTS-1:0] event_i,
-    input  logic                                     log_clear_i,
-    input  logic                                     corrected_clear_i,
-    input  logic                                     uncorrectable_clear_i,
-    output log_t                                     log_o,
-    output logic   [ECC_COUNT_W-1:0]                 corrected_o,
-    output logic   [ECC_COUNT_W-1:0]                 uncorrectable_o,
-    output logic                                     uncorrectable_event_o
+    input  logic                                       clk,
+    input  logic                                       rst_n,
+    input  event_t [              1:0][ECC_EVENTS-1:0] event_i,
+    input  event_t [UPDATE_EVENTS-1:0]                 update_event_i,
+    input  logic                                       log_clear_i,
+    input  logic                                       corrected_clear_i,
+    input  logic                                       uncorrectable_clear_i,
+    output log_t                                       log_o,
+    output logic   [  ECC_COUNT_W-1:0]                 corrected_o,
+    output logic   [  ECC_COUNT_W-1:0]                 uncorrectable_o,
+    output logic                                       uncorrectable_event_o
 );
 
-  localparam int unsigned SOURCES = 2 * ECC_EVENTS;
+  localparam int unsigned LANE_SOURCES = 2 * ECC_EVENTS;
+  localparam int unsigned SOURCES = LANE_SOURCES + UPDATE_EVENTS;
   localparam int unsigned SUM_W = $clog2(SOURCES + 1);
 
   // FLATTEN
+  // Update events follow the lanes' events. Even ones are copy 0.
   event_t [SOURCES-1:0] events;
+  logic   [SOURCES-1:0] replica;
   logic   [SOURCES-1:0] corrected;
   logic   [SOURCES-1:0] uncorrectable;
 
   always_comb begin
     for (int unsigned lane = 0; lane < 2; lane++) begin
       for (int unsigned e = 0; e < ECC_EVENTS; e++) begin
-        events[lane*ECC_EVENTS+e] = event_i[lane][e];
+        events[lane*ECC_EVENTS+e]  = event_i[lane][e];
+        replica[lane*ECC_EVENTS+e] = lane != 0;
       end
+    end
+    for (int unsigned u = 0; u < UPDATE_EVENTS; u++) begin
+      events[LANE_SOURCES+u]  = update_event_i[u];
+      replica[LANE_SOURCES+u] = u % 2 != 0;
     end
     for (int unsigned i = 0; i < SOURCES; i++) begin
       corrected[i]     = events[i].valid && events[i].ecc == ECC_CORRECTED;
@@ -38,7 +48,8 @@ module hem_ecc_log
   end
 
   // FIRST UNCORRECTABLE
-  // Lane 0 before lane 1, and within a lane the lowest event index.
+  // Lane 0 before lane 1, within a lane the lowest event index, and the
+  // update side last.
   log_t first;
 
   always_comb begin
@@ -48,7 +59,7 @@ module hem_ecc_log
         first = '{
             valid: 1'b1,
             overflow: 1'b0,
-            replica: i >= int'(ECC_EVENTS),
+            replica: replica[i],
             source: events[i].source,
             word: events[i].word,
             granule: events[i].granule,

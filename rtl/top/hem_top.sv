@@ -170,6 +170,8 @@ module hem_top
   logic               [      1:0][     CTR_W-1:0]                 ctr_miss;
   logic               [      1:0][     CTR_W-1:0]                 ctr_error;
   hem_ecc_event_t     [      1:0][ECC_EVENTS-1:0]                 ecc_event;
+  hem_ecc_event_t     [      1:0]                                 engine_ecc_event;
+  hem_ecc_event_t     [      1:0]                                 walk_ecc_event;
 
   for (genvar lane = 0; lane < 2; lane++) begin : g_lane
     hem_lane #(
@@ -220,6 +222,7 @@ module hem_top
       .clk                  (clk),
       .rst_n                (rst_sync_n),
       .event_i              (ecc_event),
+      .update_event_i       ({walk_ecc_event, engine_ecc_event}),
       .log_clear_i          (ecc_log_clear),
       .corrected_clear_i    (ecc_corrected_clear),
       .uncorrectable_clear_i(ecc_uncorrectable_clear),
@@ -599,7 +602,8 @@ module hem_top
       .walk_o         (walk),
       .walk_done_i    (walk_done),
       .walk_rsp_i     (walk_rsp),
-      .fault_o        (fault_set)
+      .fault_o        (fault_set),
+      .ecc_event_o    (engine_ecc_event)
   );
 
   // RANGE WALK
@@ -629,7 +633,8 @@ module hem_top
       .wave_done_id_i     (wave_done_id),
       .tap_root_i         (tap_root),
       .tap_node_i         (tap_node),
-      .probe_rsp_i        (probe_rsp)
+      .probe_rsp_i        (probe_rsp),
+      .ecc_event_o        (walk_ecc_event)
   );
 
   // SCRUBBER

@@ -26,7 +26,8 @@ module hem_range_walk
     input  logic           [WAVE_ID_W-1:0]                      wave_done_id_i,
     input  hem_tap_root_t  [          1:0]                      tap_root_i,
     input  hem_tap_node_t  [          1:0][1:0][MAX_STAGES-1:0] tap_node_i,
-    input  hem_probe_rsp_t [          1:0]                      probe_rsp_i
+    input  hem_probe_rsp_t [          1:0]                      probe_rsp_i,
+    output hem_ecc_event_t [          1:0]                      ecc_event_o
 );
 
   localparam int unsigned LEAF_STAGE = CFG.stages - 1;
@@ -120,6 +121,8 @@ module hem_range_walk
   logic                                                  double_bad;
   logic      [   STAGE_W-1:0]                            missing_stage;
   logic      [     PTR_W-1:0]                            missing_ptr;
+  logic                                                  missing_root;
+  logic      [     LANES-1:0]                            missing_bad;
   logic      [     LANES-1:0][MAX_STAGES-1:0]            pend;
   logic      [     LANES-1:0][MAX_STAGES-1:0][PTR_W-1:0] path_ptr;
   hem_node_t [     LANES-1:0][MAX_STAGES-1:0]            path_node;
@@ -175,6 +178,8 @@ module hem_range_walk
       .double_bad_o       (double_bad),
       .missing_stage_o    (missing_stage),
       .missing_ptr_o      (missing_ptr),
+      .missing_root_o     (missing_root),
+      .missing_bad_o      (missing_bad),
       .pend_o             (pend),
       .ptr_o              (path_ptr),
       .node_o             (path_node),
@@ -520,6 +525,38 @@ module hem_range_walk
       sep_code_q        <= ahead_code;
       sep_second_addr_q <= ahead_second_addr;
       sep_second_code_q <= ahead_second_code;
+    end
+  end
+
+  // ERROR EVENTS
+  // The word that stops the walk is counted for every copy that read it
+  // uncorrectable. The taps carry no syndrome, so none is logged.
+  localparam int unsigned VRF_IDX_W = (CFG.vrfs > 1) ? $clog2(CFG.vrfs) : 1;
+
+  logic               stop_error;
+  logic [CLASS_W-1:0] stop_source;
+  logic [  PTR_W-1:0] stop_word;
+
+  assign stop_error = state_q == S_JUDGE && leaf_idle && !lane_retry && path_fail;
+  assign stop_source = missing_root ? ECC_SRC_ROOT : CLASS_W'(class_of(
+      req_q.family, missing_stage
+  ));
+  assign stop_word = missing_root ? PTR_W'({req_q.family, req_q.vrf[VRF_IDX_W-1:0]}) : missing_ptr;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ecc_event_o <= '0;
+    end else begin
+      for (int unsigned copy = 0; copy < LANES; copy++) begin
+        ecc_event_o[copy] <= '{
+            valid: stop_error && missing_bad[copy],
+            ecc: ECC_UNCORRECTABLE,
+            source: stop_source,
+            word: stop_word,
+            granule: '0,
+            syndrome: '0
+        };
+      end
     end
   end
 

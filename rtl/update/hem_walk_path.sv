@@ -29,6 +29,8 @@ module hem_walk_path
     output logic double_bad_o,  // and read bad in both replicas
     output logic [STAGE_W-1:0] missing_stage_o,
     output logic [PTR_W-1:0] missing_ptr_o,
+    output logic missing_root_o,  // the missing word is the root entry
+    output logic [LANES-1:0] missing_bad_o,  // lanes that read it uncorrectable
     output logic [LANES-1:0][MAX_STAGES-1:0] pend_o,
     output logic [LANES-1:0][MAX_STAGES-1:0][PTR_W-1:0] ptr_o,  // lane 0 gives the path view
     output hem_node_t [LANES-1:0][MAX_STAGES-1:0] node_o,
@@ -177,12 +179,15 @@ module hem_walk_path
     double_bad_o    = !root_good;
     missing_stage_o = '0;
     missing_ptr_o   = '0;
+    missing_root_o  = !root_good;
+    missing_bad_o   = root_seen & root_bad;
     if (root_good && view_root.valid) begin
       for (int unsigned stage = 0; stage < CFG.stages; stage++) begin
         if (!found && STAGE_W'(stage) >= view_root.stage && !(good0[stage] || good1[stage])) begin
           found = 1'b1;
           path_bad_o = 1'b1;
           double_bad_o = seen[0][stage] && seen[1][stage];
+          missing_bad_o = {seen[1][stage] && bad[1][stage], seen[0][stage] && bad[0][stage]};
           missing_stage_o = STAGE_W'(stage);
           missing_ptr_o   = (STAGE_W'(stage) == view_root.stage) ? view_root.ptr
               : view_child[(stage+MAX_STAGES-1)%MAX_STAGES];

@@ -1,20 +1,23 @@
-// Unit testbench of the lookup-path error log and counts.
+// Unit testbench of the error log and counts.
 module tb;
   import hem_pkg::*;
 
   localparam int unsigned CYCLES = 20000;
   localparam int unsigned DELAY = 2;  // events reach the counts and the log after two edges
 
-  logic                                 clk = 1'b0;
-  logic                                 rst_n = 1'b0;
-  hem_ecc_event_t [1:0][ECC_EVENTS-1:0] events = '0;
-  logic                                 log_clear = 1'b0;
-  logic                                 corrected_clear = 1'b0;
-  logic                                 uncorrectable_clear = 1'b0;
-  hem_ecc_log_t                         log;
-  logic           [ECC_COUNT_W-1:0]     corrected;
-  logic           [ECC_COUNT_W-1:0]     uncorrectable;
-  logic                                 uncorrectable_event;
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  localparam int unsigned UPDATE_EVENTS = 4;
+
+  hem_ecc_event_t [              1:0][ECC_EVENTS-1:0] events = '0;
+  hem_ecc_event_t [UPDATE_EVENTS-1:0]                 update_events = '0;
+  logic                                               log_clear = 1'b0;
+  logic                                               corrected_clear = 1'b0;
+  logic                                               uncorrectable_clear = 1'b0;
+  hem_ecc_log_t                                       log;
+  logic           [  ECC_COUNT_W-1:0]                 corrected;
+  logic           [  ECC_COUNT_W-1:0]                 uncorrectable;
+  logic                                               uncorrectable_event;
 
   always #5 clk = ~clk;
 
@@ -22,6 +25,7 @@ module tb;
       .clk                  (clk),
       .rst_n                (rst_n),
       .event_i              (events),
+      .update_event_i       (update_events),
       .log_clear_i          (log_clear),
       .corrected_clear_i    (corrected_clear),
       .uncorrectable_clear_i(uncorrectable_clear),
@@ -50,10 +54,11 @@ module tb;
     int unsigned  corrected;
     int unsigned  uncorrectable;
     bit           any;
+    bit           from_update;
     hem_ecc_log_t first;
   } batch_t;
 
-  batch_t       pending[$];
+  batch_t       pending                                         [$];
   longint       model_corrected;
   longint       model_uncorrectable;
   hem_ecc_log_t model_log;
@@ -61,10 +66,11 @@ module tb;
   int unsigned  logs_taken;
   int unsigned  overflows;
   int unsigned  clear_races;
+  int unsigned  update_logs;  // logged errors found by commands
 
   function automatic batch_t summarize();
     batch_t batch;
-    batch = '{corrected: 0, uncorrectable: 0, any: 0, first: '0};
+    batch = '{corrected: 0, uncorrectable: 0, any: 0, from_update: 0, first: '0};
     for (int lane = 0; lane < 2; lane++) begin
       for (int e = 0; e < ECC_EVENTS; e++) begin
         if (!events[lane][e].valid) continue;
@@ -83,6 +89,27 @@ module tb;
                 syndrome: events[lane][e].syndrome
             };
           end
+        end
+      end
+    end
+    // Errors found by commands come after every lookup's, copy 0 first.
+    for (int u = 0; u < UPDATE_EVENTS; u++) begin
+      if (!update_events[u].valid) continue;
+      if (update_events[u].ecc == ECC_CORRECTED) batch.corrected++;
+      if (update_events[u].ecc == ECC_UNCORRECTABLE) begin
+        batch.uncorrectable++;
+        if (!batch.any) begin
+          batch.any = 1;
+          batch.from_update = 1;
+          batch.first = '{
+              valid: 1'b1,
+              overflow: 1'b0,
+              replica: 1'(u % 2),
+              source: update_events[u].source,
+              word: update_events[u].word,
+              granule: update_events[u].granule,
+              syndrome: update_events[u].syndrome
+          };
         end
       end
     end
@@ -109,9 +136,10 @@ module tb;
     logs_taken = 0;
     overflows = 0;
     clear_races = 0;
+    update_logs = 0;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
-    for (int unsigned d = 0; d + 1 < DELAY; d++) pending.push_back('{0, 0, 0, '0});
+    for (int unsigned d = 0; d + 1 < DELAY; d++) pending.push_back('{0, 0, 0, 0, '0});
 
     for (int unsigned n = 0; n < CYCLES; n++) begin
       @(negedge clk);
@@ -120,6 +148,7 @@ module tb;
       for (int lane = 0; lane < 2; lane++) begin
         for (int e = 0; e < ECC_EVENTS; e++) events[lane][e] = random_event(busy_pct);
       end
+      for (int u = 0; u < UPDATE_EVENTS; u++) update_events[u] = random_event(busy_pct);
       log_clear = $urandom_range(0, 99) == 0;
       corrected_clear = $urandom_range(0, 199) == 0;
       uncorrectable_clear = $urandom_range(0, 199) == 0;
@@ -136,6 +165,7 @@ module tb;
       if (batch.any && model_log.valid && !log_clear && !model_log.overflow) overflows++;
       if (batch.any && (!model_log.valid || log_clear)) begin
         logs_taken++;
+        if (batch.from_update) update_logs++;
         model_log = batch.first;
       end else if (log_clear) begin
         model_log = '0;
@@ -155,6 +185,7 @@ module tb;
 
     @(negedge clk);
     events = '0;
+    update_events = '0;
     log_clear = 1'b0;
     corrected_clear = 1'b0;
     uncorrectable_clear = 1'b0;
@@ -167,9 +198,13 @@ module tb;
     @(negedge clk);
     rst_n = 1'b1;
 
-    check(logs_taken > 20 && overflows > 20 && clear_races > 0, $sformatf(
-          "%0d logged, %0d overflows, %0d clears meeting an error", logs_taken, overflows,
-          clear_races));
+    check(logs_taken > 20 && overflows > 20 && clear_races > 0 && update_logs > 0, $sformatf(
+          "%0d logged (%0d from commands), %0d overflows, %0d clears meeting an error",
+          logs_taken,
+          update_logs,
+          overflows,
+          clear_races
+          ));
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "ecc_log: %0d checks failed", failed);
     $finish;
