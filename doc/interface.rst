@@ -380,10 +380,9 @@ partition arbiter is given under Partitions. The rewriter keeps
 the exact place of each partition's suspended walk, even inside one address,
 so the bound holds however many entries share an address.
 
-A word that reads as uncorrectable in both copies stops the walk. The
-command then completes with ``ECC_ERROR`` when it has written nothing yet,
-and otherwise with ``PARTIAL``. A word bad in one copy only is read from the
-other copy.
+A walk checks the words it reads as every command does (see Command
+reads). A probe of the walk that meets a word bad in one copy is made again
+with both lanes on its key.
 
 Rings
 ~~~~~
@@ -475,12 +474,15 @@ A step that runs no walk holds the update engine for at most
 ``4 + 36 p`` frames, where ``p`` is the number of probes it makes, plus
 every frame in which the engine offered a wave that the sequencer gave to
 another source. A bad command makes no probe, a command in one pass one, and
-a two-leaf insert or a split delete three. A step that runs a walk holds the
+a two-leaf insert or a split delete three. A probe made again around an
+uncorrectable word (see Command reads) adds at most 4 frames, and a pass
+makes at most two such probes.
+A step that runs a walk holds the
 engine for the walk's own bound (see Range walks) plus these frames, since
 an insert writes its structure before its walk in the same step and a delete
 that finishes its walk probes again and removes its entries in that step.
 ``C`` is therefore at most ``B + 124`` frames plus the frames given to other
-sources. The 36 frames of one pass are, with the node allocator answering a
+sources, or ``B + 148`` when every probe is made again on both of its keys. The 36 frames of one pass are, with the node allocator answering a
 pop and taking a freed word within two cycles each:
 
 .. list-table:: Frames of one pass
@@ -1095,7 +1097,8 @@ scrubber.
 Every corrected and every uncorrectable word read by a lookup is counted,
 once per lookup and word, in ``ECC_CORRECTED`` and ``ECC_UNCORRECTABLE``.
 The counts stop at 0xFFFFFFFF, and a write of any value to a count clears
-it. Reads done by the update engine and the scrubber are not counted here.
+it. Reads made by commands are counted here only as described under Command
+reads, and the scrubber counts its own in the scrubber registers.
 
 The first uncorrectable error after the log was cleared is recorded in
 ``ECC_LOG_STATUS``, ``ECC_LOG_WORD`` and ``ECC_LOG_SYNDROME``, and
@@ -1104,9 +1107,9 @@ to ``ECC_LOG_STATUS.VALID``. Later uncorrectable errors set
 ``ECC_LOG_STATUS.OVERFLOW`` and ``IRQ_STATUS.ECC`` again, and leave the rest
 of the log unchanged. When several lookups meet uncorrectable words in the
 same cycle, lane 0 comes before lane 1, and within a lane stage 0 to stage 7
-come before the root table and the default table, in that order. A new
-error in the
-cycle of the clear is logged. The source of a logged error is given as
+come before the root table and the default table, in that order. Errors
+found by commands come after those of lookups, copy 0 first. A new error in
+the cycle of the clear is logged. The source of a logged error is given as
 follows:
 
 .. list-table:: Error sources
@@ -1134,15 +1137,43 @@ the code position in bits 7:0. For a double-bit error bit 8 is 0 and bits
 7:0 are not 0. The granules and the code are described in the
 microarchitecture note (section SECDED).
 
+Command reads
+~~~~~~~~~~~~~
+
+Commands read the level memories, the root table and the default table
+through their probes, the sibling reads of a delete and the probes and reads
+of a range walk. Every word read this way is checked. Lane 0 reads copy 0
+and lane 1 reads copy 1, so a probe searches each of its two keys in one
+copy, and a read returns both copies of its word.
+
+- A word uncorrectable in one copy is taken from the other. A probe that
+  meets such a word on the path of one of its keys is made again with both
+  lanes on that key, and each word of the path is taken from a copy that
+  reads it clean, while the other key keeps the path it has. A sibling read
+  or the default word is taken from the clean copy of the same read. A walk
+  reads both copies of a word that neither lane reached through clean
+  words.
+- A word uncorrectable in both copies stops the command, and so does, on a
+  probe made again, a word whose one copy was read uncorrectable while the
+  other lane had already stopped above it at a word bad in its own copy.
+  The command writes nothing more. It completes with ECC error when it has
+  written nothing yet, or as partly applied after a write, and its VRF is
+  marked faulted (see Faulted VRFs).
+- The word that stops a command is counted in ``ECC_UNCORRECTABLE`` once for
+  each copy read uncorrectable, and it is logged and raises
+  ``IRQ_STATUS.ECC`` as a lookup's error does, with ``REPLICA`` naming the
+  copy and ``GRANULE`` and ``SYNDROME`` 0. A word taken from its clean copy
+  is not counted.
+
+The overflow table holds no check bits (it is built of flops), so its
+answer to a probe is always used as read.
+
 Faulted VRFs
 ~~~~~~~~~~~~
 
-When the update engine reads a word with a double-bit error while it
-executes a command, it cannot trust the tree of that VRF and family. It
-stops the command and marks the VRF faulted, which sets
-``IRQ_STATUS.FAULT`` when the flag was clear. The command completes with
-``ST_ECC_ERROR`` when none of its writes were applied, and with
-``ST_PARTIAL`` when some were. While a VRF is faulted:
+A command stopped by an uncorrectable word (see Command reads) can no
+longer trust the tables of its VRF. It marks the VRF faulted, which sets
+``IRQ_STATUS.FAULT`` when the flag was clear. While a VRF is faulted:
 
 - every later command for it completes with ``ST_ECC_ERROR`` and writes
   nothing, in both families,
@@ -1170,7 +1201,8 @@ counts the faulted VRFs.
      - RO, W1C
      - 0
      - bit 0 ``VALID`` (write 1 to clear the log), bit 1 ``OVERFLOW``, bit 4
-       ``REPLICA`` (the lane), bits 12:8 ``SOURCE``
+       ``REPLICA`` (the lane, or the copy for a command), bits 12:8
+       ``SOURCE``
    * - 0x064
      - ``ECC_LOG_WORD``
      - RO
@@ -1190,7 +1222,8 @@ counts the faulted VRFs.
      - ``ECC_UNCORRECTABLE``
      - RO, write clears
      - 0
-     - uncorrectable words read by lookups
+     - uncorrectable words read by lookups, and copies of words that
+       stopped a command
    * - 0x074
      - ``FAULT_VRF``
      - RW

@@ -316,6 +316,9 @@ that carry another id (a scrubber read, an older wave) are ignored.
      - Work
    * - ``hem_cmd_range``
      - checks, start ``s`` and boundary ``e+1`` of the route
+   * - ``hem_maint_ecc``
+     - the copy each capture and sibling read takes, probes made again
+       around an uncorrectable word, and the error events of the engine
    * - ``hem_path_capture``
      - one per lane: root, default, probe answer, and the node word, pointer
        and child index of every level of the search path
@@ -478,14 +481,33 @@ grant to the step and covers the walk.
 Uncorrectable words
 ~~~~~~~~~~~~~~~~~~~
 
-A probe answer with its error flag set, or a walk that stops with
-``error``, ends the command. It completes as ECC error when nothing was
-written and as partly applied otherwise, and ``fault_o`` names the VRF in
-the cycle the completion is first offered. A partly applied command from a
-refused admission after a delete's walk marks the VRF too. A command of a
-VRF whose map answer is already faulted completes as ECC error and does not
-mark it again. Read waves of sibling nodes and the default and overflow
-taps are not checked for uncorrectable words.
+The path captures never take an uncorrectable word, and ``hem_maint_ecc``
+chooses what each capture sees. In the first probe of a pass every capture
+takes its own lane. A lane whose root, node or answer was uncorrectable
+makes the engine probe again from ``S_PROBE_WAIT``, with both lanes on that
+lane's key. In that probe the capture of the path takes, stage by stage,
+its own lane's word, or the other lane's when its own is bad and the other
+is clean, and the other capture is neither cleared nor enabled, so it and
+the leaf edit keep the first probe's result. Lane 0's path goes first, then
+lane 1's. A retry whose two answers both carry the error flag ends the
+retries, and the decision then sees the error. A default command probes on
+both lanes, and each capture takes the default word from a clean copy.
+
+A sibling read returns both copies in one cycle, and the word stored in
+lane 1's buffer is copy 0 unless copy 0 is bad. A read bad in both copies
+ends the command in ``S_JUDGE``, before admission.
+
+A probe answer with its error flag set, a default word or sibling read bad
+in both copies, or a walk that stops with ``error``, ends the command. It
+completes as ECC error when nothing was written and as partly applied
+otherwise, and ``fault_o`` names the VRF in the cycle the completion is
+first offered. A partly applied command from a refused admission after a
+delete's walk marks the VRF too. A command of a VRF whose map answer is
+already faulted completes as ECC error and does not mark it again. The word
+that stops the command is reported on ``ecc_event_o``, one event per copy
+read uncorrectable, registered once, and the range rewriter reports the
+word that stops a walk the same way. Both go to the error log after the
+lanes' events. The overflow table has no check bits.
 
 Two-leaf insert
 ~~~~~~~~~~~~~~~
