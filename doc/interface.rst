@@ -476,14 +476,14 @@ every frame in which the engine offered a wave that the sequencer gave to
 another source. A bad command makes no probe, a command in one pass one, and
 a two-leaf insert or a split delete three. A probe made again around an
 uncorrectable word (see Command reads) adds at most 4 frames, and a pass
-makes at most two such probes.
-A step that runs a walk holds the
-engine for the walk's own bound (see Range walks) plus these frames, since
-an insert writes its structure before its walk in the same step and a delete
-that finishes its walk probes again and removes its entries in that step.
-``C`` is therefore at most ``B + 124`` frames plus the frames given to other
-sources, or ``B + 148`` when every probe is made again on both of its keys. The 36 frames of one pass are, with the node allocator answering a
-pop and taking a freed word within two cycles each:
+makes at most two such probes. A step that runs a walk holds the engine for
+the walk's own bound (see Range walks) plus these frames, since an insert
+writes its structure before its walk in the same step and a delete that
+finishes its walk probes again and removes its entries in that step. ``C``
+is therefore at most ``B + 124`` frames plus the frames given to other
+sources, or ``B + 148`` when every probe is made again on both of its keys.
+The 36 frames of one pass are, with the node allocator answering a pop and
+taking a freed word within two cycles each:
 
 .. list-table:: Frames of one pass
    :header-rows: 1
