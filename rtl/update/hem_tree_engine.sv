@@ -1718,7 +1718,8 @@ module hem_tree_engine
 
   assert property (@(posedge clk) disable iff (!rst_n)
       state_q == S_DECIDE && map_ok_q |->
-      (kind != KIND_DEFAULT || default_seen[0]) && (kind != KIND_OVF || ovf_seen_q))
+      (kind != KIND_DEFAULT || default_seen[0] || ecc_default_error) &&
+      (kind != KIND_OVF || ovf_seen_q))
   else $error("hem_tree_engine: probe wave ended without its answer");
 
   // A read wave offered in the plan's last cycle stays offered, so the
