@@ -35,6 +35,7 @@ module tb;
   localparam int unsigned FLAG_TWO_PASS = 8;  // a delete that one removal pass cannot do
   localparam int unsigned FLAG_NO_WALK = 16;  // no walk request
   localparam int unsigned FLAG_EARLY_READ = 32;  // first read wave in the slot after the probe
+  localparam int unsigned FLAG_ECC = 64;  // status set by uncorrectable words, not the reference
   localparam int ROOT_ANY = -1;
   localparam int ROOT_NONE = -2;  // root entry invalid after the command
   localparam logic [63:0] V6_BASE = 64'h2001_0db8_0000_0000;
@@ -84,6 +85,9 @@ module tb;
   logic                                                  walk_done;
   hem_walk_rsp_t                                         walk_rsp;
   hem_vrf_use_t                                          fault;
+  hem_ecc_event_t     [        1:0]                      ecc_event;
+  int unsigned                                           ecc_events_seen = 0;  // engine's events
+  int unsigned                                           ecc_faults = 0;
 
   hem_tree_engine #(
       .CFG(CFG)
@@ -131,7 +135,8 @@ module tb;
       .walk_o         (walk_req),
       .walk_done_i    (walk_done),
       .walk_rsp_i     (walk_rsp),
-      .fault_o        (fault)
+      .fault_o        (fault),
+      .ecc_event_o    (ecc_event)
   );
 
   // ACTIONS
@@ -147,7 +152,8 @@ module tb;
     ACT_UNPARK,
     ACT_CAP,
     ACT_UNCAP,
-    ACT_UNLOAD
+    ACT_UNLOAD,
+    ACT_ECC
   } action_e;
 
   typedef struct {
@@ -1292,8 +1298,11 @@ module tb;
                     $sformatf("after a walk of %s", cmd_text()));
     end
     drv_walk_ready = !walk_running && !drv_walk_done && random_below(100) < 70;
-    if (fault.valid) begin
+    if (fault.valid && (current.flags & FLAG_ECC) == 0) begin
       fail($sformatf("%s: faulted-VRF mark with no uncorrectable word", cmd_text()));
+    end else if (fault.valid) begin
+      ecc_faults++;
+      if (fault.vrf != cmd.vrf) fail($sformatf("%s: fault of vrf %0d", cmd_text(), fault.vrf));
     end
   endfunction
 
@@ -1531,6 +1540,7 @@ module tb;
     else if (ref_full) required = ST_TREE_FULL;
     else if (cmd_adm_refused) required = cmd_kind == KIND_OVF ? ST_OVF_FULL : cmd_adm_status;
     else required = ref_status;
+    if ((current.flags & FLAG_ECC) != 0) required = hem_status_e'(current.wanted);
     status_ok = status == required;
     if (current.wanted >= 0 && status != hem_status_e'(current.wanted)) status_ok = 1'b0;
     wanted_status = hem_status_e'(current.wanted);
@@ -1657,6 +1667,142 @@ module tb;
     idle_gap = random_below(12);
   endfunction
 
+  // UNCORRECTABLE WORDS
+  // A mark makes copies of one word read uncorrectable: the root entry, the
+  // default word, the leaf on the path of the action's key or that leaf's
+  // sibling, the one a delete reads to repair it. Copy 1 of the root entry
+  // is read by lane 1, whose boundary path is then probed again on both
+  // lanes.
+  localparam int unsigned ECC_CLEAR = 0;
+  localparam int unsigned ECC_ROOT = 1;
+  localparam int unsigned ECC_DEFAULT = 2;
+  localparam int unsigned ECC_LEAF = 3;
+  localparam int unsigned ECC_SIBLING = 4;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int copy = 0; copy < 2; copy++) begin
+        if (ecc_event[copy].valid) begin
+          ecc_events_seen++;
+          if (ecc_event[copy].ecc != ECC_UNCORRECTABLE) fail("ECC event not uncorrectable");
+        end
+      end
+    end
+  end
+
+  function automatic void add_ecc(string label, int unsigned copies, int unsigned target,
+                                  logic family, int unsigned vrf, logic [KEY_W-1:0] key);
+    action_t action;
+    action.kind = ACT_ECC;
+    action.root_after = ROOT_ANY;
+    action.cmd = make_cmd(INS, family, vrf, key, 0, 0);
+    action.partition = -1;
+    action.wanted = -1;
+    action.flags = 0;
+    action.value = int'(target * 4 + copies);
+    action.label = label;
+    actions.push_back(action);
+  endfunction
+
+  function automatic void ecc_mark(action_t action);
+    int unsigned copies;
+    int unsigned target;
+    logic family;
+    int unsigned vrf;
+    hem_root_t root;
+    hem_node_t node;
+    logic [COUNT_W:0] rank;
+    int unsigned ptr;
+    int unsigned parent_ptr;
+    int unsigned sibling;
+    copies = action.value % 4;
+    target = action.value / 4;
+    family = action.cmd.family;
+    vrf = action.cmd.vrf;
+    if (target == ECC_CLEAR) begin
+      ecc_clear();
+      return;
+    end
+    root = lane_root_read(family, vrf);
+    ptr = root.ptr;
+    parent_ptr = 0;
+    sibling = 0;
+    for (int unsigned stage = root.stage; root.valid && stage < CFG.stages; stage++) begin
+      node = lane_node_read(family, stage, ptr);
+      rank = node_rank(node, tree_addr(family, action.cmd.prefix), '1);
+      if (stage + 1 == CFG.stages) break;
+      if (stage + 2 == CFG.stages) sibling = node.children[rank != 0 ? rank - 1 : 1];
+      parent_ptr = ptr;
+      ptr = node.children[rank];
+    end
+    for (int copy = 0; copy < 2; copy++) begin
+      if (!copies[copy]) continue;
+      case (target)
+        ECC_ROOT: ecc_bad_root[copy][table_index(family, vrf)] = 1'b1;
+        ECC_DEFAULT: ecc_bad_default[copy][table_index(family, vrf)] = 1'b1;
+        ECC_LEAF: ecc_bad_node[copy][node_index(family, LEAF_STAGE, ptr)] = 1'b1;
+        default: ecc_bad_node[copy][node_index(family, LEAF_STAGE, sibling)] = 1'b1;
+      endcase
+    end
+    if (target == ECC_SIBLING && (!root.valid || 32'(root.stage) == LEAF_STAGE)) begin
+      fail($sformatf("[%s] no sibling to mark (parent %0d)", action.label, parent_ptr));
+    end
+  endfunction
+
+  // Each word is read through its clean copy when the other is marked, and a
+  // word marked in both copies stops the command before any write.
+  function automatic void ecc_cases();
+    // root entry and leaf of the probe path
+    add_cmd("ecc", INS, FAM_V4, 100, v4(100, 0, 0, 0), 8, 'hc00, ST_SUCCESS);
+    add_cmd("ecc", INS, FAM_V4, 100, v4(100, 1, 0, 0), 16, 'hc01, ST_SUCCESS);
+    add_ecc("ecc root copy 1", 2, ECC_ROOT, FAM_V4, 100, v4(100, 2, 0, 0));
+    add_cmd("ecc root copy 1", INS, FAM_V4, 100, v4(100, 2, 0, 0), 16, 'hc02, ST_SUCCESS);
+    add_ecc("ecc", 0, ECC_CLEAR, FAM_V4, 100, '0);
+    add_ecc("ecc root copy 0", 1, ECC_ROOT, FAM_V4, 100, v4(100, 3, 0, 0));
+    add_cmd("ecc root copy 0", DEL, FAM_V4, 100, v4(100, 1, 0, 0), 16, 0, ST_SUCCESS);
+    add_ecc("ecc", 0, ECC_CLEAR, FAM_V4, 100, '0);
+    add_ecc("ecc leaf copy 0", 1, ECC_LEAF, FAM_V4, 100, v4(100, 4, 0, 0));
+    add_cmd("ecc leaf copy 0", INS, FAM_V4, 100, v4(100, 4, 0, 0), 16, 'hc04, ST_SUCCESS);
+    add_ecc("ecc leaf copy 1", 2, ECC_LEAF, FAM_V4, 100, v4(100, 5, 0, 0));
+    add_cmd("ecc leaf copy 1", INS, FAM_V4, 100, v4(100, 5, 0, 0), 16, 'hc05, ST_SUCCESS);
+    add_ecc("ecc leaf both copies", 3, ECC_LEAF, FAM_V4, 100, v4(100, 6, 0, 0));
+    add_cmd("ecc leaf both copies", INS, FAM_V4, 100, v4(100, 6, 0, 0), 16, 'hc06, ST_ECC_ERROR,
+            FLAG_ECC);
+    add_ecc("ecc", 0, ECC_CLEAR, FAM_V4, 100, '0);
+    add_ecc("ecc root both copies", 3, ECC_ROOT, FAM_V4, 100, v4(100, 7, 0, 0));
+    add_cmd("ecc root both copies", DEL, FAM_V4, 100, v4(100, 4, 0, 0), 16, 0, ST_ECC_ERROR,
+            FLAG_ECC);
+    add_ecc("ecc", 0, ECC_CLEAR, FAM_V4, 100, '0);
+
+    // default word
+    add_ecc("ecc default copy 0", 1, ECC_DEFAULT, FAM_V6, 101, '0);
+    add_cmd("ecc default copy 0", INS, FAM_V6, 101, '0, 0, 'hc10, ST_SUCCESS);
+    add_ecc("ecc default copy 1", 2, ECC_DEFAULT, FAM_V6, 101, '0);
+    add_cmd("ecc default copy 1", DEL, FAM_V6, 101, '0, 0, 0, ST_SUCCESS);
+    add_ecc("ecc default both copies", 3, ECC_DEFAULT, FAM_V6, 101, '0);
+    add_cmd("ecc default both copies", INS, FAM_V6, 101, '0, 0, 'hc11, ST_ECC_ERROR, FLAG_ECC);
+    add_ecc("ecc", 0, ECC_CLEAR, FAM_V6, 101, '0);
+
+    // A leaf of eight /24 routes splits into 7 and 8 entries. Deleting the
+    // first route leaves 5 in the first leaf, which borrows from its right
+    // sibling after reading it.
+    for (int unsigned i = 0; i < 16; i += 2) begin
+      add_cmd("ecc sibling", INS, FAM_V4, 102, v4(102, 0, i, 0), 24, 'hc20 + i, ST_SUCCESS);
+    end
+    add_ecc("ecc sibling copy 0", 1, ECC_SIBLING, FAM_V4, 102, v4(102, 0, 0, 0));
+    add_cmd("ecc sibling copy 0", DEL, FAM_V4, 102, v4(102, 0, 0, 0), 24, 0, ST_SUCCESS);
+    add_ecc("ecc", 0, ECC_CLEAR, FAM_V4, 102, '0);
+    for (int unsigned i = 0; i < 16; i += 2) begin
+      add_cmd("ecc sibling", INS, FAM_V4, 103, v4(103, 0, i, 0), 24, 'hc30 + i, ST_SUCCESS);
+    end
+    add_ecc("ecc sibling both copies", 3, ECC_SIBLING, FAM_V4, 103, v4(103, 0, 0, 0));
+    add_cmd("ecc sibling both copies", DEL, FAM_V4, 103, v4(103, 0, 0, 0), 24, 0, ST_ECC_ERROR,
+            FLAG_ECC);
+    add_ecc("ecc", 0, ECC_CLEAR, FAM_V4, 103, '0);
+    add_cmd("ecc sibling after the clear", DEL, FAM_V4, 103, v4(103, 0, 0, 0), 24, 0,
+            ST_SUCCESS);
+  endfunction
+
   // Picks the next action. Returns 0 when there is nothing left.
   function automatic bit next_action();
     action_t action;
@@ -1701,6 +1847,7 @@ module tb;
           return 1'b1;
         end
         ACT_PARK: park_words(action.value);
+        ACT_ECC: ecc_mark(action);
         ACT_UNPARK: unpark_words();
         ACT_CAP: cap_partition(action.value, 1'b1);
         ACT_UNCAP: cap_partition(action.value, 1'b0);
@@ -1921,7 +2068,10 @@ module tb;
       deep_cases();
     end else begin
       if (PROOF_SIZE) proof_cases();
-      else directed_cases();
+      else begin
+        directed_cases();
+        ecc_cases();
+      end
       add_action(ACT_SETTINGS, 12 * 1000 + 50, "random");
       add_action(ACT_RANDOM, RANDOM_COMMANDS, "random");
     end
@@ -1945,6 +2095,15 @@ module tb;
     if (latency_count > 0) begin
       $display("tree commands: %0d, grant to completion mean %0d, max %0d cycles",
                latency_count, latency_sum / latency_count, latency_max);
+    end
+    // Four commands stop on a word bad in both copies, each counted twice.
+    if (!DEEP && !PROOF_SIZE) begin
+      if (ecc_faults != 4 || ecc_events_seen != 8) begin
+        fail($sformatf("%0d faulted-VRF marks and %0d ECC events, expected 4 and 8", ecc_faults,
+                       ecc_events_seen));
+      end else begin
+        pass();
+      end
     end
     $display("%0d passed, %0d failed", checks_passed, checks_failed);
     if (checks_failed != 0) $fatal(1, "tree engine testbench failed");

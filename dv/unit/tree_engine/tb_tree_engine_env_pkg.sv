@@ -117,6 +117,26 @@ package tb_tree_engine_env_pkg;
     return lane_default_mem.exists(index) ? lane_default_mem[index] : '0;
   endfunction
 
+  // UNCORRECTABLE COPIES
+  // A marked word reads uncorrectable on its own lane's taps, and a probe on
+  // that lane stops there with its error set, until a write repairs both
+  // copies.
+  bit ecc_bad_node[2][int];
+  bit ecc_bad_root[2][int];
+  bit ecc_bad_default[2][int];
+
+  function automatic void ecc_clear();
+    for (int copy = 0; copy < 2; copy++) begin
+      ecc_bad_node[copy].delete();
+      ecc_bad_root[copy].delete();
+      ecc_bad_default[copy].delete();
+    end
+  endfunction
+
+  function automatic hem_ecc_e ecc_of(bit bad);
+    return bad ? ECC_UNCORRECTABLE : ECC_CLEAN;
+  endfunction
+
   function automatic hem_root_t root_read(logic family, int unsigned vrf);
     int index;
     if (vrf >= CFG.vrfs) return '0;
@@ -331,6 +351,7 @@ package tb_tree_engine_env_pkg;
     int serial;
     int cmd_serial;
     logic [1:0] live;
+    logic [1:0] error;  // lane stopped at an uncorrectable word
     hem_root_t [1:0] root;
     logic [1:0][PTR_W-1:0] ptr;
     logic [1:0] cand_valid;
@@ -355,6 +376,7 @@ package tb_tree_engine_env_pkg;
     flight.serial = 0;
     flight.cmd_serial = 0;
     flight.live = '0;
+    flight.error = '0;
     flight.root = '0;
     flight.ptr = '0;
     flight.cand_valid = '0;
@@ -2097,6 +2119,24 @@ package tb_tree_engine_env_pkg;
 
     static function automatic void apply_op(hem_wave_op_t op, bit dropped);
       if (!op.valid || op.op != MNT_WRITE || dropped) return;
+      for (int copy = 0; copy < 2; copy++) begin
+        int word;
+        case (op.target)
+          TGT_NODE: begin
+            word = node_index(op.family, op.stage, op.addr);
+            if (ecc_bad_node[copy].exists(word)) ecc_bad_node[copy].delete(word);
+          end
+          TGT_ROOT: begin
+            word = table_index(op.family, op.addr);
+            if (ecc_bad_root[copy].exists(word)) ecc_bad_root[copy].delete(word);
+          end
+          TGT_DEFAULT: begin
+            word = table_index(op.family, op.addr);
+            if (ecc_bad_default[copy].exists(word)) ecc_bad_default[copy].delete(word);
+          end
+          default: ;
+        endcase
+      end
       case (op.target)
         TGT_NODE: lane_node_mem[node_index(op.family, op.stage, op.addr)] = op.node;
         TGT_ROOT: lane_root_mem[table_index(op.family, op.addr)] = op.root;
@@ -2144,7 +2184,7 @@ package tb_tree_engine_env_pkg;
         drv_tap_node[lane][family][stage] = '{
             valid: 1'b1,
             wave: id,
-            ecc: ECC_CLEAN,
+            ecc: ecc_of(ecc_bad_node[lane].exists(node_index(family, stage, ptr))),
             ptr: PTR_W'(ptr),
             node: node
         };
@@ -2189,7 +2229,8 @@ package tb_tree_engine_env_pkg;
           if (!flight.live[lane]) continue;
           flight.root[lane] = lane_root_read(probe.family, probe.vrf);
           flight.ptr[lane] = flight.root[lane].ptr;
-          drv_tap_root[lane] = '{valid: 1'b1, wave: flight.id, ecc: ECC_CLEAN,
+          flight.error[lane] = ecc_bad_root[lane].exists(table_index(probe.family, probe.vrf));
+          drv_tap_root[lane] = '{valid: 1'b1, wave: flight.id, ecc: ecc_of(flight.error[lane]),
                                  root: flight.root[lane]};
         end
         foreach (flight.wave.ops[i]) begin
@@ -2216,7 +2257,8 @@ package tb_tree_engine_env_pkg;
         if (k != off_stage(stage)) continue;
         for (int lane = 0; lane < 2; lane++) begin
           probe = flight.wave.probe[lane];
-          if (!flight.live[lane] || !flight.root[lane].valid || stage < flight.root[lane].stage ||
+          if (!flight.live[lane] || flight.error[lane] || !flight.root[lane].valid ||
+              stage < flight.root[lane].stage ||
               !has_memory(
                   CFG, probe.family, stage
               )) begin
@@ -2231,13 +2273,16 @@ package tb_tree_engine_env_pkg;
             continue;
           end
           node = lane_node_read(probe.family, stage, flight.ptr[lane]);
+          flight.error[lane] = ecc_bad_node[lane].exists(
+              node_index(probe.family, stage, flight.ptr[lane]));
           drv_tap_node[lane][probe.family][stage] = '{
               valid: 1'b1,
               wave: flight.id,
-              ecc: ECC_CLEAN,
+              ecc: ecc_of(flight.error[lane]),
               ptr: flight.ptr[lane],
               node: node
           };
+          if (flight.error[lane]) continue;
           rank = node_rank(node, tree_addr(probe.family, probe.key), probe.code);
           if (rank > 0) begin
             flight.cand_valid[lane] = 1'b1;
@@ -2269,8 +2314,12 @@ package tb_tree_engine_env_pkg;
         for (int lane = 0; lane < 2; lane++) begin
           probe = flight.wave.probe[lane];
           if (!flight.live[lane]) continue;
-          drv_tap_default[lane] = '{valid: 1'b1, wave: flight.id, ecc: ECC_CLEAN,
-                                    dflt: lane_default_read(probe.family, probe.vrf)};
+          drv_tap_default[lane] = '{
+              valid: 1'b1,
+              wave: flight.id,
+              ecc: ecc_of(ecc_bad_default[lane].exists(table_index(probe.family, probe.vrf))),
+              dflt: lane_default_read(probe.family, probe.vrf)
+          };
         end
         foreach (flight.wave.ops[i]) begin
           op = flight.wave.ops[i];
@@ -2297,7 +2346,7 @@ package tb_tree_engine_env_pkg;
               root_valid: flight.root[lane].valid,
               cand_valid: flight.cand_valid[lane],
               cand: flight.cand[lane],
-              error: 1'b0
+              error: flight.error[lane]
           };
         end
         drv_wave_done = 1'b1;
