@@ -68,6 +68,7 @@ module tb;
   hem_tap_root_t [1:0] tap_root = '0;
   hem_tap_node_t [1:0][1:0][MAX_STAGES-1:0] tap_node = '0;
   hem_probe_rsp_t [1:0] probe_rsp = '0;
+  hem_ecc_event_t [1:0] ecc_event;
 
   hem_range_walk #(
       .CFG(CFG)
@@ -93,8 +94,21 @@ module tb;
       .wave_done_id_i     (wave_done_id),
       .tap_root_i         (tap_root),
       .tap_node_i         (tap_node),
-      .probe_rsp_i        (probe_rsp)
+      .probe_rsp_i        (probe_rsp),
+      .ecc_event_o        (ecc_event)
   );
+
+  // ERROR EVENTS
+  // Copies of the word that stopped a walk, as the walk reports them.
+  hem_ecc_event_t events_seen[$];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int copy = 0; copy < 2; copy++) begin
+        if (ecc_event[copy].valid) events_seen.push_back(ecc_event[copy]);
+      end
+    end
+  end
 
   // LEVEL MEMORIES
   // Both replicas hold the same words. A word marked bad in a replica reads
@@ -116,6 +130,11 @@ module tb;
 
   function automatic int root_index(logic family, int vrf);
     return (int'(family) << VRF_W) | vrf;
+  endfunction
+
+  // Stage of a level memory's node class.
+  function automatic int class_stage(logic [CLASS_W-1:0] source);
+    return int'(source) % MAX_STAGES;
   endfunction
 
   function automatic hem_node_t read_node(int index);
@@ -890,10 +909,21 @@ module tb;
       bad_word[lane][victim] = 1;
       if (both) bad_word[1-lane][victim] = 1;
       original = node_mem;
+      events_seen.delete();
       run_walk(req, rsp, chunks, wrote_any);
       if (both) begin
         hem_node_t rewritten[int];
         check(rsp.error && !rsp.finished, "walk through a word bad in both replicas did not fail");
+        check(events_seen.size() == 2, $sformatf("%0d ECC events for a word bad in both replicas",
+                                                 events_seen.size()));
+        foreach (events_seen[e]) begin
+          check(events_seen[e].ecc == ECC_UNCORRECTABLE &&
+                node_index(family, class_stage(events_seen[e].source), events_seen[e].word)
+                == victim && events_seen[e].source == class_of(family, class_stage(
+                events_seen[e].source)), $sformatf(
+                "ECC event source %0d word %0d, victim word %0d", events_seen[e].source,
+                events_seen[e].word, victim));
+        end
         expect_walk(req);
         rewritten = expect_mem;
         foreach (original[index]) begin
@@ -909,6 +939,7 @@ module tb;
         end
       end else begin
         check(rsp.finished && !rsp.error, "walk through a word bad in one replica did not finish");
+        check(events_seen.size() == 0, "ECC event for a word bad in one replica only");
         expect_walk(req);
         check_tables($sformatf("walk with replica %0d bad at word %0d", lane, victim));
       end
@@ -933,8 +964,10 @@ module tb;
       bad_word[n][tree_nodes[0]] = 1;
       bad_word[1-n][tree_nodes[1]] = 1;
       reads_before = mnt_reads;
+      events_seen.delete();
       run_walk(req, rsp, chunks, wrote_any);
       check(rsp.finished && !rsp.error, "walk with bad words in different replicas did not finish");
+      check(events_seen.size() == 0, "ECC event for words each bad in one replica");
       check(mnt_reads > reads_before, "no maintenance read for a word missing in both lanes");
       expect_walk(req);
       check_tables($sformatf("walk with replica %0d bad at the root and %0d at the leaf", n, 1 - n));
@@ -964,8 +997,12 @@ module tb;
     bad_word[1][victim] = 1;
     after = expect_mem;
     expect_walk(req);
+    events_seen.delete();
     run_walk(req, rsp, chunks, wrote_any);
     check(rsp.error, "late uncorrectable word did not stop the walk");
+    check(events_seen.size() == 2 && events_seen[0].word == events_seen[1].word &&
+          node_index(family, class_stage(events_seen[0].source), events_seen[0].word) == victim,
+          $sformatf("%0d ECC events for the late word", events_seen.size()));
     foreach (after[index]) begin
       check(read_node(index) == after[index] || read_node(index) == expect_mem[index],
             "word neither old nor rewritten after a failed walk");
