@@ -170,8 +170,7 @@ module hem_top
   logic               [      1:0][     CTR_W-1:0]                 ctr_miss;
   logic               [      1:0][     CTR_W-1:0]                 ctr_error;
   hem_ecc_event_t     [      1:0][ECC_EVENTS-1:0]                 ecc_event;
-  hem_ecc_event_t     [      1:0]                                 engine_ecc_event;
-  hem_ecc_event_t     [      1:0]                                 walk_ecc_event;
+  hem_ecc_event_t     [      3:0]                                 update_ecc_event;
 
   for (genvar lane = 0; lane < 2; lane++) begin : g_lane
     hem_lane #(
@@ -222,7 +221,7 @@ module hem_top
       .clk                  (clk),
       .rst_n                (rst_sync_n),
       .event_i              (ecc_event),
-      .update_event_i       ({walk_ecc_event, engine_ecc_event}),
+      .update_event_i       (update_ecc_event),
       .log_clear_i          (ecc_log_clear),
       .corrected_clear_i    (ecc_corrected_clear),
       .uncorrectable_clear_i(ecc_uncorrectable_clear),
@@ -603,7 +602,7 @@ module hem_top
       .walk_done_i    (walk_done),
       .walk_rsp_i     (walk_rsp),
       .fault_o        (fault_set),
-      .ecc_event_o    (engine_ecc_event)
+      .ecc_event_o    (update_ecc_event[1:0])
   );
 
   // RANGE WALK
@@ -634,7 +633,7 @@ module hem_top
       .tap_root_i         (tap_root),
       .tap_node_i         (tap_node),
       .probe_rsp_i        (probe_rsp),
-      .ecc_event_o        (walk_ecc_event)
+      .ecc_event_o        (update_ecc_event[3:2])
   );
 
   // SCRUBBER

@@ -534,13 +534,13 @@ module hem_range_walk
   localparam int unsigned VRF_IDX_W = (CFG.vrfs > 1) ? $clog2(CFG.vrfs) : 1;
 
   logic               stop_error;
+  logic [CLASS_W-1:0] stop_class;
   logic [CLASS_W-1:0] stop_source;
   logic [  PTR_W-1:0] stop_word;
 
   assign stop_error = state_q == S_JUDGE && leaf_idle && !lane_retry && path_fail;
-  assign stop_source = missing_root ? ECC_SRC_ROOT : CLASS_W'(class_of(
-      req_q.family, missing_stage
-  ));
+  assign stop_class = CLASS_W'(class_of(req_q.family, 32'(missing_stage)));
+  assign stop_source = missing_root ? ECC_SRC_ROOT : stop_class;
   assign stop_word = missing_root ? PTR_W'({req_q.family, req_q.vrf[VRF_IDX_W-1:0]}) : missing_ptr;
 
   always_ff @(posedge clk or negedge rst_n) begin
