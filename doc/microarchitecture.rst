@@ -380,7 +380,9 @@ A tree command runs through these steps:
    cycle of the plan, a cycle ahead of the decision, which would be one
    cycle late for the slot 30 cycles after the probe. That slot is the
    first that can carry the read, because the probe reads the leaf's parent
-   word 21 cycles after its own slot.
+   word 21 cycles after its own slot. This wave is built from the plan alone,
+   and the decision only withdraws its offer when the command does not go on
+   to reads, so the decision logic does not reach the wave register.
 4. Admission asks for every word of the command at once. A split pops two
    words per node, one of which is shadow. A borrow pops two shadow words,
    a merge one, and a new root one that is not shadow.

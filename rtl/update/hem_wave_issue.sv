@@ -21,7 +21,8 @@ module hem_wave_issue
     output logic want_offer_o,
     output logic tree_pending_o,
     input logic probe_i,  // engine in its probe state
-    input logic read_i,  // engine in its sibling read state
+    input logic read_i,  // engine in its sibling read state, or deciding
+    input logic read_cancel_i,  // decision goes on without reads
     input logic write_i,  // engine in its write state
     input logic edit_tree_i,
     input logic simple_pending_i,
@@ -189,11 +190,14 @@ module hem_wave_issue
 
   // The wave is registered, so it is offered from the cycle after the
   // state it was built from, and never in the cycle after an accept.
+  // The first read wave is built while the command is still being decided,
+  // and the decision only cancels its offer. This keeps the decision logic
+  // off the wave register.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       offer_q <= 1'b0;
     end else begin
-      offer_q <= want_offer && !wave_accept_i;
+      offer_q <= want_offer && !wave_accept_i && !read_cancel_i;
     end
   end
 
@@ -297,6 +301,9 @@ module hem_wave_issue
       wave_o
   ))
   else $error("hem_wave_issue: wave changed before it was taken");
+
+  assert property (@(posedge clk) disable iff (!rst_n) read_cancel_i |-> read_i && !probe_i && !write_i)
+  else $error("hem_wave_issue: read wave cancelled outside the decision");
 
   assert property (@(posedge clk) disable iff (!rst_n) wave_valid_o |-> ops_disjoint(wave_o))
   else $error("hem_wave_issue: two operations on one memory in a wave");
