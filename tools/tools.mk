@@ -48,6 +48,16 @@ synth_slack = printf '%-40s %s %s\n' '$(2)' \
   "$$(sed -n 's/^worst slack \(.*\)/\1/p' $(1)/report.txt | head -1)" \
   "$$(sed -n 's/^tns \(.*\)/tns \1/p' $(1)/report.txt | head -1)"
 
+# LAYOUT
+# The stock flow runs on laypnr, which takes OpenROAD's command line and Tcl.
+# Arguments: design config, work folder, results folder, threads. -o keeps
+# the flow from redoing its synthesis step over the netlist and constraints
+# placed in the results folder, and MAKEFLAGS of the calling make is dropped.
+PNR_EXE = $(shell command -v laypnr)
+pnr_cmd = env -u MAKEFLAGS -u MAKELEVEL -u MFLAGS make -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(1) WORK_HOME=$(2) HEM_BUILD=$(abspath $(BUILD)) \
+  OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(4) -o $(3)/1_2_yosys.v -o $(3)/1_2_yosys.sdc finish
+
 # TOOLS
-TOOLS = poppy gatesyn
-TOOL_VERSIONS = poppy --version; gatesyn --version
+TOOLS = poppy gatesyn laypnr
+TOOL_VERSIONS = poppy --version; gatesyn --version; laypnr -version
