@@ -4,6 +4,7 @@ SHELL := /bin/bash
 
 include tools/tools.mk
 include syn/units.mk
+include syn/pnr/pnr.mk
 include formal/formal.mk
 
 BUILD := build

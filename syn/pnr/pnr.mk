@@ -1,0 +1,57 @@
+# Layout with the stock OpenROAD-flow-scripts, one target at a time.
+#   make pnr                     every target of PNR_TARGETS, then the table
+#   make pnr-sched               one target
+#   make pnr-table               the table of the targets laid out so far
+#
+# The block target is the whole block at the reduced configuration, from a
+# flat synthesis of its own. Every other target is a unit at the full
+# configuration, from the netlist of its make synth run.
+PNR_DIR = $(BUILD)/pnr
+PNR_TARGETS ?= block sched alloc maint_seq tree_engine range_walk ovf_table level_stage_7
+PNR_THREADS ?= 2
+
+# RUN LIMITS
+# A layout that passes the time limit (seconds) fails.
+PNR_TIME_S ?= 14400
+pnr_limited = nice -n 10 timeout $(PNR_TIME_S) bash -o pipefail -c '$(subst ','\'',$(1))'
+
+pnr_netlist = $(if $(filter block,$(1)),$(SYNTH_DIR)/reduced/netlist.v,$(SYNTH_DIR)/units/$(1)/netlist.v)
+pnr_sdc = syn/pnr/$(shell sed -n 's/^export HEM_SDC = //p' syn/pnr/$(1)/config.mk)
+pnr_results = $(abspath $(PNR_DIR)/$(1))/results/asap7/$(1)/base
+pnr_summary = $(PNR_DIR)/$(1)/reports/asap7/$(1)/base/6_summary.rpt
+PNR_INPUTS = syn/pnr/common.mk syn/pnr/block.sdc syn/pnr/unit.sdc syn/pnr/reset_timing.tcl \
+  syn/pnr/summary.tcl syn/hem.sdc syn/unit.sdc tools/tools.mk
+
+# REDUCED BLOCK
+$(SYNTH_DIR)/reduced/netlist.v: SYNTH_SDC = syn/synth.sdc
+$(SYNTH_DIR)/reduced/netlist.v: $(SYNTH_INPUTS) syn/hem.sdc syn/synth.sdc
+	mkdir -p $(@D) $(SYNTH_DIR)/liberty
+	$(call synth_limited,$(call synth_cmd,$(TOP),CFG=$(CFG_reduced),$(MACROS),$(RTL_LIST),$(@D)) 2>&1 | tee $(@D)/synth.log) \
+	  || { rm -f $@; exit 1; }
+	$(call synth_report,$(@D))
+
+# LAYOUTS
+# The flow reads the netlist and the constraints from its results folder,
+# where they are placed before the call, so that it starts at floorplan.
+define pnr_rule
+$(call pnr_summary,$(1)): $(call pnr_netlist,$(1)) syn/pnr/$(1)/config.mk $(PNR_INPUTS)
+	test -n "$(FLOW_HOME)" || { echo "error: FLOW_HOME is not set"; exit 1; }
+	rm -rf $(PNR_DIR)/$(1)
+	mkdir -p $(call pnr_results,$(1))
+	cp $(call pnr_netlist,$(1)) $(call pnr_results,$(1))/1_2_yosys.v
+	cp $(call pnr_sdc,$(1)) $(call pnr_results,$(1))/1_2_yosys.sdc
+	$$(call pnr_limited,$$(call pnr_cmd,$(abspath syn/pnr/$(1)/config.mk),$(abspath $(PNR_DIR)/$(1)),$(call pnr_results,$(1)),$(PNR_THREADS)) 2>&1 | tee $(PNR_DIR)/$(1)/flow.log)
+	test -s $$@ || { echo "error: $$@ was not written"; exit 1; }
+
+.PHONY: pnr-$(1)
+pnr-$(1): $(call pnr_summary,$(1))
+endef
+$(foreach target,$(PNR_TARGETS),$(eval $(call pnr_rule,$(target))))
+
+.PHONY: pnr pnr-table
+.NOTPARALLEL: pnr
+pnr: $(foreach target,$(PNR_TARGETS),$(call pnr_summary,$(target)))
+	python3 syn/pnr/table.py --work $(PNR_DIR) --out $(PNR_DIR)/table.txt $(PNR_TARGETS)
+
+pnr-table:
+	python3 syn/pnr/table.py --work $(PNR_DIR) --out $(PNR_DIR)/table.txt $(PNR_TARGETS)

@@ -1,0 +1,56 @@
+# LAYOUT SUMMARY
+# The figures of the layout table, setup at WC and hold at BC, with the
+# parasitics of the final report. Slacks are in picoseconds and areas in
+# square microns.
+proc summary_ps {seconds} {
+  return [format %.1f [expr {$seconds * 1e12}]]
+}
+
+set summary [open $::env(REPORTS_DIR)/6_summary.rpt w]
+set slow [sta::find_scene WC]
+set fast [sta::find_scene BC]
+
+puts $summary "== setup WC"
+puts $summary "worst_slack [summary_ps [sta::worst_slack_scene $slow max]]"
+puts $summary "tns [summary_ps [sta::total_negative_slack_scene_cmd $slow max]]"
+
+puts $summary "== hold BC"
+puts $summary "worst_slack [summary_ps [sta::worst_slack_scene $fast min]]"
+puts $summary "tns [summary_ps [sta::total_negative_slack_scene_cmd $fast min]]"
+
+# Fillers, decaps, taps and end caps are left out of the cell count and the
+# area.
+set block [ord::get_db_block]
+set dbu [$block getDbUnitsPerMicron]
+set cells 0
+set macros 0
+set cell_area 0.0
+set macro_area 0.0
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  set type [$master getType]
+  if {[$master isFiller] || $type eq "CORE_WELLTAP" || [string match "ENDCAP*" $type]} {
+    continue
+  }
+  set area [expr {double([$master getWidth]) * [$master getHeight] / ($dbu * $dbu)}]
+  if {[$master isBlock]} {
+    incr macros
+    set macro_area [expr {$macro_area + $area}]
+  } else {
+    incr cells
+    set cell_area [expr {$cell_area + $area}]
+  }
+}
+set core [$block getCoreArea]
+set core_area [expr {double([$core dx]) * [$core dy] / ($dbu * $dbu)}]
+
+puts $summary "== area"
+puts $summary "core_area [format %.1f $core_area]"
+puts $summary "cell_area [format %.1f $cell_area]"
+puts $summary "macro_area [format %.1f $macro_area]"
+puts $summary "utilization [format %.1f [expr {100.0 * ($cell_area + $macro_area) / $core_area}]]"
+
+puts $summary "== counts"
+puts $summary "cells $cells"
+puts $summary "macros $macros"
+close $summary

@@ -1,0 +1,104 @@
+#!/usr/bin/env python3
+"""Gather the layout reports of each target into one table."""
+
+import argparse
+import os
+import re
+import sys
+
+SECTIONS = {
+    "setup WC": ["worst_slack", "tns"],
+    "hold BC": ["worst_slack", "tns"],
+    "area": ["core_area", "cell_area", "macro_area", "utilization"],
+    "counts": ["cells", "macros"],
+}
+COLUMNS = [
+    ("target", "Target"),
+    ("setup WC worst_slack", "Setup WNS WC (ps)"),
+    ("setup WC tns", "Setup TNS WC (ps)"),
+    ("hold BC worst_slack", "Hold WNS BC (ps)"),
+    ("area cell_area", "Cell area (um2)"),
+    ("area utilization", "Utilization (%)"),
+    ("counts cells", "Cells"),
+    ("counts macros", "Macros"),
+    ("route violations", "Route DRC"),
+]
+VIOLATIONS = re.compile(r"Number of violations\s*=\s*(\d+)")
+
+
+def read_summary(path):
+    figures = {}
+    section = None
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            line = line.strip()
+            if not line:
+                continue
+            if line.startswith("== "):
+                section = line[3:]
+                if section not in SECTIONS:
+                    raise ValueError(f"{path}:{number}: unknown section '{section}'")
+                continue
+            fields = line.split()
+            if section is None or len(fields) != 2 or fields[0] not in SECTIONS[section]:
+                raise ValueError(f"{path}:{number}: line not understood: {line}")
+            figures[f"{section} {fields[0]}"] = fields[1]
+    for section, names in SECTIONS.items():
+        for name in names:
+            if f"{section} {name}" not in figures:
+                raise ValueError(f"{path}: no {name} in section '{section}'")
+    return figures
+
+
+def read_violations(path):
+    # The router reports the count after each pass of detailed routing, and
+    # the last one holds.
+    counts = []
+    with open(path) as handle:
+        for line in handle:
+            match = VIOLATIONS.search(line)
+            if match:
+                counts.append(match.group(1))
+    if not counts:
+        raise ValueError(f"{path}: no count of routing violations")
+    return counts[-1]
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--work", required=True, help="folder with one flow folder per target")
+    parser.add_argument("--out", help="write the table here as well")
+    parser.add_argument("targets", nargs="+")
+    args = parser.parse_args()
+
+    rows = []
+    failed = False
+    for target in args.targets:
+        flow = os.path.join(args.work, target)
+        summary = os.path.join(flow, "reports", "asap7", target, "base", "6_summary.rpt")
+        route_log = os.path.join(flow, "logs", "asap7", target, "base", "5_2_route.log")
+        try:
+            row = read_summary(summary)
+            row["route violations"] = read_violations(route_log)
+        except (OSError, ValueError) as error:
+            print(f"error: {target}: {error}", file=sys.stderr)
+            failed = True
+            row = {}
+        row["target"] = target
+        rows.append(row)
+
+    widths = [max(len(title), *(len(row.get(key, "-")) for row in rows)) for key, title in COLUMNS]
+    lines = ["  ".join(title.ljust(width) for (_, title), width in zip(COLUMNS, widths))]
+    for row in rows:
+        lines.append("  ".join(row.get(key, "-").ljust(width)
+                               for (key, _), width in zip(COLUMNS, widths)))
+    text = "\n".join(lines) + "\n"
+    sys.stdout.write(text)
+    if args.out:
+        with open(args.out, "w") as handle:
+            handle.write(text)
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
