@@ -840,10 +840,9 @@
   // both lanes, the command that reads the leaf completes with ECC error
   // before any write and the VRF is faulted, so every later command for it
   // is refused in both families until software clears the flag. The same
-  // follows from a root entry with flips in both replicas, and from a leaf
-  // with flips in one replica, because the engine reads both copies.
+  // follows from a root entry with flips in both replicas. A leaf bad in
+  // one replica only is read from the other (test ecc_insert_one_replica).
   task automatic test_ecc_command();
-    bit planted;
     hem_root_t root;
     int unsigned hits_before;
     start_test();
@@ -906,18 +905,6 @@
     expect_fault(172, 1'b1, 1, 172, "insert under an uncorrectable root entry");
     sweep('{172}, 4);
     errors_clear();
-
-    // Leaf in one replica
-    plant_error(TARGET_NODE, 1, FAM_V4, 173, 2, planted);
-    if (planted) begin
-      error_expected[1][model.table_id(173, FAM_V4)] = ERR_ONLY;
-      sweep('{173}, 4);
-      submit_refused(0, OP_INSERT, FAM_V4, 173, ip4(10, 173, 99, 0), 24);
-      wait_commands();
-      expect_fault(173, 1'b1, 2, 173, "insert into a leaf uncorrectable in one replica");
-      sweep('{173}, 4);
-      errors_clear();
-    end
 
     if (special_status.num() != 0) fail($sformatf("%0d predicted completions never seen",
                                                   special_status.num()));
