@@ -250,3 +250,31 @@
     $display("MEASURE %s: lookup latency min %0d max %0d cycles", what, latency_min, latency_max);
     return worst;
   endfunction
+
+  // LOOKUP TARGETS
+  // Over the window just measured, every lane accepts in nine cycles of
+  // every ten, and every lookup takes the same latency of at most 40
+  // cycles. Order and loss are checked per lookup as it leaves.
+  localparam int unsigned LATENCY_TARGET = 40;
+
+  function automatic void lookup_targets(string what);
+    bit rate_met = measure_cycles >= FRAME;
+    bit latency_met = latency_min == latency_max && latency_max <= LATENCY_TARGET;
+    for (int l = 0; l < LANES; l++) begin
+      if (measure_accepts[l] < 9 * (measure_cycles / FRAME)) rate_met = 1'b0;
+    end
+    $display("TARGET %s: lanes accept in 9 cycles of 10 (%s), latency fixed and at most %0d cycles (%s)",
+             what, target_text(rate_met), LATENCY_TARGET, target_text(latency_met));
+    if (!rate_met) begin
+      fail($sformatf("%s: lanes accepted %0d and %0d of %0d cycles, fewer than 9 in 10", what,
+                     measure_accepts[0], measure_accepts[1], measure_cycles));
+    end else begin
+      pass();
+    end
+    if (!latency_met) begin
+      fail($sformatf("%s: lookup latency from %0d to %0d cycles, target fixed and at most %0d",
+                     what, latency_min, latency_max, LATENCY_TARGET));
+    end else begin
+      pass();
+    end
+  endfunction

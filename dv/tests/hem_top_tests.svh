@@ -380,6 +380,7 @@
     measure_start();
     repeat (4000) @(posedge clk);
     worst = measure_stop("full rate, no commands");
+    lookup_targets("full rate, no commands");
     traffic_on = 1'b0;
     wait_lookups();
     if (worst != 900) fail($sformatf("lane accept rate %0d per mille, expected 900", worst));
@@ -673,6 +674,7 @@
     random_commands(count, part_vrfs);
     wait_commands(400000);
     worst = measure_stop("full rate with commands running");
+    lookup_targets("full rate with commands running");
     traffic_on = 1'b0;
     wait_lookups();
     if (worst < 899) fail($sformatf("lane accept rate %0d per mille while commands ran", worst));
@@ -704,6 +706,7 @@
       wait_commands();
     end
     worst = measure_stop("full rate, one command at a time");
+    lookup_targets("full rate, one command at a time");
     traffic_on = 1'b0;
     wait_lookups();
     if (worst < 899) fail($sformatf("lane accept rate %0d per mille while commands ran", worst));
@@ -712,6 +715,10 @@
     latency_report("insert, command read to completion", insert_engine, 100);
     latency_report("delete, doorbell to completion", delete_latency, 100);
     latency_report("delete, command read to completion", delete_engine, 100);
+    latency_check("insert, doorbell to completion", insert_latency);
+    latency_check("insert, command read to completion", insert_engine);
+    latency_check("delete, doorbell to completion", delete_latency);
+    latency_check("delete, command read to completion", delete_engine);
   endtask
 
   // RESET
@@ -899,6 +906,23 @@
     end
   endtask
 
+  // The victim's median under the flood stays within twice its median
+  // alone. No samples fail the check.
+  function automatic void isolation_check(string what, int unloaded[$], int loaded[$]);
+    int loaded_median = percentile(loaded, 50);
+    int unloaded_median = percentile(unloaded, 50);
+    bit met = loaded.size() != 0 && unloaded.size() != 0 && loaded_median >= 0 &&
+        unloaded_median >= 0 && loaded_median <= 2 * unloaded_median;
+    $display("MEASURE %s: loaded median %0d, unloaded median %0d, target at most twice (%s)", what,
+             loaded_median, unloaded_median, target_text(met));
+    if (!met) begin
+      fail($sformatf("%s: victim median %0d cycles under the flood, %0d alone", what,
+                     loaded_median, unloaded_median));
+    end else begin
+      pass();
+    end
+  endfunction
+
   task automatic test_isolation();
     int unloaded[$];
     int loaded[$];
@@ -922,11 +946,12 @@
       flood(1, 141);
     join_none
     repeat (500) @(posedge clk);
+    measure_start();
     victim_commands(2, 142, 30, loaded);
+    void'(measure_stop("full rate while partition 1 floods"));
+    lookup_targets("full rate while partition 1 floods");
     latency_report("victim under flood, weights 16 and 16", loaded);
-    $display("MEASURE isolation: loaded median %0d, unloaded median %0d, target at most twice (%s)",
-             percentile(loaded, 50), percentile(unloaded, 50),
-             target_text(percentile(loaded, 50) <= 2 * percentile(unloaded, 50)));
+    isolation_check("isolation", unloaded, loaded);
 
     // Extreme ratio: each victim command must finish within the grant bound
     // of the specification. C is taken as the longest unloaded command in
@@ -1360,6 +1385,7 @@
     foreach (tree_tests[i]) if (tree_tests[i] == name) test_go = TREE_TEST_BASE + i + 1;
     foreach (walk_tests[i]) if (walk_tests[i] == name) test_go = WALK_TEST_BASE + i + 1;
     foreach (delete_tests[i]) if (delete_tests[i] == name) test_go = DELETE_TEST_BASE + i + 1;
+    if (ecc_maint_number(name) != 0) test_go = ecc_maint_number(name);
     if (test_go == 0) finish_fail({"unknown test ", name});
     wait (test_go == 0);
     final_checks();

@@ -524,6 +524,7 @@
     for (int f = 0; f < 2; f++) delete_table(RANDOM_PART, RANDOM_VRF, 1'(f), check_every, left[f]);
     checkpoint('{RANDOM_VRF}, "with the table deleted");
     worst = measure_stop("full rate while the table was loaded and deleted");
+    lookup_targets("full rate while the table was loaded and deleted");
     traffic_on = 1'b0;
     wait_lookups();
     if (worst < 899) fail($sformatf("lane accept rate %0d per mille while commands ran", worst));
@@ -550,13 +551,26 @@
     foreach (skipped[i]) if (i < 10) $display("LATENCY left out: %s", cmd_str(skipped[i]));
   endfunction
 
-  // The update target on the table, reported without failing the test.
+  // The update target: a median of at most 100 cycles and a 99th
+  // percentile of at most 600. A missed target, or no samples, fails.
+  localparam int UPDATE_MEDIAN_TARGET = 100;
+  localparam int UPDATE_TAIL_TARGET = 600;
+
   function automatic void latency_check(string what, int values[$]);
     int median = percentile(values, 50);
     int tail = percentile(values, 99);
-    $display("TARGET %s: median %0d (at most 100, %s), 99th percentile %0d (at most 600, %s)",
-             what, median, target_text(median >= 0 && median <= 100), tail, target_text(
-             tail >= 0 && tail <= 600));
+    bit met = values.size() != 0 && median >= 0 && median <= UPDATE_MEDIAN_TARGET && tail >= 0 &&
+        tail <= UPDATE_TAIL_TARGET;
+    $display("TARGET %s: median %0d (at most %0d, %s), 99th percentile %0d (at most %0d, %s)",
+             what, median, UPDATE_MEDIAN_TARGET, target_text(
+             median >= 0 && median <= UPDATE_MEDIAN_TARGET), tail, UPDATE_TAIL_TARGET, target_text(
+             tail >= 0 && tail <= UPDATE_TAIL_TARGET));
+    if (!met) begin
+      fail($sformatf("%s: %0d samples, median %0d and 99th percentile %0d cycles miss the target",
+                     what, values.size(), median, tail));
+    end else begin
+      pass();
+    end
   endfunction
 
   // MANY VRFS

@@ -701,8 +701,7 @@
 
   // UPDATE LATENCY OF COVERING ROUTES
   // A random table per family, then covering routes of random table routes
-  // inserted and deleted one at a time. The figures are printed against
-  // the targets and fail nothing.
+  // inserted and deleted one at a time. A missed target fails the test.
   bit walk_taken[2][route_key_t];
 
   function automatic hem_cmd_t random_table_insert(int unsigned vrf, logic family);
@@ -882,11 +881,12 @@
       walk_flood(1, vrf);
     join_none
     repeat (500) @(posedge clk);
+    measure_start();
     victim_round(2, 100 + VICTIM_RESERVED, loaded);
+    void'(measure_stop("full rate under a flood of walks and splits"));
+    lookup_targets("full rate under a flood of walks and splits");
     latency_report("victim under a flood of walks and splits, weights 16 and 16", loaded);
-    $display("MEASURE isolation with walks: loaded median %0d, unloaded median %0d, %s (%s)",
-             percentile(loaded, 50), percentile(unloaded, 50), "target at most twice", target_text(
-             percentile(loaded, 50) <= 2 * percentile(unloaded, 50)));
+    isolation_check("isolation with walks", unloaded, loaded);
     walk_flood_on = 1'b0;
     doorbell(1);
     wait_commands(2000000);
