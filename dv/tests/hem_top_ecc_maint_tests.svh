@@ -192,6 +192,25 @@
     return error_responses[0] + error_responses[1];
   endfunction
 
+  // The case means something only if lookups met the bad word on every
+  // lane whose replica holds it.
+  longint unsigned maint_errors_start[LANES];
+
+  function automatic void maint_count_start();
+    for (int l = 0; l < LANES; l++) maint_errors_start[l] = error_responses[l];
+  endfunction
+
+  function automatic void maint_seen(string what);
+    for (int l = 0; l < LANES; l++) begin
+      if (!maint_damage.lanes[l]) continue;
+      if (error_responses[l] == maint_errors_start[l]) begin
+        fail($sformatf("%s: no lookup on lane %0d met the bad word", what, l));
+      end else begin
+        pass();
+      end
+    end
+  endfunction
+
   // DELETE THAT REPAIRS FROM A DAMAGED SIBLING
   // A two-level tree grown in address order leaves its leaves at the
   // minimum. A two-address route R is added to a leaf A that has a left
@@ -308,7 +327,9 @@
     ecc_clear();
     errors_before = lookup_errors();
     prior = shape;
+    maint_count_start();
     maint_command(cmd, (lane == BOTH_LANES) ? ST_ECC_ERROR : ST_SUCCESS, vrf);
+    maint_seen(what);
     check_tree(vrf, family, shape);
     check_values(vrf, family);
     if (lane == BOTH_LANES) begin
@@ -411,7 +432,9 @@
     fault_count(faulted);
     ecc_clear();
     errors_before = lookup_errors();
+    maint_count_start();
     maint_command(cmd, (lane == BOTH_LANES) ? ST_ECC_ERROR : ST_SUCCESS, vrf);
+    maint_seen(what);
     if (lane == BOTH_LANES) begin
       maint_fault_checks(vrf, faulted, lookup_errors() - errors_before, SOURCE_DEFAULT,
                          int'(family) * VRFS + vrf, what);
@@ -450,7 +473,9 @@
                            len: covering.len});
     fault_count(faulted);
     ecc_clear();
+    maint_count_start();
     maint_command(cmd, ST_SUCCESS, vrf);
+    maint_seen(what);
     maint_clean_checks(vrf, faulted, what);
     quiet_sweep('{vrf}, 8);
     maint_damage.valid = 1'b0;
@@ -509,7 +534,9 @@
                                  prefix: to_addr(family, first_route(vrf, family).prefix),
                                  len: first_route(vrf, family).len});
           fault_count(faulted);
+          maint_count_start();
           maint_command(cmd, ST_SUCCESS, vrf);
+          maint_seen(what);
           maint_clean_checks(vrf, faulted, what);
           quiet_sweep('{vrf}, 8);
           maint_damage.valid = 1'b0;
