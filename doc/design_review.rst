@@ -5,8 +5,8 @@ The plan was reviewed before design work by reviewers who had only the
 requirements and the plan. They worked concrete cases through it and
 reported faults they could show. A second reading of the plan and the
 requirements added cases S1 to S4. The table keeps each case that held for
-the plan, the fix and what covers it. "Not yet covered" names what is
-missing.
+the plan, the fix and what covers it. Every test named is in the test plan
+and runs under ``make test`` unless the row says otherwise.
 
 .. list-table::
    :header-rows: 1
@@ -48,16 +48,20 @@ missing.
      - A partition is eligible only while its completion ring has a place
        for every command it has started. The place is taken at the first
        grant.
-     - Scheduler unit test (full completion ring) and the top-level test of
-       a full completion ring on one partition while another runs.
+     - Scheduler unit test (full completion ring) and top-level
+       ``cpl_full``: partition 1's completion ring left full while
+       partition 2 runs ten commands, then drained, with every command of
+       partition 1 completed once and in order.
    * - R4
      - A VRF moved to another partition while a walk is suspended lets the
        resumed walk write stale next hops, and node accounts move.
      - serious
      - A map write is refused and flagged unless the VRF is empty and no
        command for it is queued, suspended or running.
-     - VRF map unit test, the top-level map refusal test, and an unbounded
-       proof of the refusal rule at the proof size (``make formal``).
+     - VRF map unit test, top-level ``map`` (writes to a VRF with a route
+       and to one with a queued command refused and flagged, to an empty
+       idle VRF taken), and an unbounded proof of the refusal rule at the
+       proof size (``make formal``).
    * - R5
      - An uncorrectable error found after a delete's walk has written is
        reported as nothing written.
@@ -72,7 +76,12 @@ missing.
        the leaf after the first write, must end partly applied. Each case
        checks the faulted flag, ``FAULT_LAST``, the interrupt and the
        lookups (error through the leaf, the answer from before or after the
-       command elsewhere).
+       command elsewhere). ``ecc_delete_borrow``, ``ecc_delete_merge`` and
+       ``ecc_replace_default`` plant the error in a word that only a
+       maintenance read of the command meets (the sibling of a repaired
+       leaf, the default entry), in both replicas for ECC error with
+       nothing written and in one replica for success. These three fail
+       until sibling and default table reads are checked (known issues).
    * - R6
      - At the proof size an insert whose boundary and start entry each split
        a leaf is admitted from separate paths, then needs a root split after
@@ -102,11 +111,13 @@ missing.
        costs its frames times the largest weight.
      - Scheduler unit test (flooding partition). The top-level
        ``isolation`` and ``walk_isolation`` measure the victim median with
-       and without a tenfold flood, the second with walks and splits in
-       the flood and the victim's reservation allocated during it. A walk
-       chunk ends at its next node while another partition is eligible, so
-       a flood of walks holds the victim for about one node at a time. The
-       medians are in the README's results table.
+       and without a tenfold flood and fail when the loaded median is more
+       than twice the unloaded one. ``walk_isolation`` puts walks and
+       splits in the flood and fails unless the victim allocates its whole
+       reservation during it, and ``acct_reservation`` does the same
+       against a flood at ten times the victim's weight. A walk chunk ends
+       at its next node while another partition is eligible, so a flood of
+       walks holds the victim for about one node at a time.
    * - R8
      - The grant bound ignores a deficit driven far below zero by a step
        dearer than the quantum, and the scrubber's frames.
@@ -114,10 +125,12 @@ missing.
      - The bound counts ``ceil(C / w)`` rounds, the round length and the
        scrubber's frames.
      - Scheduler unit test checks every grant against the bound in rounds.
-       A bounded proof at depth 34 (``make formal``) reaches about three
-       steps. Scrubber frames are not modelled, because the scrubber is not
-       built. Top-level ``walk_weights`` checks every command of a partition
-       at weight 1 and then 255 against the bound while a partition at the
+       The scheduler's grant bound is proved by k-induction within the
+       harness's limits of weights up to 2 and steps up to 2 frames
+       (``make formal``). The scrubber's frames are not in the proof.
+       Top-level ``isolation`` checks every victim command at weights 255
+       and 1 against the bound, and ``walk_weights`` checks every command
+       of a partition at weight 1 and then 255 while a partition at the
        other end of the range walks in chunks of B frames.
    * - R9
      - Seven IPv6 levels fill at about 19K routes in one VRF loaded in
@@ -125,14 +138,16 @@ missing.
      - serious
      - Eight IPv6 levels. IPv4 memories sit on stages 2 to 7.
      - Lane unit test and top-level tests use eight IPv6 stages.
-       ``tree_capacity`` fills one VRF per family in ascending and in
-       descending order at the reduced size and prints the entries at the
-       first refusal against the specification's per-VRF figure. At the
-       reduced size the leaf class runs out before any tree is full: in
-       ascending order the first refusal was no space at 38,475 IPv4 and
-       37,009 IPv6 routes, with the leaf class at its reserve and the IPv4
-       root, in its top stage, holding one entry (simulator, seed 1). The
-       full-size figure is not measured.
+       ``tree_capacity`` and ``tree_capacity_down`` (``make test-long``)
+       fill one VRF per family in ascending and in descending order at the
+       reduced size and print the entries at the first refusal against the
+       specification's per-VRF figure. At the reduced size the leaf class
+       runs out before any tree is full: in ascending order the first
+       refusal was no space at 38,475 IPv4 and 37,009 IPv6 routes, with the
+       leaf class at its reserve and the IPv4 root, in its top stage,
+       holding one entry (simulator, seed 1, on an earlier design). Neither
+       test has been seen to end on the current design in Verilator (known
+       issues). The full-size figure is not measured.
    * - R10
      - A shadow word between allocation and link, and the maintenance
        reserve, belong to none of tree, free list and deferred free.
@@ -140,8 +155,9 @@ missing.
      - The reserve is a floor on the free list. A word counts as tree from
        allocation to unlink.
      - Allocator unit test checks free plus deferred plus allocated equals
-       the class depth. A bounded proof at depth 30 (``make formal``) covers
-       admission and pops but not a return from deferred free. The
+       the class depth. A bounded proof of depth 36 (``make formal``)
+       covers admission and pops but not a return from deferred free, and
+       has not been decided within its time limit (README, Known issues). The
        top-level tree tests (``tree_grow_shrink``, ``tree_random``,
        ``tree_two_leaf``, ``tree_shared_parent``, ``tree_internal``) check
        that the words of all trees plus ``CLASS_FREE`` plus
@@ -156,9 +172,9 @@ missing.
      - A walk costs about three frames per leaf, not two.
      - minor
      - Budget three frames per leaf, or 1.5 with sibling fetch.
-     - Top-level ``walk_latency`` prints the median and 99th percentile of
+     - Top-level ``walk_latency`` checks the median and 99th percentile of
        covering inserts and deletes on a random table against the update
-       target.
+       target, and fails when either is missed.
    * - S1
      - An AXI error during a suspended insert drops it. The host sends it
        again, the engine sees the start entry and treats it as a replace,
@@ -167,7 +183,9 @@ missing.
      - An AXI error stops fetching only. Every fetched command runs to its
        end and its completion is kept until it can be written. Restart
        resumes fetching at ``CMD_CONS``.
-     - Host unit test and the top-level AXI error and restart test.
+     - Host unit test, top-level ``axi_read_error`` and
+       ``axi_write_error``, and ``walk_axi_error`` for a read error while
+       the partition's walk is suspended.
    * - S2
      - Class depths set from minimum fill run out when routes are spread
        over many VRFs, because every VRF has a root that may hold one entry.
@@ -175,14 +193,21 @@ missing.
      - Each level is sized for the worst spread, with one root per VRF and
        the reserve. The depths are listed in the specification.
      - The depths follow from the rule in the interface specification.
-       A load test over many VRFs needs splits and is not yet covered.
+       Top-level ``many_vrfs`` puts a route of each family in every VRF, and
+       ``tree_many_vrfs`` loads every VRF in address order with 40 routes
+       per family, with splits and a root of each VRF above the leaves, and
+       fails on any refused insert. ``tree_many_vrfs`` runs in the
+       simulator under ``make test`` and in Verilator under
+       ``make test-long``.
    * - S3
      - A lone partition of weight 1 with the largest weight at 100 waits
        about 500 visits between steps while the engine idles.
      - serious
      - When no eligible partition has a positive deficit, every eligible
        deficit advances by many rounds in one cycle.
-     - Scheduler unit test (idle engine, weight 1 against 100).
+     - Scheduler unit test (idle engine, weight 1 against 100) and
+       top-level ``weight_idle`` (median at ``MAX_WEIGHT`` 100 at most twice
+       the median at 1).
    * - S4
      - Raising a reservation after the pool is in use leaves it
        unallocatable, and reservations may sum past the class depth.
@@ -190,5 +215,9 @@ missing.
      - A reservation write is refused and flagged when the unused
        reservations plus the maintenance reserve would exceed the words not
        in use.
-     - Not yet covered. Reservations and caps are not built. The rule is in
-       the interface specification and the case is in the test plan.
+     - Top-level ``acct_reservation``: reservation writes one word past the
+       free words are refused with ``ACCT_STATUS`` and the interrupt and
+       keep the old value, one at the edge is taken, and partition 1
+       allocates its whole reservation while partition 2 floods the pool.
+       ``walk_isolation`` allocates a reservation raised while the pool is
+       in use, under a flood of walks and splits.
