@@ -296,13 +296,15 @@ node, so none of these commands may complete with status 9.
        starts and ends with existing routes, /0 and overflow routes, random
        batches and pauses, host memory with 70% ready and 2 to 24 cycles of
        latency, both lanes at full rate
-     - old-or-new acceptance, accept rate at least 899 per mille on both
-       lanes while commands run, insert latency median and 99th percentile
-       printed (doorbell to completion, and command read to completion)
+     - old-or-new acceptance, both lanes accepting in 9 cycles of 10 while
+       commands run and one lookup latency, insert latency median and 99th
+       percentile printed (doorbell to completion, and command read to
+       completion)
    * - ``cmd_latency``
      - 48 inserts and 48 deletes, one at a time, lanes at full rate
-     - median and 99th percentile of insert and delete latency, printed
-       against the target median of 100 cycles
+     - median and 99th percentile of insert and delete latency against the
+       update target (100 and 600 cycles), doorbell to completion and
+       command read to completion; both lanes accepting in 9 cycles of 10
    * - ``reset``
      - reset in the middle of commands and full-rate lookups, then again
        during init
@@ -316,9 +318,10 @@ node, so none of these commands may complete with status 9.
    * - ``isolation``
      - partition 1 floods its ring while partition 2 sends one command at a
        time, at weights 16 and 16, then 255 and 1
-     - victim median under flood against twice the unloaded median (printed,
-       design review R7); at 255 and 1 every victim command within the grant
-       bound of the specification (design review R8)
+     - victim median under flood at most twice the unloaded median (design
+       review R7); both lanes accepting in 9 cycles of 10 with one lookup
+       latency while the flood runs; at 255 and 1 every victim command
+       within the grant bound of the specification (design review R8)
    * - ``weight_idle``
      - one partition alone at weight 1 with ``MAX_WEIGHT`` 1, then 100
      - median at ``MAX_WEIGHT`` 100 at most twice the median at 1
@@ -364,9 +367,10 @@ node, so none of these commands may complete with status 9.
        table deleted in random order, with the routes left with status 9
        deleted again
      - old-or-new acceptance of every lookup, tree and word accounts every
-       ``+CHECK_EVERY`` commands (4,096) and at the end, accept rate at least
-       899 per mille, latency of the load and of the loaded table printed
-       as ``TARGET`` lines, with the status 9 commands left out and counted
+       ``+CHECK_EVERY`` commands (4,096) and at the end, both lanes
+       accepting in 9 cycles of 10 with one lookup latency, latency of the
+       load and of the loaded table against the update target as ``TARGET``
+       lines, with the status 9 commands left out and counted
    * - ``tree_many_vrfs``
      - 40 spaced routes per family in each of the 256 VRFs, in address
        order, over all four partitions
@@ -459,10 +463,27 @@ group of cases.
        every other key of the VRF gives its answer from before or after the
        command
 
-The latency and isolation figures are measurements. They are printed with
-"met" or "MISSED" against the targets and do not fail a test, except the
-grant bound and the idle weight check, which are rules of the specification
-and of the design review.
+Every test that measures a target of the requirements fails when the
+target is missed, and prints a ``TARGET`` or ``MEASURE`` line with "met" or
+"MISSED". The figures are those of the requirements:
+
+- both lanes accept in 9 cycles of 10 while updates run (``lookup_rate``,
+  ``random``, ``cmd_latency``, ``isolation``, ``walk_isolation``,
+  ``tree_random``), counted as at least 9 accepts in every whole frame of
+  the window,
+- every lookup takes the same latency of at most 40 cycles, in order and
+  none lost (the same tests, and the per-lookup checks of every test),
+- the update median is at most 100 cycles and the 99th percentile at most
+  600, doorbell to completion and command read to completion
+  (``cmd_latency``, ``walk_latency``, ``tree_random``),
+- the victim's median under a flood stays within twice its unloaded median
+  (``isolation``, ``walk_isolation``), and its reservation is allocated in
+  full during the flood (``walk_isolation``, ``acct_reservation``).
+
+An empty set of samples fails as well. The update target is stated for a
+random table of 32K prefixes per family, which only ``tree_random`` under
+``make test-long`` loads. The other tests hold their commands to the same
+figures.
 
 Range walks
 ~~~~~~~~~~~
@@ -552,17 +573,18 @@ address and none shares one with a covering route.
        VRF, then 100 covering routes of random table routes (one to eight
        bits shorter, drawn again while unsupported), each inserted and
        deleted alone (design review R11)
-     - values, and ``TARGET`` lines of the median and 99th percentile
-       against 100 and 600 cycles
+     - values, and the median and 99th percentile of covering inserts and
+       deletes at most 100 and 600 cycles (``TARGET`` lines)
    * - ``walk_isolation``
      - partition 1 keeps its ring full with inserts and deletes of
        10.0.0.0/8 over 300 routes and inserts that split leaves, at the
        weight of partition 2 (16); partition 2 reserves 16 IPv4 leaf words
        beyond those it holds, and an idle partition reserves all but 8
        words of the pool; partition 2 then inserts into 16 new VRFs
-     - median of partition 2 under the flood against twice its unloaded
-       median (printed, design review R7); every command of partition 2
-       succeeds and its leaf words reach its reservation
+     - median of partition 2 under the flood at most twice its unloaded
+       median (design review R7); both lanes accepting in 9 cycles of 10
+       during the flood; every command of partition 2 succeeds and its leaf
+       words reach its reservation
 
 The deletes of most covering routes below the top of the address space
 have their boundary in another leaf than their start entry, so they are
@@ -699,10 +721,7 @@ Design review cases
    * - Case
      - Test or plan
    * - R1 per-VRF counters
-     - Planned. The specification has no counter registers, so counters
-       cannot be read at the ports yet. The test will run both lanes at full
-       rate on one VRF and then on alternating VRFs and compare the counts
-       with the model.
+     - ``counters``, ``counters_init`` and ``counters_error``
    * - R2 walk chunk bound
      - ``walk_grant`` (every command of a second partition timed against
        the grant bound while 255.0.0.0/8 is walked over 2,000 routes), and
@@ -712,24 +731,27 @@ Design review cases
    * - R4 map refusal
      - ``map``
    * - R5 uncorrectable error after the first write
-     - ``tree_ecc_partial``, and ``ecc_command`` before the first write
+     - ``tree_ecc_partial``, and ``ecc_command``, ``ecc_delete_borrow``,
+       ``ecc_delete_merge`` and ``ecc_replace_default`` before the first
+       write
    * - R6 two insertions on one path
      - ``tree_shared_parent`` and ``tree_two_leaf``, and the tree checks of
        ``tree_random`` and ``tree_grow_shrink``
    * - R7 isolation
-     - ``isolation`` and ``walk_isolation`` (measurements)
+     - ``isolation`` and ``walk_isolation``, which fail when the target is
+       missed
    * - R8 grant bound at extreme weights
      - ``isolation`` (check against the bound, with the longest unloaded
        command as the step cost), and ``walk_weights`` with walks of B
        frames at weights 255 and 1 both ways round
    * - R9 tree full at the stated entry count
-     - ``tree_capacity``, ascending and descending
+     - ``tree_capacity`` and ``tree_capacity_down`` (``make test-long``)
    * - R10 word ownership
      - Formal proof, and the word accounts of the tree checks in every tree
        test
    * - R11 walk cost
-     - ``cmd_latency`` measures the single-node case and ``walk_latency``
-       covering routes on a random table
+     - ``cmd_latency`` checks the single-node case and ``walk_latency``
+       covering routes on a random table against the update target
 
 .. list-table:: Cases concerning ports
    :header-rows: 1
@@ -741,13 +763,14 @@ Design review cases
      - ``axi_read_error`` and ``axi_write_error``, and ``walk_axi_error``
        for a read error while the partition's walk is suspended
    * - Class depths sized for routes spread over many VRFs
-     - ``many_vrfs``
+     - ``many_vrfs`` and ``tree_many_vrfs``
    * - A low-weight partition alone is not throttled while the engine is
        idle
      - ``weight_idle``
    * - Reservation writes refused when unused reservations plus the reserve
        would exceed the free words
-     - Planned. The specification names no reservation registers yet.
+     - ``acct_reservation``, and ``walk_isolation`` for a reservation
+       raised while the pool is in use
 
 Seeds and simulators
 --------------------
@@ -892,25 +915,76 @@ Top-level tests
        lane; single flips corrected
    * - ``ecc_command``
      - a leaf and a root entry with two flips in both replicas, commands on
-       them in both families; the faulted flag cleared by software; a leaf
-       with two flips in one replica and an insert into it
+       them in both families; the faulted flag cleared by software
      - lookups answer error on both lanes, ``IRQ_STATUS.ECC`` and
        ``irq_o``; the command that meets the word completes with ECC error
        (7), changes nothing and marks the VRF faulted (``FAULT_STATUS``,
        ``FAULT_LAST``, ``IRQ_STATUS.FAULT``); later commands for the VRF
        are refused in both families until the clear, after which the other
-       family takes an insert; the one-replica insert is refused the same
-       way, because the engine reads both copies
+       family takes an insert
 
 A command that meets an uncorrectable word after its first write (status
-8, design review R5) is not reached. The engine reads every word of a
-command in its probe wave before it writes, and the multi-node range walk
-that could meet an error later is not built.
+8, design review R5) is covered by ``tree_ecc_partial``.
 
-The command status table of the specification gives ECC error for an
-uncorrectable error in both copies, while its section on faulted VRFs
-gives it for any double-bit error that the engine reads. The test follows
-the section on faulted VRFs.
+Every word that the update engine or the range rewriter reads is checked.
+A word bad in one replica is read from the other, and a word bad in both
+stops the command, as in the specification's section on faulted VRFs. The
+tests below plant the error where only a maintenance read of the command
+meets it. Each case has a VRF of its own and runs its command alone, with
+both lanes looking up all the while: half of the lookups in the command's
+range and the leaves or routes around it, half on random keys of the VRF.
+Outside the command, a lookup whose search reads the bad word must answer
+error on each lane whose replica holds it and the model's answer on the
+other lane. While the command runs it may give either, and once the word
+is written again in a replica that lane answers from the model. After a
+command that stops, the log must name the word (source and word), the VRF
+must be faulted with ``FAULT_LAST`` and ``IRQ_STATUS.FAULT``, and
+``ECC_UNCORRECTABLE`` must exceed the lookups that answered error since the
+log was cleared, since the command's own read is counted too. After a
+success nothing is faulted.
+
+.. list-table:: ECC on maintenance reads
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Checks
+   * - ``ecc_delete_borrow``
+     - per family, a two-level tree grown in address order; a two-address
+       route added to the second leaf, which is trimmed to one over its
+       minimum; its left sibling set two over the minimum and written once
+       more with two flips in lane 0's replica, lane 1's, or both; then the
+       delete of the route, in one pass with no walk, which leaves the leaf
+       under its minimum so that it borrows from the sibling
+     - success and the same number of leaves with one replica bad; ECC
+       error (7), the tree unchanged and the fault, log and count checks
+       with both bad; values of every entry and a sweep after each case
+   * - ``ecc_delete_merge``
+     - the same with the sibling at its minimum, so that the leaf merges
+       with it
+     - success and one leaf fewer with one replica bad; ECC error and the
+       fault checks with both
+   * - ``ecc_replace_default``
+     - per family, a VRF with one route and a default route whose entry is
+       written with two flips in lane 0's replica, lane 1's, or both; a
+       replace of the default route, which reads the entry to find the
+       route
+     - with one replica bad, success, the entry written again in both
+       replicas and every lookup answered from the model after it; with
+       both bad, ECC error, lookups of the VRF and family answering error
+       on both lanes throughout, source 18 and the table address in the log
+   * - ``ecc_replace_ovf``
+     - an IPv6 VRF with a /64, a /96 overflow route inside it and a default
+       entry bad in one replica or both, then a replace of the /96
+     - success in every case, since the overflow table has no check bits
+       and the replace reads no other word; lookups in the /64 and the /96
+       answer error on the damaged lanes throughout and the new or old next
+       hop on a clean lane; nothing faulted
+   * - ``ecc_insert_one_replica``
+     - per family and lane, a root leaf with two flips in that lane's
+       replica, then an insert into the leaf
+     - success, nothing faulted, the leaf written again, and lookups
+       through it answering error on the damaged lane until then
 
 .. list-table:: Lookup counters
    :header-rows: 1
