@@ -297,9 +297,10 @@ node, so none of these commands may complete with status 9.
        batches and pauses, host memory with 70% ready and 2 to 24 cycles of
        latency, both lanes at full rate
      - old-or-new acceptance, both lanes accepting in 9 cycles of 10 while
-       commands run and one lookup latency, insert latency median and 99th
+       commands run and one lookup latency; insert latency median and 99th
        percentile printed (doorbell to completion, and command read to
-       completion)
+       completion) without a target, because each command waits behind up
+       to a ring of others
    * - ``cmd_latency``
      - 48 inserts and 48 deletes, one at a time, lanes at full rate
      - median and 99th percentile of insert and delete latency against the
