@@ -117,9 +117,11 @@ SYNTH_DONT_USE ?= *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 synth: | $(BUILD)/synth
 
 # MUTANTS
+# Each fault is a deliberate test bug, applied to a copy of the tree. JOBS
+# mutants run at once, each one simulator run.
 mutants:
 	python3 scripts/mutants/run.py --table scripts/mutants/mutants.tsv --out $(BUILD)/mutants \
-	  $(addprefix --only ,$(MUTANTS))
+	  --parallel $(JOBS) --results $(BUILD)/mutants/results.tsv $(addprefix --only ,$(MUTANTS))
 
 clean:
 	rm -rf $(BUILD)/lint $(BUILD)/test $(BUILD)/test-long $(BUILD)/elab $(BUILD)/synth $(BUILD)/mutants

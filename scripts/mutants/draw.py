@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
-"""Draw RTL lines with shuf and add one mutant per line to the mutant table."""
+"""Draw RTL lines with shuf and add one mutant per line to the mutant table, so that
+every unit holds at least a given number of rows."""
 
 import argparse
 import glob
@@ -16,25 +17,44 @@ CONTROL_NAME = re.compile(
 ENABLE_NAME = re.compile(r"(valid|ready|_en\b|^en\b|enable|push|pop|write|grant|_we\b|_ce\b)",
                          re.IGNORECASE)
 ASSIGN = re.compile(r"^(\s*(?:assign\s+)?)([A-Za-z_][\w.\[\]:+\-' ]*?)(\s*(?:<=|=)(?!=)\s*)(.+?)(;\s*)$")
+# An assignment whose right-hand side goes on past its line.
+ASSIGN_OPEN = re.compile(r"^(\s*(?:assign\s+)?)([A-Za-z_][\w.\[\]:+\-' ]*?)(\s*(?:<=|=)(?!=)\s*)(.*?)(\s*)$")
 IF = re.compile(r"^(\s*(?:end\s+)?(?:else\s+)?if\s*)\(")
 SKIP = re.compile(r"^\s*(//|`|module\b|endmodule|import\b|input\b|output\b|inout\b|parameter\b|"
                   r"localparam\b|typedef\b|for\s*\(|function\b|endfunction|return\b|end\b|begin\b|"
                   r"case\b|unique\b|priority\b|default\b|else\b|\)|#\(|"
                   r"(logic|wire|reg|bit|int|integer|genvar|automatic)\b|[A-Za-z_]\w*_[te]\s+[A-Za-z_]|"
                   r"[A-Z][A-Z0-9_]*\s*(=|:))")
-# Reset branches, generate conditions and constant functions are not drawn.
-NOT_DRAWN = re.compile(r"^\s*if\s*\(\s*!\s*rst_\w*\s*\)|\breturn\b|:\s*g_\w+")
+# Reset branches, generate conditions, constant functions and the sinks of
+# unused bits are not drawn.
+NOT_DRAWN = re.compile(r"^\s*if\s*\(\s*!\s*rst_\w*\s*\)|\breturn\b|:\s*g_\w+|^\s*(assign\s+)?unused\w*\s*=")
 
 
-# Units whose own test carries another name.
+# Units whose own test carries another name. A row names one run, the test
+# and its seed, and the fastest run that holds the unit is preferred.
 UNIT_TESTS = {
-    "frame": "lane", "reset_sync": "lane", "lane_ingress": "lane", "lane_result": "lane",
-    "delay_line": "lane", "ram_sp": "lane", "ram_1r1w": "alloc", "level_mem": "level_stage",
-    "ovf_match": "ovf_table", "host_regs": "host", "ring_engine": "host", "ring_fetch": "host",
-    "cpl_writer": "host", "rr_arb": "host", "cmd_queue": "host", "fifo": "host",
-    "cmd_range": "tree_engine", "path_capture": "tree_engine", "leaf_edit": "tree_engine",
-    "wave_build": "tree_engine",
+    "frame": "lane", "reset_sync": "top_reset", "lane_ingress": "lane", "lane_result": "lane",
+    "delay_line": "lane", "ram_sp": "level_stage", "ram_rows": "level_stage",
+    "ram_1r1w": "vrf_counters", "level_mem": "level_stage", "secded_word_enc": "level_stage",
+    "secded_word_dec": "level_stage", "secded_enc": "secded", "secded_dec": "secded",
+    "ovf_match": "ovf_table", "maint_ports": "maint_seq", "top": "top_cmd_basic",
+    "fifo": "host", "port_open": "host",
 }
+UNIT_FOLDER_TESTS = {
+    "host": "host", "update": "tree_engine",
+}
+UNIT_PREFIX_TESTS = {
+    "alloc": "alloc", "walk_": "range_walk",
+}
+
+
+def unit_test(unit, folder, tests):
+    """The run that a new row names: its unit's test, seed 1."""
+    names = [UNIT_TESTS.get(unit), unit]
+    names += [test for prefix, test in UNIT_PREFIX_TESTS.items() if unit.startswith(prefix)]
+    names.append(UNIT_FOLDER_TESTS.get(folder))
+    name = next((name for name in names if name in tests), None)
+    return f"{name}/{tests[name]}" if name else "-"
 
 
 def matching_paren(text, start):
@@ -56,7 +76,7 @@ def region(code):
         start = match.end() - 1
         end = matching_paren(code, start)
         return (start + 1, end) if end > 0 else None
-    match = ASSIGN.match(code)
+    match = ASSIGN.match(code) or ASSIGN_OPEN.match(code)
     if match:
         return match.start(4), match.end(4)
     return 0, len(code)
@@ -132,7 +152,25 @@ def stuck_enable(code, span):
     return code[:match.start(4)] + "'0" + code[match.end(4):]
 
 
-# The fixed list of faults, in the order in which they are offered.
+def faults_of(code, span, fallback=False):
+    """The faults that apply to a line. The stuck-at-zero fault on a signal
+    that is not an enable is offered only in the fallback draw."""
+    return [(name, result) for name, operator in OPERATORS
+            if (result := operator(code, span)) is not None and result != code
+            and (name == "stuck at zero") == fallback]
+
+
+def stuck_zero(code, span):
+    match = ASSIGN.match(code)
+    if not match or re.fullmatch(r"'[01]|(\d*'[bdh])?[0-9a-fA-F_]+|\{?'\{.*", match.group(4).strip()):
+        return None
+    return code[:match.start(4)] + "'0" + code[match.end(4):]
+
+
+# The fixed list of faults, in the order in which they are offered. A stuck
+# enable is a stuck-at-zero fault on a handshake or enable. The last entry is
+# the same fault on any other signal. It is drawn only for a unit that has too
+# few lines for the others, such as one made mostly of wiring and registers.
 OPERATORS = [
     ("== to !=", lambda c, s: substitute(c, s, r"==", "!=")),
     ("!= to ==", lambda c, s: substitute(c, s, r"!=", "==")),
@@ -150,6 +188,7 @@ OPERATORS = [
     ("invert condition", invert_condition),
     ("constant off by one", off_by_one),
     ("stuck enable", stuck_enable),
+    ("stuck at zero", stuck_zero),
 ]
 
 
@@ -159,7 +198,8 @@ def split_comment(line):
 
 
 def candidates(path):
-    """Yield (line number, text, is_control) for each line that some fault applies to."""
+    """Yield (line number, text, is_control, is_fallback) for each line that some fault
+    applies to. A fallback line has only the stuck-at-zero fault."""
     in_assertions = 0
     in_function = False
     in_block_comment = False
@@ -176,7 +216,7 @@ def candidates(path):
             in_block_comment = "*/" not in code
             continue
         stripped = code.strip()
-        if re.match(r"`ifndef\s+SYNTHESIS", stripped):
+        if re.match(r"`ifn?def\s+SYNTHESIS", stripped):
             in_assertions += 1
             continue
         if in_assertions:
@@ -210,7 +250,10 @@ def candidates(path):
         if NOT_DRAWN.search(stripped):
             continue
         span = region(code)
-        if span is None or not any(operator(code, span) for _, operator in OPERATORS):
+        if span is None:
+            continue
+        fallback = not faults_of(code, span)
+        if fallback and not faults_of(code, span, fallback=True):
             continue
         control = False
         if inside:
@@ -218,7 +261,7 @@ def candidates(path):
             name = target.group(2) if target else ""
             control = bool(IF.match(code) or re.search(r"==|!=|<(?!=)|>", code[span[0]:span[1]])
                            or CONTROL_NAME.search(name))
-        yield number, line, control
+        yield number, line, control, fallback
 
 
 def random_source(path, seed):
@@ -236,12 +279,13 @@ def shuf(items, count, source):
 
 
 def unit_tests(test_list):
-    names = set()
+    """Test names and the first seed of each."""
+    names = {}
     with open(test_list) as handle:
         for line in handle:
             fields = line.split("#", 1)[0].split()
-            if fields:
-                names.add(fields[0])
+            if len(fields) >= 4 and fields[0] != "options":
+                names[fields[0]] = fields[3].split(",")[0]
     return names
 
 
@@ -250,68 +294,83 @@ def main():
     parser.add_argument("--root", default=".")
     parser.add_argument("--table", default="scripts/mutants/mutants.tsv")
     parser.add_argument("--tests", default="dv/tests.list")
-    parser.add_argument("--count", type=int, default=30)
+    parser.add_argument("--per-unit", type=int, default=3, help="rows that every unit holds at least")
+    parser.add_argument("--exclude", action="append", default=[],
+                        help="an RTL file left out of this draw")
     parser.add_argument("--seed", default="hematite-lpm", help="text from which the random bytes are made")
     parser.add_argument("--work", default="build/mutants/draw")
     args = parser.parse_args()
 
     os.chdir(args.root)
     files = sorted(path for path in glob.glob("rtl/**/*.sv", recursive=True)
-                   if not path.startswith("rtl/pkg/"))
+                   if not path.startswith("rtl/pkg/") and not path.endswith("_pkg.sv"))
     if not files:
         sys.exit("no RTL files found under rtl/")
+    missing = [path for path in args.exclude if path not in files]
+    if missing:
+        sys.exit(f"not an RTL unit: {', '.join(missing)}")
     tests = unit_tests(args.tests)
-    if "top" not in tests:
-        print("note: the test list has no test named top; units without a test of their own get none")
 
-    rows = []
+    rows, comments = [], []
     if os.path.exists(args.table):
         with open(args.table) as handle:
-            rows = [line.rstrip("\n").split("\t") for line in handle if line.strip()]
+            lines = [line.rstrip("\n") for line in handle if line.strip()]
+        comments = [line for line in lines if line.startswith("#")]
+        rows = [line.split("\t") for line in lines if not line.startswith("#")]
         if rows[0][:len(HEADER)] != HEADER:
             sys.exit(f"{args.table}: first line is not the header")
         rows = rows[1:]
     taken = {(row[1], row[2]) for row in rows}
+    held = {path: sum(row[1] == path for row in rows) for path in files}
 
-    # Half control logic, half the rest. Lines already in the table are not
-    # drawn again, and rows already there stay as they are.
-    pools = {True: [], False: []}
-    texts = {}
-    for path in files:
-        for number, text, control in candidates(path):
-            if (path, str(number)) not in taken:
-                pools[control].append(f"{path}:{number}")
-                texts[f"{path}:{number}"] = text
-
+    # Each unit gets the rows it lacks, half control logic and half the rest,
+    # the odd row going to control and to the rest in turn. Lines already in
+    # the table are not drawn again, and rows already there stay as they are.
     os.makedirs(args.work, exist_ok=True)
-    source = os.path.join(args.work, "random.bin")
-    random_source(source, args.seed)
-    control_count = args.count // 2
-    drawn = shuf(pools[True], control_count, source) + \
-        shuf(pools[False], args.count - control_count, source)
-    if len(drawn) < args.count:
-        print(f"note: only {len(drawn)} lines could be drawn "
-              f"({len(pools[True])} control, {len(pools[False])} other)")
+    drawn, texts = [], {}
+    odd = 0
+    for path in files:
+        need = args.per_unit - held[path]
+        if path in args.exclude or need <= 0:
+            continue
+        pools = {True: [], False: [], None: []}
+        for number, text, control, fallback in candidates(path):
+            if (path, str(number)) not in taken:
+                pools[None if fallback else control].append(f"{path}:{number}")
+                texts[f"{path}:{number}"] = text
+        source = os.path.join(args.work, "random.bin")
+        random_source(source, f"{args.seed}:{path}")
+        control_count = need // 2 + (need % 2) * (odd % 2 == 0)
+        odd += need % 2
+        control_count = min(control_count, len(pools[True]))
+        control_count = max(control_count, need - len(pools[False]))
+        picked = shuf(pools[True], control_count, source) + \
+            shuf(pools[False], need - control_count, source)
+        fallbacks = shuf(pools[None], need - len(picked), source)
+        if len(picked) + len(fallbacks) < need:
+            print(f"note: {path} has {held[path] + len(picked) + len(fallbacks)} rows, every line "
+                  f"that a fault applies to is drawn")
+        drawn += [(key, False) for key in picked] + [(key, True) for key in fallbacks]
 
     next_id = 1 + max((int(row[0][1:]) for row in rows), default=0)
     new_rows = []
-    for key in drawn:
+    for key, fallback in drawn:
         path, number = key.rsplit(":", 1)
         text = texts[key]
         code, comment = split_comment(text)
         span = region(code)
-        faults = [(name, result) for name, operator in OPERATORS
-                  if (result := operator(code, span)) is not None and result != code]
+        faults = faults_of(code, span, fallback)
         pick = int(hashlib.sha256(f"{args.seed}:{key}".encode()).hexdigest(), 16) % len(faults)
         new_code = faults[pick][1]
         new_text = new_code + (" " + comment if comment else "")
         unit = os.path.basename(path)[:-len(".sv")].removeprefix("hem_")
         folder = os.path.basename(os.path.dirname(path))
-        test = next((name for name in (UNIT_TESTS.get(unit), unit, folder, "top") if name in tests), "-")
-        new_rows.append([f"m{next_id:02d}", path, number, text.strip(), new_text.strip(), test])
+        new_rows.append([f"m{next_id:02d}", path, number, text.strip(), new_text.strip(),
+                         unit_test(unit, folder, tests)])
         next_id += 1
 
     with open(args.table, "w") as handle:
+        handle.writelines(line + "\n" for line in comments)
         handle.write("\t".join(HEADER) + "\n")
         for row in rows + new_rows:
             handle.write("\t".join(row) + "\n")

@@ -1,5 +1,8 @@
 #!/usr/bin/env python3
-"""Apply each row of the mutant table to a copy of the tree and run the row's test."""
+"""Apply each row of the mutant table to a copy of the tree and run the row's test.
+
+The faults of the table are deliberate test bugs. Each is applied to a copy of
+the tree, never to the tree itself."""
 
 import argparse
 import concurrent.futures
@@ -7,6 +10,7 @@ import os
 import shutil
 import subprocess
 import sys
+import time
 
 HEADER = ["id", "file", "line", "old", "new", "test"]
 RUNNER = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "dv", "run_tests.py")
@@ -15,7 +19,8 @@ MAX_WAIVED = 2
 
 def read_table(path):
     with open(path) as handle:
-        rows = [line.rstrip("\n").split("\t") for line in handle if line.strip()]
+        rows = [line.rstrip("\n").split("\t") for line in handle
+                if line.strip() and not line.startswith("#")]
     if not rows or rows[0][:len(HEADER)] != HEADER:
         raise ValueError(f"{path}: first line is not the header {' '.join(HEADER)}")
     for row in rows[1:]:
@@ -50,15 +55,46 @@ def apply(dest, row):
     return None
 
 
+def one_seed(dest, test, seed):
+    """Keep only the given seed of the test in the copy's test list."""
+    path = os.path.join(dest, "dv", "tests.list")
+    with open(path) as handle:
+        lines = handle.read().split("\n")
+    for index, line in enumerate(lines):
+        fields = line.split("#", 1)[0].split()
+        if len(fields) >= 4 and fields[0] == test:
+            if seed not in fields[3].split(","):
+                return f"seed {seed} is not a seed of {test}"
+            lines[index] = line.replace(fields[3], seed, 1)
+            break
+    else:
+        return f"{test} is not in the test list"
+    with open(path, "w") as handle:
+        handle.write("\n".join(lines))
+    return None
+
+
 def run_mutant(root, out, row, jobs):
+    start = time.monotonic()
+    verdict, detail = decide(root, out, row, jobs)
+    return row[0], verdict, detail, time.monotonic() - start
+
+
+def decide(root, out, row, jobs):
     ident, test = row[0], row[5]
     dest = os.path.join(out, ident)
     copy_tree(root, dest)
     problem = apply(dest, row)
     if problem:
-        return ident, "not run", problem
+        return "not run", problem
     if test == "-":
-        return ident, "not run", "no test named for this unit"
+        return "not run", "no test named for this unit"
+    # A row names one run as test/seed, or every seed of a test by its name.
+    if "/" in test:
+        test, seed = test.split("/", 1)
+        problem = one_seed(dest, test, seed)
+        if problem:
+            return "not run", problem
     results = os.path.join(dest, "results.tsv")
     log = os.path.join(dest, "test.log")
     with open(log, "w") as handle:
@@ -68,17 +104,25 @@ def run_mutant(root, out, row, jobs):
                         "--jobs", str(jobs), "--results", results],
                        stdout=handle, stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL)
     if not os.path.exists(results):
-        return ident, "not decided", f"the runner wrote no results, see {log}"
+        return "not decided", f"the runner wrote no results, see {log}"
     with open(results) as handle:
         outcomes = [line.rstrip("\n").split("\t")[3] for line in handle if line.strip()]
     # A failed check, assertion or cycle watchdog kills. A build error, a
     # wall-clock time-out or a crash decides nothing.
     if "FAIL" in outcomes:
-        return ident, "killed", f"{outcomes.count('FAIL')} of {len(outcomes)} runs failed"
+        return "killed", f"{outcomes.count('FAIL')} of {len(outcomes)} runs failed"
     if outcomes and all(outcome == "PASS" for outcome in outcomes):
-        return ident, "survived", f"{len(outcomes)} runs passed"
+        return "survived", f"{len(outcomes)} runs passed"
     others = sorted(set(outcome for outcome in outcomes if outcome != "PASS"))
-    return ident, "not decided", ", ".join(others) or "no run"
+    return "not decided", ", ".join(others) or "no run"
+
+
+def makespan(times, workers):
+    """Wall time of the runs on a number of workers, longest first."""
+    loads = [0.0] * workers
+    for elapsed in sorted(times, reverse=True):
+        loads[loads.index(min(loads))] += elapsed
+    return max(loads)
 
 
 def main():
@@ -87,7 +131,9 @@ def main():
     parser.add_argument("--table", default="scripts/mutants/mutants.tsv")
     parser.add_argument("--out", default="build/mutants")
     parser.add_argument("--only", action="append", help="run only these mutant ids")
-    parser.add_argument("--parallel", type=int, default=max(1, (os.cpu_count() or 2) // 2))
+    parser.add_argument("--parallel", type=int, default=os.cpu_count() or 1,
+                        help="mutants run at once, one simulator run each")
+    parser.add_argument("--results", help="write one line per mutant: id, verdict, seconds, detail")
     args = parser.parse_args()
 
     root = os.path.abspath(args.root)
@@ -104,26 +150,44 @@ def main():
 
     out = os.path.abspath(args.out)
     os.makedirs(out, exist_ok=True)
-    # An optional seventh column gives the reason a survivor is waived.
+    # An optional seventh column says why a row may survive: "equivalent:"
+    # and the reason (or the proof) for a fault that no test can see, or
+    # "waived:" and the reason for one that is let stand.
     notes = {row[0]: row[6] if len(row) > 6 else "" for row in rows}
-    jobs = max(1, (os.cpu_count() or 2) // args.parallel)
+    bad = [ident for ident, note in notes.items()
+           if note and not note.startswith(("equivalent:", "waived:"))]
+    if bad:
+        print(f"error: a note starts with neither equivalent: nor waived: ({', '.join(bad)})")
+        return 1
+    waived = sum(note.startswith("waived:") for note in notes.values())
     counts = {}
-    waived = 0
+    times = []
+    lines = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.parallel) as pool:
-        futures = [pool.submit(run_mutant, root, out, row, jobs) for row in rows]
+        futures = [pool.submit(run_mutant, root, out, row, 1) for row in rows]
         for future in concurrent.futures.as_completed(futures):
-            ident, verdict, detail = future.result()
-            if verdict == "survived" and notes[ident]:
-                verdict = "survived, waived"
-                detail = notes[ident]
-                waived += 1
+            ident, verdict, detail, elapsed = future.result()
+            note = notes[ident]
+            if verdict == "survived" and note:
+                verdict = note.split(":", 1)[0]
+                detail = note.split(":", 1)[1].strip()
+            elif verdict == "killed" and note:
+                detail += f"; the row's note no longer holds ({note.split(':', 1)[0]})"
             counts[verdict] = counts.get(verdict, 0) + 1
-            print(f"{ident:<5} {verdict:<16} {detail}", flush=True)
+            times.append(elapsed)
+            lines.append((ident, verdict, elapsed, detail))
+            print(f"{ident:<5} {verdict:<12} ({elapsed:.1f} s) {detail}", flush=True)
 
+    if args.results:
+        with open(args.results, "w") as handle:
+            for ident, verdict, elapsed, detail in sorted(lines):
+                handle.write(f"{ident}\t{verdict}\t{elapsed:.1f}\t{detail}\n")
     print(", ".join(f"{count} {verdict}" for verdict, count in sorted(counts.items())))
+    print(f"run time: {sum(times):.0f} s in all, {makespan(times, args.parallel):.0f} s on "
+          f"{args.parallel} jobs, an estimated {makespan(times, 8):.0f} s on 8")
     failing = counts.get("survived", 0) + counts.get("not decided", 0) + counts.get("not run", 0)
     if waived > MAX_WAIVED:
-        print(f"error: {waived} survivors are waived, at most {MAX_WAIVED} may be")
+        print(f"error: {waived} rows are waived, at most {MAX_WAIVED} may be")
         failing += 1
     return 1 if failing else 0
 
