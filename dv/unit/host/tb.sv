@@ -199,6 +199,40 @@ module tb;
     end
   end
 
+  // MAINTENANCE AND ACCOUNT SIDE
+  // The scrubber, both lanes' counters and the allocator's account port, as
+  // the register test drives and answers them.
+  localparam int unsigned CTR_W = CFG.counter_w;
+  localparam int unsigned ACCT_W = 17;
+
+  logic                              scrub_enable;
+  logic                              scrub_clear;
+  int unsigned                       scrub_clears = 0;
+  logic                              ctr_valid;
+  logic              [   VRF_W-1:0]  ctr_vrf;
+  logic                              ctr_clear;
+  logic              [         1:0]  ctr_done = '0;
+  logic              [1:0][CTR_W-1:0] ctr_hit = '0;
+  logic              [1:0][CTR_W-1:0] ctr_miss = '0;
+  logic              [1:0][CTR_W-1:0] ctr_error = '0;
+  logic              [FRAMES_W-1:0]  walk_chunk;
+  logic              [  PART_W-1:0]  acct_partition;
+  logic              [ CLASS_W-1:0]  acct_class;
+  logic                              acct_write_valid;
+  logic                              acct_write_cap;
+  logic              [        31:0]  acct_write_value;
+  logic                              acct_write_done = 1'b0;
+  logic                              acct_write_refused = 1'b0;
+  logic              [  ACCT_W-1:0]  acct_reservation = '0;
+  logic              [  ACCT_W-1:0]  acct_cap = '0;
+  logic              [  ACCT_W-1:0]  acct_used = '0;
+  logic              [  ACCT_W-1:0]  class_free = '0;
+  logic              [  ACCT_W-1:0]  class_deferred = '0;
+
+  always @(posedge clk) begin
+    if (rst_n && scrub_clear === 1'b1) scrub_clears++;
+  end
+
   // DUT
   hem_host_regs #(
       .CFG   (CFG),
@@ -247,8 +281,8 @@ module tb;
       .fault_count_i (fault_count),
       .fault_event_i (fault_event),
       .fault_clear_o (fault_clear),
-      .scrub_enable_o(),
-      .scrub_clear_o (),
+      .scrub_enable_o(scrub_enable),
+      .scrub_clear_o (scrub_clear),
       .scrub_corrected_i('0),
       .scrub_uncorrectable_i('0),
       .scrub_lost_i  ('0),
@@ -257,27 +291,27 @@ module tb;
       .scrub_pass_frames_i('0),
       .scrub_log_i   ('0),
       .scrub_event_i (1'b0),
-      .ctr_valid_o   (),
-      .ctr_vrf_o     (),
-      .ctr_clear_o   (),
-      .ctr_done_i    ('0),
-      .ctr_hit_i     ('0),
-      .ctr_miss_i    ('0),
-      .ctr_error_i   ('0),
+      .ctr_valid_o   (ctr_valid),
+      .ctr_vrf_o     (ctr_vrf),
+      .ctr_clear_o   (ctr_clear),
+      .ctr_done_i    (ctr_done),
+      .ctr_hit_i     (ctr_hit),
+      .ctr_miss_i    (ctr_miss),
+      .ctr_error_i   (ctr_error),
       .scrub_period_o(),
-      .walk_chunk_o  (),
-      .acct_partition_o(),
-      .acct_class_o  (),
-      .acct_write_valid_o(),
-      .acct_write_cap_o(),
-      .acct_write_value_o(),
-      .acct_write_done_i(1'b0),
-      .acct_write_refused_i(1'b0),
-      .acct_reservation_i('0),
-      .acct_cap_i    ('0),
-      .acct_used_i   ('0),
-      .class_free_i  ('0),
-      .class_deferred_i('0),
+      .walk_chunk_o  (walk_chunk),
+      .acct_partition_o(acct_partition),
+      .acct_class_o  (acct_class),
+      .acct_write_valid_o(acct_write_valid),
+      .acct_write_cap_o(acct_write_cap),
+      .acct_write_value_o(acct_write_value),
+      .acct_write_done_i(acct_write_done),
+      .acct_write_refused_i(acct_write_refused),
+      .acct_reservation_i(acct_reservation),
+      .acct_cap_i    (acct_cap),
+      .acct_used_i   (acct_used),
+      .class_free_i  (class_free),
+      .class_deferred_i(class_deferred),
       .irq_o         (irq)
   );
 
@@ -345,6 +379,65 @@ module tb;
       .head_o    (queue_head),
       .pop_i     (queue_pop),
       .vrf_use_o (queue_vrf)
+  );
+
+  // QUEUE CONTENTS
+  // Every queued command shows its VRF on the queue's VRF use port, so the
+  // VRFs shown per partition must be those of the commands pushed and not
+  // yet popped.
+  hem_cmd_t    queued          [P][$];
+  int unsigned vrf_use_errors;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int unsigned p = 0; p < P; p++) queued[p].delete();
+    end else begin
+      for (int unsigned p = 0; p < P; p++) begin
+        if (queue_pop[p] && queued[p].size() > 0) void'(queued[p].pop_front());
+        if (queue_push[p]) queued[p].push_back(queue_push_cmd);
+      end
+    end
+  end
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      for (int unsigned p = 0; p < P; p++) begin
+        int shown[int];
+        int wanted[int];
+        for (int i = 0; i < queued[p].size(); i++) wanted[int'(queued[p][i].vrf)]++;
+        for (int unsigned slot = 0; slot < CFG.queue_depth; slot++) begin
+          if (queue_vrf[p][slot].valid) shown[int'(queue_vrf[p][slot].vrf)]++;
+        end
+        if (shown != wanted) begin
+          vrf_use_errors++;
+          if (vrf_use_errors < 5) begin
+            $display("FAIL at %0t: partition %0d queue shows VRFs %p, holds %p", $time, p, shown,
+                     wanted);
+          end
+        end
+      end
+    end
+  end
+
+  // ROUND-ROBIN ARBITER
+  // An arbiter of the ring engine alone, against the round-robin rule: the
+  // grant goes to the first requester after the last grant taken.
+  logic [3:0] arb_req = '0;
+  logic       arb_take = 1'b0;
+  logic       arb_valid;
+  logic [1:0] arb_index;
+  logic [3:0] arb_grant;
+
+  hem_rr_arb #(
+      .N(4)
+  ) u_arb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req_i  (arb_req),
+      .take_i (arb_take),
+      .valid_o(arb_valid),
+      .index_o(arb_index),
+      .grant_o(arb_grant)
   );
 
   // SOFTWARE VIEW
@@ -1144,6 +1237,238 @@ module tb;
     axil_write(R_MAX_WEIGHT, 32'h1);
   endtask
 
+  // A write whose response waits for another unit's answer. The answer is
+  // given only after the request has been seen for a few cycles, and no
+  // response may come before it.
+  bit answer_given;
+
+  task automatic answered_write(input logic [15:0] addr, input logic [31:0] data,
+                                input string name);
+    bit written;
+    bit early;
+    written = 1'b0;
+    early   = 1'b0;
+    fork
+      begin
+        axil_write(addr, data);
+        written = 1'b1;
+      end
+      begin
+        while (!written) begin
+          @(posedge clk);
+          if (s_axil_bvalid && !answer_given) early = 1'b1;
+        end
+      end
+      begin
+        wait_cycles(2000);
+      end
+    join_any
+    disable fork;
+    check(written, $sformatf("%s write answered within 2000 cycles", name));
+    check(!early, $sformatf("%s write response after the answer", name));
+    if (!written) begin
+      @(negedge clk);
+      s_axil_awvalid = 1'b0;
+      s_axil_wvalid  = 1'b0;
+      s_axil_bready  = 1'b0;
+      axil_busy      = 1'b0;
+    end
+  endtask
+
+  // Scrubber control, counter snapshot and walk chunk registers, against the
+  // register table of the specification.
+  task automatic test_maint_registers();
+    logic [CTR_W-1:0]         hit_sum;
+    logic [CTR_W-1:0]         miss_sum;
+    logic [CTR_W-1:0]         error_sum;
+    logic [VRF_W-1:0]         vrf;
+    logic [2*32-1:0]          wide;
+
+    expect_reg(16'h080, 32'd0, "SCRUB_CTRL after reset");
+    check(scrub_enable == 1'b0, "scrubber disabled after reset");
+    axil_write(16'h080, 32'h1);
+    check(scrub_enable == 1'b1, "SCRUB_CTRL.ENABLE sets the enable");
+    expect_reg(16'h080, 32'h1, "SCRUB_CTRL reads ENABLE");
+    axil_write(16'h0C0, 32'h10);
+    axil_write(R_MAX_WEIGHT, 32'h1);
+    check(scrub_enable == 1'b1, "enable kept over writes of other registers");
+    axil_write(16'h080, 32'h3);
+    check(scrub_clears == 1, $sformatf("one clear pulse from CLEAR, got %0d", scrub_clears));
+    expect_reg(16'h080, 32'h1, "SCRUB_CTRL.CLEAR reads 0");
+    axil_write(16'h080, 32'h0, 4'b1110);
+    check(scrub_enable == 1'b1, "SCRUB_CTRL ignored without byte strobe 0");
+    axil_write(16'h080, 32'h0);
+    check(scrub_enable == 1'b0, "SCRUB_CTRL.ENABLE cleared");
+    check(scrub_clears == 1, "no clear pulse without CLEAR");
+
+    expect_reg(16'h0C0, 32'h10, "WALK_CHUNK");
+    check(walk_chunk == FRAMES_W'(16), "walk chunk output 16");
+    axil_write(16'h0C0, 32'h0);
+    expect_reg(16'h0C0, 32'h0, "WALK_CHUNK of 0 reads back 0");
+    check(walk_chunk == FRAMES_W'(1), "WALK_CHUNK of 0 acts as 1");
+    axil_write(16'h0C0, 32'h5);
+    check(walk_chunk == FRAMES_W'(5), "walk chunk output 5");
+    axil_write(16'h0C0, 32'h10);
+
+    // Snapshots: the request is held until both lanes answer, and the
+    // registers give the sum of the lanes' counts.
+    for (int unsigned round = 0; round < 4; round++) begin
+      bit clear;
+      vrf   = VRF_W'($urandom_range(0, CFG.vrfs - 1));
+      clear = round[0];
+      axil_write(16'h0A0, 32'(vrf));
+      expect_reg(16'h0A0, 32'(vrf), "CTR_VRF");
+      for (int unsigned lane = 0; lane < 2; lane++) begin
+        ctr_hit[lane]   = CTR_W'({$urandom, $urandom}) >> 1;
+        ctr_miss[lane]  = CTR_W'({$urandom, $urandom}) >> 1;
+        ctr_error[lane] = CTR_W'({$urandom, $urandom}) >> 1;
+      end
+      hit_sum   = ctr_hit[0] + ctr_hit[1];
+      miss_sum  = ctr_miss[0] + ctr_miss[1];
+      error_sum = ctr_error[0] + ctr_error[1];
+      answer_given = 1'b0;
+      fork
+        answered_write(16'h0A4, clear ? 32'h2 : 32'h1, "CTR_CTRL");
+        begin
+          int unsigned waited;
+          waited = 0;
+          while (ctr_valid !== 1'b1 && waited < 1000) begin
+            @(negedge clk);
+            waited++;
+          end
+          check(ctr_valid === 1'b1, "counter request raised");
+          check(ctr_vrf == vrf && ctr_clear == clear, $sformatf(
+                "counter request for VRF %0d clear %0d, got %0d %0d", vrf, clear, ctr_vrf,
+                ctr_clear));
+          wait_cycles($urandom_range(2, 6));
+          check(ctr_valid === 1'b1, "counter request held until answered");
+          answer_given = 1'b1;
+          ctr_done = 2'b11;
+          @(negedge clk);
+          ctr_done = 2'b00;
+        end
+      join
+      ctr_hit   = '0;
+      ctr_miss  = '0;
+      ctr_error = '0;
+      wait_cycles(2);
+      check(ctr_valid !== 1'b1, "counter request dropped after the answer");
+      wide = 64'(hit_sum);
+      expect_reg(16'h0A8, wide[31:0], "CTR_HIT_LO");
+      expect_reg(16'h0AC, wide[63:32], "CTR_HIT_HI");
+      wide = 64'(miss_sum);
+      expect_reg(16'h0B0, wide[31:0], "CTR_MISS_LO");
+      expect_reg(16'h0B4, wide[63:32], "CTR_MISS_HI");
+      wide = 64'(error_sum);
+      expect_reg(16'h0B8, wide[31:0], "CTR_ERROR_LO");
+      expect_reg(16'h0BC, wide[63:32], "CTR_ERROR_HI");
+      expect_reg(16'h0A4, 32'd0, "CTR_CTRL reads 0");
+    end
+  endtask
+
+  // Reservation and cap writes go to the entry of ACCT_SELECT, wait for the
+  // allocator's decision, and leave ACCT_STATUS.REFUSED as it decided.
+  task automatic test_account_registers();
+    axil_write(R_IRQ_STATUS, 32'hFFFF_FFFF);
+    for (int unsigned round = 0; round < 8; round++) begin
+      logic [PART_W-1:0]  partition;
+      logic [CLASS_W-1:0] class_index;
+      logic [16:0]        value;
+      logic [15:0]        offset;
+      bit                 cap;
+      bit                 refuse;
+      partition   = PART_W'($urandom_range(0, P - 1));
+      class_index = CLASS_W'($urandom_range(0, 16));
+      value       = 17'($urandom);
+      cap         = round[0];
+      refuse      = round[1] ^ round[2];
+      offset      = cap ? 16'h048 : 16'h044;
+      axil_write(16'h040, {19'd0, class_index, 4'd0, partition});
+      expect_reg(16'h040, {19'd0, class_index, 4'd0, partition}, "ACCT_SELECT");
+      check(acct_partition == partition && acct_class == class_index, "account select outputs");
+      answer_given = 1'b0;
+      fork
+        answered_write(offset, 32'(value), cap ? "ACCT_CAP" : "ACCT_RESERVATION");
+        begin
+          int unsigned waited;
+          waited = 0;
+          while (acct_write_valid !== 1'b1 && waited < 1000) begin
+            @(negedge clk);
+            waited++;
+          end
+          check(acct_write_valid === 1'b1, "account write request raised");
+          check(acct_write_cap == cap, $sformatf("account write of the %s", cap ? "cap" :
+                                                 "reservation"));
+          check(acct_write_value == 32'(value), $sformatf("account write value %h, expected %h",
+                                                          acct_write_value, value));
+          wait_cycles($urandom_range(2, 6));
+          check(acct_write_valid === 1'b1, "account write request held until answered");
+          answer_given       = 1'b1;
+          acct_write_done    = 1'b1;
+          acct_write_refused = refuse;
+          @(negedge clk);
+          acct_write_done    = 1'b0;
+          acct_write_refused = 1'b0;
+        end
+      join
+      wait_cycles(2);
+      check(acct_write_valid !== 1'b1, "account write request dropped after the answer");
+      expect_reg(16'h058, 32'(refuse), "ACCT_STATUS.REFUSED");
+      expect_reg(R_IRQ_STATUS, refuse ? 32'h10 : 32'h0, "IRQ_STATUS.RESV_REFUSED");
+      axil_write(R_IRQ_STATUS, 32'hFFFF_FFFF);
+    end
+
+    // Reads show the allocator's entry
+    acct_reservation = 17'h0_1234;
+    acct_cap         = 17'h1_0F0F;
+    acct_used        = 17'h0_0777;
+    class_free       = 17'h1_2345;
+    class_deferred   = 17'h0_0042;
+    expect_reg(16'h044, 32'h0_1234, "ACCT_RESERVATION");
+    expect_reg(16'h048, 32'h1_0F0F, "ACCT_CAP");
+    expect_reg(16'h04C, 32'h0_0777, "ACCT_USED");
+    expect_reg(16'h050, 32'h1_2345, "CLASS_FREE");
+    expect_reg(16'h054, 32'h0_0042, "CLASS_DEFERRED");
+    acct_reservation = '0;
+    acct_cap         = '0;
+    acct_used        = '0;
+    class_free       = '0;
+    class_deferred   = '0;
+  endtask
+
+  task automatic test_round_robin();
+    int unsigned last;
+    int unsigned takes;
+    last  = 3;
+    takes = 0;
+    for (int unsigned step = 0; step < 400; step++) begin
+      int expected;
+      @(negedge clk);
+      arb_req  = 4'($urandom);
+      arb_take = arb_req != '0 && $urandom_range(0, 3) != 0;
+      #1;
+      expected = -1;
+      for (int unsigned k = 1; k <= 4 && expected < 0; k++) begin
+        if (arb_req[(last+k)%4]) expected = int'((last + k) % 4);
+      end
+      if (expected < 0) begin
+        check(!arb_valid && arb_grant == '0, "arbiter idle without requests");
+      end else begin
+        check(arb_valid && arb_index == 2'(expected) && arb_grant == 4'(1 << expected),
+              $sformatf("requests %b after grant %0d: grant %0d, expected %0d", arb_req, last,
+                        arb_index, expected));
+        if (arb_take) begin
+          last = int'(expected);
+          takes++;
+        end
+      end
+    end
+    @(negedge clk);
+    arb_req  = '0;
+    arb_take = 1'b0;
+    check(takes > 100, "arbiter grants taken");
+  endtask
+
   // AW before W, W before AW and both together, with random back-pressure.
   task automatic test_write_order();
     for (int order = 0; order < 3; order++) begin
@@ -1409,7 +1734,7 @@ module tb;
       @(negedge clk);
       closed &= !s_axil_awready && !s_axil_wready && !s_axil_arready && !s_axil_bvalid
           && !s_axil_rvalid && !m_axi_arvalid && !m_axi_awvalid && !m_axi_wvalid
-          && !m_axi_rready && !m_axi_bready && !irq && queue_valid == '0;
+          && !m_axi_rready && !m_axi_bready && !irq && queue_valid == '0 && !cpl_ready;
     end
     check(closed, "every port closed during reset");
     for (int unsigned p = 0; p < P; p++) begin
@@ -1576,6 +1901,7 @@ module tb;
       aw_to[p]       = 0;
     end
     claim_violations = 0;
+    vrf_use_errors   = 0;
     watch_read_addr  = '1;
     watch_reads      = 0;
     watch_write_addr = '1;
@@ -1592,6 +1918,12 @@ module tb;
     test_register_access();
     $display("%0t: test_ecc_registers", $time);
     test_ecc_registers();
+    $display("%0t: test_maint_registers", $time);
+    test_maint_registers();
+    $display("%0t: test_account_registers", $time);
+    test_account_registers();
+    $display("%0t: test_round_robin", $time);
+    test_round_robin();
     $display("%0t: test_write_order", $time);
     test_write_order();
     $display("%0t: test_map", $time);
@@ -1616,6 +1948,7 @@ module tb;
     check(protocol_errors == 0, $sformatf("%0d memory-side protocol errors", protocol_errors));
     check(held_violations == 0, "no write response while a map write waits");
     check(claim_violations == 0, "completions held never exceed the free ring places");
+    check(vrf_use_errors == 0, "queue VRF use matches the queued commands");
     check(cpl_refused == 0, $sformatf("completion refused in %0d cycles with credit", cpl_refused));
     $display("fetched %p, completed %p, AR %0d, AW %0d", fetched, completed, ar_count, aw_count);
     $display("%0d passed, %0d failed", passed, failed);
