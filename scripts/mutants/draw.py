@@ -33,7 +33,7 @@ NOT_DRAWN = re.compile(r"^\s*if\s*\(\s*!\s*rst_\w*\s*\)|\breturn\b|:\s*g_\w+|^\s
 # Units whose own test carries another name. A row names one run, the test
 # and its seed, and the fastest run that holds the unit is preferred.
 UNIT_TESTS = {
-    "frame": "lane", "reset_sync": "top_reset", "lane_ingress": "lane", "lane_result": "lane",
+    "frame": "lane", "reset_sync": "host", "lane_ingress": "lane", "lane_result": "lane",
     "delay_line": "lane", "ram_sp": "level_stage", "ram_rows": "level_stage",
     "ram_1r1w": "vrf_counters", "level_mem": "level_stage", "secded_word_enc": "level_stage",
     "secded_word_dec": "level_stage", "secded_enc": "secded", "secded_dec": "secded",

@@ -74,8 +74,22 @@ def one_seed(dest, test, seed):
     return None
 
 
+def line_present(root, row):
+    path = os.path.join(root, row[1])
+    if not os.path.exists(path):
+        return False
+    with open(path) as handle:
+        return any(line.strip() == row[3] for line in handle.read().split("\n"))
+
+
 def run_mutant(root, out, row, jobs):
     start = time.monotonic()
+    # A row shown equivalent is not run, since no test can tell it apart. Its
+    # line is still looked up, so that a row whose line is gone is reported.
+    if len(row) > 6 and row[6].startswith("equivalent:"):
+        if not line_present(root, row):
+            return row[0], "not run", "line gone", time.monotonic() - start
+        return row[0], "equivalent", row[6].split(":", 1)[1].strip(), time.monotonic() - start
     verdict, detail = decide(root, out, row, jobs)
     return row[0], verdict, detail, time.monotonic() - start
 
@@ -168,7 +182,7 @@ def main():
         for future in concurrent.futures.as_completed(futures):
             ident, verdict, detail, elapsed = future.result()
             note = notes[ident]
-            if verdict == "survived" and note:
+            if verdict == "survived" and note.startswith("waived:"):
                 verdict = note.split(":", 1)[0]
                 detail = note.split(":", 1)[1].strip()
             elif verdict == "killed" and note:
