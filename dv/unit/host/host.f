@@ -1,4 +1,5 @@
 rtl/pkg/hem_pkg.sv
+rtl/common/hem_reset_sync.sv
 rtl/common/hem_fifo.sv
 rtl/common/hem_port_open.sv
 rtl/host/hem_rr_arb.sv

@@ -440,6 +440,36 @@ module tb;
       .grant_o(arb_grant)
   );
 
+  // RESET SYNCHRONIZER
+  // The reset is asserted at once and released on the second rising edge of
+  // the clock after the reset input rises.
+  logic        sync_rst_n;
+  int unsigned release_edges;
+  int unsigned reset_sync_errors;
+
+  hem_reset_sync u_reset_sync (
+      .clk   (clk),
+      .rst_ni(rst_n),
+      .rst_no(sync_rst_n)
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) release_edges <= 0;
+    else if (release_edges < 2) release_edges <= release_edges + 1;
+  end
+
+  // Sampled just after the falling edge, where the test drives the reset.
+  always @(negedge clk) begin
+    #1;
+    if ($time > 1 && sync_rst_n !== (rst_n && release_edges >= 2)) begin
+      reset_sync_errors++;
+      if (reset_sync_errors < 5) begin
+        $display("FAIL at %0t: synchronized reset %b, %0d edges after the reset input rose", $time,
+                 sync_rst_n, release_edges);
+      end
+    end
+  end
+
   // SOFTWARE VIEW
   // Per partition: what software submitted, what the scheduler model popped
   // and what completions software still expects.
@@ -1902,6 +1932,7 @@ module tb;
     end
     claim_violations = 0;
     vrf_use_errors   = 0;
+    reset_sync_errors = 0;
     watch_read_addr  = '1;
     watch_reads      = 0;
     watch_write_addr = '1;
@@ -1949,6 +1980,7 @@ module tb;
     check(held_violations == 0, "no write response while a map write waits");
     check(claim_violations == 0, "completions held never exceed the free ring places");
     check(vrf_use_errors == 0, "queue VRF use matches the queued commands");
+    check(reset_sync_errors == 0, "reset synchronizer asserts at once and releases on the second edge");
     check(cpl_refused == 0, $sformatf("completion refused in %0d cycles with credit", cpl_refused));
     $display("fetched %p, completed %p, AR %0d, AW %0d", fetched, completed, ar_count, aw_count);
     $display("%0d passed, %0d failed", passed, failed);
