@@ -110,6 +110,63 @@
     checked_entries.delete();
     checked_name.delete();
     for (int c = 0; c < NUM_CLASSES; c++) word_owner[c].delete();
+    fill_clear();
+  endfunction
+
+  // OCCUPANCY
+  // Lowest entry count of a non-root node seen by the tree checks, per
+  // family and stage, since the last report.
+  int unsigned fill_least[2][MAX_STAGES];
+  int unsigned fill_nodes[2][MAX_STAGES];
+
+  function automatic void fill_clear();
+    foreach (fill_least[f, s]) begin
+      fill_least[f][s] = '1;
+      fill_nodes[f][s] = 0;
+    end
+  endfunction
+
+  function automatic void note_fill(logic family, int unsigned stage, int unsigned count);
+    if (count < fill_least[family][stage]) fill_least[family][stage] = count;
+    fill_nodes[family][stage]++;
+  endfunction
+
+  initial fill_clear();
+
+  // Fill is also given as branches in percent of the fan-out, so that a
+  // node at the minimum shows 50%. A family with no non-root node checked
+  // fails, because its figure would be empty.
+  function automatic void occupancy_report(string what);
+    for (int f = 0; f < 2; f++) begin
+      logic        family = 1'(f);
+      string       name = family ? "IPv6" : "IPv4";
+      int unsigned fan = fanout(CFG, family);
+      int unsigned nodes = 0;
+      int unsigned least = '1;
+      for (int s = first_stage(CFG, family); s < int'(CFG.stages); s++) begin
+        if (fill_nodes[f][s] == 0) continue;
+        nodes += fill_nodes[f][s];
+        if (fill_least[f][s] < least) least = fill_least[f][s];
+        $display("MEASURE occupancy %s, %s stage %0d%s: lowest fill %0d of %0d entries, %0d%% %s",
+                 what, name, s, (s == int'(LAST_STAGE)) ? " (leaves)" : "", fill_least[f][s],
+                 max_entries(CFG, family), (fill_least[f][s] + 1) * 100 / fan, $sformatf(
+                 "of the fan-out, over %0d non-root nodes checked", fill_nodes[f][s]));
+      end
+      if (nodes == 0) begin
+        fail($sformatf("occupancy %s: no non-root %s node was checked", what, name));
+        continue;
+      end
+      $display("MEASURE occupancy %s, %s: lowest fill %0d of %0d entries, %0d%% of the fan-out, %s",
+               what, name, least, max_entries(CFG, family), (least + 1) * 100 / fan, $sformatf(
+               "at least half full (%0d entries) %s", min_entries(CFG, family), target_text(
+               least >= min_entries(CFG, family))));
+      if (least < min_entries(CFG, family)) begin
+        fail($sformatf("occupancy %s: a non-root %s node held %0d entries", what, name, least));
+      end else begin
+        pass();
+      end
+    end
+    fill_clear();
   endfunction
 
   // TREE WALK
@@ -152,6 +209,7 @@
       fail($sformatf("tree: %s holds %0d entries", where, count));
       return 1'b0;
     end
+    if (!is_root) note_fill(family, stage, count);
     if (!is_root && count < min_entries(CFG, family)) begin
       fail($sformatf(
            "tree: %s holds %0d entries, below the minimum of %0d",

@@ -530,6 +530,7 @@
     note($sformatf(
          "routes left with status 9 after the delete: IPv4 %0d, IPv6 %0d", left[0], left[1]));
     if (left[0] == 0 && left[1] == 0) check_free_lists_full("after the table was deleted");
+    occupancy_report($sformatf("random table of %0d prefixes per family", prefixes));
   endtask
 
   function automatic void latency_figures(int insert_bell[$], int insert_read[$],
@@ -695,6 +696,7 @@
     sweep('{vrf[0], vrf[1]}, 8);
     $display("CAPACITY %s: IPv4 %0d routes, IPv6 %0d routes when filled", order, routes[0],
              routes[1]);
+    occupancy_report($sformatf("capacity fill %s", order));
   endtask
 
   task automatic random_checkpoint_pair(int unsigned vrf[2], string when);
