@@ -145,6 +145,11 @@ package hem_ref_pkg;
     logic family;
     logic [NH_W-1:0] routes[route_key_t];
     int unsigned len_count[129];  // routes per length
+    // Lookups probe a copy of the routes held per length. Routes of up to
+    // 64 bits are keyed by the top 64 bits of their prefix, because a map
+    // probe on a 136-bit key cost most of a lookup's time in Verilator.
+    logic [NH_W-1:0] short_routes[V6_TREE_BITS+1][logic [63:0]];
+    logic [NH_W-1:0] long_routes[V6_BITS+1][addr_t];
     route_key_t route_list[$];  // for a random pick
     int unsigned route_pos[route_key_t];
     int unsigned tree_routes;
@@ -160,12 +165,62 @@ package hem_ref_pkg;
       return {LEN_W'(len), prefix & len_mask(len)};
     endfunction
 
+    function automatic void index_put(route_key_t key, logic [NH_W-1:0] next_hop);
+      int unsigned len = int'(key[LEN_W+127:128]);
+      if (len <= V6_TREE_BITS) short_routes[len][key[127:64]] = next_hop;
+      else long_routes[len][key[127:0]] = next_hop;
+    endfunction
+
+    function automatic void index_remove(route_key_t key);
+      int unsigned len = int'(key[LEN_W+127:128]);
+      if (len <= V6_TREE_BITS) short_routes[len].delete(key[127:64]);
+      else long_routes[len].delete(key[127:0]);
+    endfunction
+
     function automatic void matching(addr_t address, ref logic [NH_W-1:0] found[route_key_t]);
-      for (int unsigned len = 0; len <= V6_BITS; len++) begin
+      logic [63:0] top = address[127:64];
+      for (int unsigned len = 0; len <= V6_TREE_BITS; len++) begin
+        logic [63:0] masked;
+        if (len_count[len] == 0) continue;
+        masked = (len == 0) ? '0 : top & ~({64{1'b1}} >> len);
+        if (short_routes[len].exists(masked)) begin
+          found[{LEN_W'(len), masked, 64'd0}] = short_routes[len][masked];
+        end
+      end
+      for (int unsigned len = V6_TREE_BITS + 1; len <= V6_BITS; len++) begin
+        addr_t masked;
+        if (len_count[len] == 0) continue;
+        masked = address & len_mask(len);
+        if (long_routes[len].exists(masked)) found[{LEN_W'(len), masked}] = long_routes[len][masked];
+      end
+    endfunction
+
+    // Routes that contain the address, from the longest down to the first
+    // one that is not named in removable. A shorter route can't be the
+    // answer while that one stays.
+    function automatic void longest_matching(addr_t address,
+                                             ref logic [NH_W-1:0] found[route_key_t],
+                                             ref bit removable[route_key_t]);
+      logic [63:0] top = address[127:64];
+      for (int len = V6_BITS; len > V6_TREE_BITS; len--) begin
+        addr_t      masked;
         route_key_t key;
         if (len_count[len] == 0) continue;
-        key = key_of(address, len);
-        if (routes.exists(key)) found[key] = routes[key];
+        masked = address & len_mask(len);
+        if (!long_routes[len].exists(masked)) continue;
+        key = {LEN_W'(len), masked};
+        found[key] = long_routes[len][masked];
+        if (!removable.exists(key)) return;
+      end
+      for (int len = V6_TREE_BITS; len >= 0; len--) begin
+        logic [63:0] masked;
+        route_key_t  key;
+        if (len_count[len] == 0) continue;
+        masked = (len == 0) ? '0 : top & ~({64{1'b1}} >> len);
+        if (!short_routes[len].exists(masked)) continue;
+        key = {LEN_W'(len), masked, 64'd0};
+        found[key] = short_routes[len][masked];
+        if (!removable.exists(key)) return;
       end
     endfunction
 
@@ -197,6 +252,7 @@ package hem_ref_pkg;
     function automatic void put(route_key_t key, logic [NH_W-1:0] next_hop);
       int unsigned len = int'(key[LEN_W+127:128]);
       addr_t boundary;
+      index_put(key, next_hop);
       if (routes.exists(key)) begin
         routes[key] = next_hop;
         return;
@@ -224,6 +280,7 @@ package hem_ref_pkg;
       addr_t boundary;
       if (!routes.exists(key)) return;
       routes.delete(key);
+      index_remove(key);
       len_count[len]--;
       pos = route_pos[key];
       route_list[pos] = route_list[$];
@@ -387,8 +444,9 @@ package hem_ref_pkg;
     // LOOKUP
     function automatic answer_t lookup(int unsigned vrf, logic family, logic [KEY_W-1:0] key);
       logic [NH_W-1:0] found[route_key_t];
+      bit              none[route_key_t];
       if (vrf >= num_vrfs || !tables.exists(table_id(vrf, family))) return '0;
-      tables[table_id(vrf, family)].matching(to_addr(family, key), found);
+      tables[table_id(vrf, family)].longest_matching(to_addr(family, key), found, none);
       return best_answer(found);
     endfunction
 
@@ -399,6 +457,7 @@ package hem_ref_pkg;
     function automatic void answer_set(int unsigned vrf, logic family, logic [KEY_W-1:0] key,
                                        hem_cmd_t pending[$], ref answer_t answers[$]);
       logic [NH_W-1:0] base[route_key_t];
+      bit removable[route_key_t];  // routes that a pending delete names
       hem_cmd_t relevant[$];
       addr_t address = to_addr(family, key);
       int unsigned combos;
@@ -408,14 +467,19 @@ package hem_ref_pkg;
         answers.push_back('0);
         return;
       end
-      if (tables.exists(table_id(vrf, family))) begin
-        tables[table_id(vrf, family)].matching(address, base);
-      end
 
       foreach (pending[i]) begin
         if (contains(to_addr(family, pending[i].prefix), int'(pending[i].len), address)) begin
           relevant.push_back(pending[i]);
+          if (pending[i].opcode != OP_INSERT) begin
+            removable[{
+              pending[i].len, to_addr(family, pending[i].prefix) & len_mask(int'(pending[i].len))
+            }] = 1'b1;
+          end
         end
+      end
+      if (tables.exists(table_id(vrf, family))) begin
+        tables[table_id(vrf, family)].longest_matching(address, base, removable);
       end
 
       combos = (relevant.size() <= 6) ? (1 << relevant.size()) : relevant.size() + 1;
