@@ -17,7 +17,8 @@ import time
 SIMULATORS = ("sim", "verilator")
 VERDICT = re.compile(r"^\s*(\d+) passed, (\d+) failed\s*$")
 RUN_TIMEOUT = 600
-BUILD_TIMEOUT = 1800
+# The top-level model took over 30 minutes to build at a load average near 90.
+BUILD_TIMEOUT = 3600
 
 # The C++ is compiled at -O1, which builds large models faster than the
 # compiler's default -Os.
@@ -59,6 +60,9 @@ class Test:
                 targets, option = (prefix,), rest
             if option.startswith("timeout="):
                 self.timeout = int(option.split("=", 1)[1])
+                continue
+            if option.startswith("threads="):
+                self.compile["verilator"] += ["--threads", option.split("=", 1)[1]]
                 continue
             runtime = option.startswith("+") and not option.startswith(("+define+", "+incdir+"))
             for sim in targets:
@@ -140,7 +144,7 @@ class Runner:
         self.sim_started = os.environ.get("HEM_SIM_STARTED", "")
         self.builds = {}
         self.lock = threading.Lock()
-        self.build_jobs = str(max(1, min(4, self.jobs)))
+        self.build_jobs = str(args.build_jobs or max(1, min(4, self.jobs)))
 
     def tool_missing(self, sim):
         if sim == "sim":
@@ -223,6 +227,60 @@ class Runner:
         return PASS, f"{counts[0]} checks", log, elapsed
 
 
+def read_lengths(path):
+    """Seconds each run took, from a results file of an earlier run."""
+    lengths = {}
+    if not path or not os.path.exists(path):
+        return lengths
+    with open(path) as handle:
+        for line in handle:
+            fields = line.rstrip("\n").split("\t")
+            if len(fields) >= 5 and fields[3] == PASS:
+                try:
+                    lengths[(fields[0], fields[1], int(fields[2]))] = float(fields[4])
+                except ValueError:
+                    continue
+    return lengths
+
+
+class Queue:
+    """Runs in order of length, each handed out once it can start."""
+
+    def __init__(self, runs, runner):
+        self.pending = list(runs)
+        self.runner = runner
+        self.built = set()
+        self.ready = threading.Condition()
+
+    @staticmethod
+    def key(test):
+        return (test.files, test.top, tuple(test.compile["verilator"]))
+
+    def build(self, test):
+        try:
+            self.runner.verilator_build(test)
+        finally:
+            with self.ready:
+                self.built.add(self.key(test))
+                self.ready.notify_all()
+
+    def run_next(self):
+        with self.ready:
+            while True:
+                for index, (test, sim, seed) in enumerate(self.pending):
+                    if sim != "verilator" or self.key(test) in self.built:
+                        run = self.pending.pop(index)
+                        break
+                else:
+                    self.ready.wait()
+                    continue
+                break
+        try:
+            return run, self.runner.run(*run)
+        except Exception as error:
+            raise RuntimeError(str(error), run) from error
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--list", default="dv/tests.list")
@@ -231,6 +289,8 @@ def main():
     parser.add_argument("--out", default="build/test")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
     parser.add_argument("--only", action="append", help="run only these tests")
+    parser.add_argument("--build-jobs", type=int,
+                        help="compile jobs of each Verilator build (the lesser of 4 and --jobs)")
     parser.add_argument("--results", help="write one line per run: test, simulator, seed, outcome")
     parser.add_argument("--simulator", action="append", choices=SIMULATORS,
                         help="run only in these simulators")
@@ -257,31 +317,34 @@ def main():
     runner = Runner(args)
     runs = [(test, sim, seed) for test in tests for sim in test.sims for seed in test.seeds
             if not args.simulator or sim in args.simulator]
+    lengths = read_lengths(args.results)
 
-    # Verilator builds start at once on their own threads, the largest first,
-    # and the simulator's runs are queued ahead of Verilator's. Otherwise every
-    # worker can sit waiting on one long build while simulator runs queue.
+    # Verilator builds start at once on their own threads, the largest first.
+    # A worker takes the longest run that can start now: a simulator run, or
+    # a Verilator run whose build has ended. Lengths come from the last
+    # results file where it has the run, else from the run's time limit.
     builds = {}
     for test, sim, _ in runs:
         if sim == "verilator":
             key = (test.files, test.top, tuple(test.compile["verilator"]))
             builds.setdefault(key, [test, 0])[1] += 1
     order = sorted(builds.values(), key=lambda entry: -entry[1])
-    runs.sort(key=lambda run: run[1] == "verilator")
+    runs.sort(key=lambda run: -lengths.get((run[0].name, run[1], run[2]), run[0].timeout))
+    queue = Queue(runs, runner)
 
     counts = {"passed": 0, "failed": 0, "known": 0}
     results = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=2) as build_pool, \
             concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         for test, _ in order:
-            build_pool.submit(runner.verilator_build, test)
-        futures = {pool.submit(runner.run, *run): run for run in runs}
+            build_pool.submit(queue.build, test)
+        futures = {pool.submit(queue.run_next): None for _ in runs}
         for future in concurrent.futures.as_completed(futures):
-            test, sim, seed = futures[future]
             try:
-                outcome, detail, log, elapsed = future.result()
+                (test, sim, seed), (outcome, detail, log, elapsed) = future.result()
             except Exception as error:  # a crash of the runner itself still counts
-                outcome, detail, log, elapsed = NO_START, f"runner error: {error}", "-", 0.0
+                (test, sim, seed), (outcome, detail, log, elapsed) = \
+                    error.args[1], (NO_START, f"runner error: {error.args[0]}", "-", 0.0)
             reason = known.get(test.name)
             if outcome == PASS:
                 counts["passed"] += 1
@@ -293,15 +356,15 @@ def main():
             else:
                 counts["failed"] += 1
                 label = outcome
-            results.append((test.name, sim, seed, outcome))
+            results.append((test.name, sim, seed, outcome, elapsed))
             log_name = os.path.relpath(log) if log != "-" else log
             print(f"{label:<14} {test.name} {sim} seed {seed} ({elapsed:.1f} s) {detail} [{log_name}]",
                   flush=True)
 
     if args.results:
         with open(args.results, "w") as handle:
-            for name, sim, seed, outcome in sorted(results):
-                handle.write(f"{name}\t{sim}\t{seed}\t{outcome}\n")
+            for name, sim, seed, outcome, elapsed in sorted(results):
+                handle.write(f"{name}\t{sim}\t{seed}\t{outcome}\t{elapsed:.0f}\n")
 
     if not runs:
         print("error: the test list holds no test run")
