@@ -106,7 +106,8 @@ def read_known(path):
 
 
 def run_logged(command, log, timeout, cwd):
-    """Run a command with its output in log. Returns the exit code, or None on a time-out."""
+    """Run a command with its output in log. Returns the exit code, or None on a
+    time-out, and the processor seconds that the command and its children used."""
     with open(log, "w") as out:
         out.write("$ " + shlex.join(command) + "\n")
         out.flush()
@@ -115,14 +116,24 @@ def run_logged(command, log, timeout, cwd):
                                        stdin=subprocess.DEVNULL, cwd=cwd, start_new_session=True)
         except OSError as error:
             out.write(f"cannot start: {error}\n")
-            return NOT_STARTED
-        try:
-            return process.wait(timeout=timeout)
-        except subprocess.TimeoutExpired:
-            os.killpg(process.pid, signal.SIGKILL)
-            process.wait()
-            out.write(f"\nwall-clock limit of {timeout} s reached\n")
-            return None
+            return NOT_STARTED, 0.0
+        # The run is reaped here rather than by Popen, so that its own
+        # processor time is known on a shared machine.
+        deadline = time.monotonic() + timeout
+        pause = 0.05
+        while True:
+            pid, status, usage = os.wait4(process.pid, os.WNOHANG)
+            if pid:
+                process.returncode = os.waitstatus_to_exitcode(status)
+                return process.returncode, usage.ru_utime + usage.ru_stime
+            if time.monotonic() > deadline:
+                os.killpg(process.pid, signal.SIGKILL)
+                _, _, usage = os.wait4(process.pid, 0)
+                process.returncode = -signal.SIGKILL
+                out.write(f"\nwall-clock limit of {timeout} s reached\n")
+                return None, usage.ru_utime + usage.ru_stime
+            time.sleep(pause)
+            pause = min(1.0, pause * 2)
 
 
 def verdict(log):
@@ -172,7 +183,11 @@ class Runner:
                     "--build-jobs", self.build_jobs, "-Mdir", folder,
                     "--top-module", test.top, "-o", "sim", "-f", test.files,
                 ] + test.compile["verilator"]
-                code = run_logged(command, log, BUILD_TIMEOUT, self.root)
+                started = time.monotonic()
+                code, used = run_logged(command, log, BUILD_TIMEOUT, self.root)
+                with open(log, "a") as out:
+                    out.write(f"build took {time.monotonic() - started:.0f} s, "
+                              f"processor {used:.0f} s\n")
                 entry[1] = (code == 0, os.path.join(folder, "sim") if code == 0 else log)
             return entry[1]
 
@@ -205,8 +220,10 @@ class Runner:
             if os.path.exists(status):
                 os.remove(status)
 
-        code = run_logged(command, log, test.timeout, self.root)
+        code, used = run_logged(command, log, test.timeout, self.root)
         elapsed = time.monotonic() - start
+        with open(log, "a") as out:
+            out.write(f"run took {elapsed:.1f} s, processor {used:.1f} s\n")
         if code is None:
             return TIMEOUT, f"after {test.timeout} s", log, elapsed
         if code == NOT_STARTED:
