@@ -137,10 +137,28 @@ package hem_ref_pkg;
     return sorted[index];
   endfunction
 
+  // Samples per bucket of the given width, as "low-high:count" for every
+  // bucket that holds any.
+  function automatic string histogram(int values[$], int unsigned width);
+    int unsigned counts[int];
+    string text = "";
+    foreach (values[i]) begin
+      int bucket = values[i] / int'(width);
+      if (counts.exists(bucket)) counts[bucket]++;
+      else counts[bucket] = 1;
+    end
+    foreach (counts[bucket]) begin
+      text = {
+        text, $sformatf(" %0d-%0d:%0d", bucket * width, bucket * width + width - 1, counts[bucket])
+      };
+    end
+    return text;
+  endfunction
+
   // ROUTE TABLE OF ONE VRF AND FAMILY
-  // Routes are found by one probe per length in use, and the tree entries
-  // they make are counted as they change, so a table of 32K routes costs no
-  // scan per lookup or per command.
+  // Routes are found by one probe per length in use, longest first, and the
+  // tree entries they make are counted as they change, so a table of 32K
+  // routes costs no scan per lookup or per command.
   class hem_ref_table;
     logic family;
     logic [NH_W-1:0] routes[route_key_t];

@@ -39,6 +39,8 @@
   int insert_engine[$];  // successful inserts, data read to completion
   int delete_latency[$];
   int delete_engine[$];
+  int insert_by_family[2][$];  // insert_latency per family
+  int delete_by_family[2][$];
   int unsigned status_count[16];
   int last_status[PARTS];  // of the latest completion stored
   hem_cmd_t left_out[$];  // status 9, not in the latency figures
@@ -540,9 +542,11 @@
     if (record.status == ST_SUCCESS && record.read_ok) begin
       if (record.cmd.opcode == OP_INSERT) begin
         insert_latency.push_back(int'(record.done_cycle - record.doorbell_cycle));
+        insert_by_family[record.cmd.family].push_back(insert_latency[$]);
         insert_engine.push_back(int'(record.done_cycle - record.data_cycle));
       end else begin
         delete_latency.push_back(int'(record.done_cycle - record.doorbell_cycle));
+        delete_by_family[record.cmd.family].push_back(delete_latency[$]);
         delete_engine.push_back(int'(record.done_cycle - record.data_cycle));
       end
     end

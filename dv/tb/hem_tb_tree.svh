@@ -169,6 +169,29 @@
     fill_clear();
   endfunction
 
+  // UPDATE LATENCY PER FAMILY
+  // Successful commands, doorbell to completion, with the spread in
+  // buckets of ten cycles to show which groups set the median.
+  function automatic void family_latency_clear();
+    for (int f = 0; f < 2; f++) begin
+      insert_by_family[f].delete();
+      delete_by_family[f].delete();
+    end
+  endfunction
+
+  function automatic void family_latency(string when);
+    for (int f = 0; f < 2; f++) begin
+      string name = (f != 0) ? "IPv6" : "IPv4";
+      latency_report($sformatf("%s insert %s, doorbell to completion", name, when),
+                     insert_by_family[f], 100);
+      latency_report($sformatf("%s delete %s, doorbell to completion", name, when),
+                     delete_by_family[f], 100);
+      $display("LATENCY histogram, %s insert %s:%s", name, when, histogram(insert_by_family[f], 10));
+      $display("LATENCY histogram, %s delete %s:%s", name, when, histogram(delete_by_family[f], 10));
+    end
+    family_latency_clear();
+  endfunction
+
   // TREE WALK
   function automatic string node_text(logic family, int unsigned stage, int unsigned ptr);
     return $sformatf("%s stage %0d word %0d", family ? "IPv6" : "IPv4", stage, ptr);

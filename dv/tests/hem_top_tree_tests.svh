@@ -466,6 +466,7 @@
     void'($value$plusargs("CHECK_EVERY=%d", check_every));
     void'($value$plusargs("MEASURED=%d", measured));
     start_test(8, 8);
+    family_latency_clear();
     map_vrf(RANDOM_VRF, RANDOM_PART, 1'b1);
     for (int f = 0; f < 2; f++) taken_routes[f].delete();
     gen.traffic_vrfs = '{RANDOM_VRF};
@@ -490,6 +491,7 @@
     load_delete = delete_latency;
     load_delete_engine = delete_engine;
     load_left_out = left_out;
+    family_latency($sformatf("while loading %0d prefixes per family", prefixes));
     for (int f = 0; f < 2; f++) begin
       hem_ref_table t = model.get_table(RANDOM_VRF, 1'(f));
       note($sformatf(
@@ -517,6 +519,7 @@
     $display("LATENCY while loading %0d prefixes per family, one command at a time", prefixes);
     latency_figures(load_insert, load_insert_engine, load_delete, load_delete_engine,
                     load_left_out);
+    family_latency("on the loaded table");
     $display("LATENCY on the loaded table, %0d inserts and deletes one at a time", measured);
     latency_figures(insert_latency, insert_engine, delete_latency, delete_engine, left_out);
 
