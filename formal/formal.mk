@@ -4,7 +4,8 @@
 BUILD ?= build
 FORMAL_OUT := $(BUILD)/formal
 FORMAL_TIMEOUT ?= 300
-FORMAL_RUNS := vrf_map-refusal vrf_map-cover alloc-bmc alloc-cover sched-bound sched-gap
+FORMAL_RUNS := vrf_map-refusal vrf_map-cover alloc-bmc alloc-cover sched-bound sched-gap \
+  lane-order lane-cover
 
 .PHONY: formal $(addprefix formal-,$(FORMAL_RUNS))
 
