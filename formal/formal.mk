@@ -5,7 +5,7 @@ BUILD ?= build
 FORMAL_OUT := $(BUILD)/formal
 FORMAL_TIMEOUT ?= 300
 FORMAL_RUNS := vrf_map-refusal vrf_map-cover alloc-bmc alloc-cover sched-bound sched-gap \
-  lane-order lane-cover
+  lane-order lane-cover defer-return defer-cover
 
 .PHONY: formal $(addprefix formal-,$(FORMAL_RUNS))
 
