@@ -28,6 +28,15 @@ VERILATOR_BUILD = [
 ]
 VERILATOR_RUN = ["+verilator+rand+reset+2"]
 
+# COVERAGE
+# With --coverage, Verilator builds carry line, branch and covergroup points
+# and every Verilator run writes its own data file beside its log.
+VERILATOR_COVERAGE = ["--coverage-line", "--coverage-user"]
+
+
+def coverage_file(log):
+    return log[:-len(".log")] + ".dat"
+
 # Outcomes of one run. Only FAIL means the testbench itself saw the fault.
 PASS, FAIL, BUILD, TIMEOUT, CRASH, NO_VERDICT, NO_START = (
     "PASS", "FAIL", "BUILD ERROR", "TIMEOUT", "CRASH", "NO VERDICT", "CANNOT START")
@@ -141,6 +150,7 @@ class Runner:
         self.builds = {}
         self.lock = threading.Lock()
         self.build_jobs = str(max(1, min(4, self.jobs)))
+        self.coverage = args.coverage
 
     def tool_missing(self, sim):
         if sim == "sim":
@@ -155,7 +165,7 @@ class Runner:
         """Build once per sources, top and options, so that tests which differ only
         in their run options share one build. Verilator's own make keeps what has
         not changed."""
-        key = (test.files, test.top, tuple(test.compile["verilator"]))
+        key = (test.files, test.top, tuple(test.compile["verilator"]), self.coverage)
         with self.lock:
             entry = self.builds.setdefault(key, [threading.Lock(), None])
             name = hashlib.sha1(repr(key).encode()).hexdigest()[:12]
@@ -168,6 +178,8 @@ class Runner:
                     "--build-jobs", self.build_jobs, "-Mdir", folder,
                     "--top-module", test.top, "-o", "sim", "-f", test.files,
                 ] + test.compile["verilator"]
+                if self.coverage:
+                    command += VERILATOR_COVERAGE
                 code = run_logged(command, log, BUILD_TIMEOUT, self.root)
                 entry[1] = (code == 0, os.path.join(folder, "sim") if code == 0 else log)
             return entry[1]
@@ -194,6 +206,10 @@ class Runner:
             if not built:
                 return BUILD, "see " + os.path.relpath(binary), log, time.monotonic() - start
             command = [binary, f"+verilator+seed+{seed}"] + VERILATOR_RUN + test.plusargs[sim]
+            if self.coverage:
+                if os.path.exists(coverage_file(log)):
+                    os.remove(coverage_file(log))
+                command.append("+verilator+coverage+file+" + coverage_file(log))
         else:
             fill = {"files": test.files, "top": test.top, "seed": str(seed), "status": status}
             command = [word.format(**fill) for word in self.sim_command]
@@ -234,6 +250,8 @@ def main():
     parser.add_argument("--results", help="write one line per run: test, simulator, seed, outcome")
     parser.add_argument("--simulator", action="append", choices=SIMULATORS,
                         help="run only in these simulators")
+    parser.add_argument("--coverage", action="store_true",
+                        help="build Verilator with coverage and write a data file per run")
     args = parser.parse_args()
 
     try:
@@ -264,7 +282,7 @@ def main():
     builds = {}
     for test, sim, _ in runs:
         if sim == "verilator":
-            key = (test.files, test.top, tuple(test.compile["verilator"]))
+            key = (test.files, test.top, tuple(test.compile["verilator"]), runner.coverage)
             builds.setdefault(key, [test, 0])[1] += 1
     order = sorted(builds.values(), key=lambda entry: -entry[1])
     runs.sort(key=lambda run: run[1] == "verilator")
