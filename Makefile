@@ -38,7 +38,7 @@ DEFINE_synth := SYNTHESIS
 VLT_WAIVERS_sim := lint/verilator_sim.vlt
 VLT_WAIVERS_synth :=
 
-.PHONY: all lint test test-long elab synth mutants check-tools clean $(LINT_RUNS)
+.PHONY: all lint test test-long elab synth mutants coverage check-tools clean $(LINT_RUNS)
 
 all: lint test elab
 
@@ -78,7 +78,7 @@ $(filter lint-slang-%,$(LINT_RUNS)): lint-slang-%: | $(BUILD)/lint
 test:
 	python3 dv/run_tests.py --list dv/tests.list --known dv/known_issues.list \
 	  --out $(BUILD)/test --jobs $(JOBS) --results $(BUILD)/test/results.tsv \
-	  $(addprefix --only ,$(TESTS)) $(addprefix --simulator ,$(SIMS)) 2>&1 | tee $(BUILD)/test/summary.log
+	  $(addprefix --only ,$(TESTS)) $(addprefix --simulator ,$(SIMS)) $(COVERAGE_OPTION) 2>&1 | tee $(BUILD)/test/summary.log
 
 $(BUILD)/test:
 	mkdir -p $@
@@ -121,5 +121,24 @@ mutants:
 	python3 scripts/mutants/run.py --table scripts/mutants/mutants.tsv --out $(BUILD)/mutants \
 	  $(addprefix --only ,$(MUTANTS))
 
+# COVERAGE
+# With COVERAGE=1, make test builds Verilator with line, branch and covergroup
+# points and every Verilator run writes its data beside its log. make coverage
+# merges the data of that run and reports it per unit, and fails when a run
+# has no data, a unit is under 90% or a functional bin is unhit without a
+# reason.
+COVERAGE ?=
+COVERAGE_OPTION = $(if $(filter 1,$(COVERAGE)),--coverage)
+COVERAGE_TESTS ?= $(BUILD)/test
+
+coverage: | $(BUILD)/coverage
+	python3 scripts/coverage/report.py --results $(COVERAGE_TESTS)/results.tsv \
+	  --tests $(COVERAGE_TESTS) --exclusions scripts/coverage/exclusions.tsv \
+	  --waived-bins scripts/coverage/waived_bins.tsv --out $(BUILD)/coverage
+
+$(BUILD)/coverage:
+	mkdir -p $@
+
 clean:
-	rm -rf $(BUILD)/lint $(BUILD)/test $(BUILD)/test-long $(BUILD)/elab $(BUILD)/synth $(BUILD)/mutants
+	rm -rf $(BUILD)/lint $(BUILD)/test $(BUILD)/test-long $(BUILD)/elab $(BUILD)/synth $(BUILD)/mutants \
+	  $(BUILD)/coverage

@@ -1,0 +1,222 @@
+#!/usr/bin/env python3
+"""Merge the Verilator coverage data of a test run and report it per RTL unit."""
+
+import argparse
+import collections
+import os
+import re
+import subprocess
+import sys
+
+TARGET = 90.0
+POINT = re.compile(r"^C '(.*)' (\d+)\s*$")
+
+
+def read_runs(results, out):
+    """Data files of every Verilator run in the results, and the runs without one."""
+    files, missing = [], []
+    with open(results) as handle:
+        for line in handle:
+            fields = line.rstrip("\n").split("\t")
+            if len(fields) < 4 or fields[1] != "verilator":
+                continue
+            name, _, seed, outcome = fields[:4]
+            path = os.path.join(out, name, f"verilator-seed{seed}.dat")
+            if os.path.exists(path):
+                files.append(path)
+            else:
+                missing.append(f"{name} seed {seed} ({outcome})")
+    return files, missing
+
+
+def read_points(path):
+    points = []
+    with open(path, errors="replace") as handle:
+        for line in handle:
+            match = POINT.match(line)
+            if not match:
+                continue
+            fields = {}
+            for item in match.group(1).split("\x01")[1:]:
+                key, _, value = item.partition("\x02")
+                fields[key] = value
+            points.append((fields, int(match.group(2))))
+    return points
+
+
+def expand(lines):
+    for part in lines.split(","):
+        low, _, high = part.partition("-")
+        if low.isdigit():
+            yield from range(int(low), int(high or low) + 1)
+
+
+def read_exclusions(path):
+    """Entries: file, line, kind (line, or branch:if, branch:else, branch:case...),
+    a text that the line must hold, and the reason, separated by tabs."""
+    entries = []
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            text = line.split("#", 1)[0] if line.lstrip().startswith("#") else line
+            if not text.strip():
+                continue
+            fields = text.rstrip("\n").split("\t")
+            if len(fields) != 5 or not fields[1].isdigit() or not fields[4].strip():
+                raise ValueError(f"{path}:{number}: expected file, line, kind, text and reason")
+            entries.append((fields[0], int(fields[1]), fields[2], fields[3], fields[4], number))
+    return entries
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--results", required=True, help="results.tsv of the test run")
+    parser.add_argument("--tests", required=True, help="output folder of the test run")
+    parser.add_argument("--exclusions", required=True)
+    parser.add_argument("--waived-bins", required=True, help="functional bins left unhit, with reasons")
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--rtl", default="rtl/")
+    args = parser.parse_args()
+    os.makedirs(args.out, exist_ok=True)
+    failures = []
+
+    if not os.path.exists(args.results):
+        print(f"error: {args.results} not found: the tests have not been run with coverage")
+        return 1
+    files, missing = read_runs(args.results, args.tests)
+    for run in missing:
+        failures.append(f"no coverage data from {run}")
+    if not files:
+        print("error: no coverage data to merge")
+        return 1
+
+    merged = os.path.join(args.out, "merged.dat")
+    code = subprocess.call(["verilator_coverage", "--write", merged] + files,
+                           stdout=subprocess.DEVNULL)
+    if code != 0 or not os.path.exists(merged):
+        print(f"error: verilator_coverage could not merge the {len(files)} data files")
+        return 1
+    points = read_points(merged)
+    if not points:
+        print(f"error: {merged} holds no coverage point")
+        return 1
+
+    # Lines and branches of the RTL, each counted once over every instance.
+    lines = collections.defaultdict(int)
+    branches = collections.defaultdict(int)
+    bins = collections.defaultdict(int)
+    for fields, count in points:
+        kind = fields.get("t")
+        source = os.path.relpath(fields.get("f", ""))
+        if kind == "covergroup":
+            bins[fields.get("h", "")] += count
+        elif not source.startswith(args.rtl):
+            continue
+        elif kind == "line":
+            for number in expand(fields.get("S", fields.get("l", ""))):
+                lines[(source, number)] += count
+        elif kind == "branch":
+            branches[(source, int(fields["l"]), fields.get("n", ""), fields.get("o", ""))] += count
+
+    # Exclusions
+    excluded_lines, excluded_branches = set(), set()
+    texts = {}
+    for source, number, kind, text, reason, entry in read_exclusions(args.exclusions):
+        if source not in texts:
+            texts[source] = open(source).read().splitlines() if os.path.exists(source) else []
+        held = texts[source][number - 1] if number <= len(texts[source]) else ""
+        if text not in held:
+            failures.append(f"exclusion {entry}: {source}:{number} no longer holds '{text}'")
+            continue
+        if kind == "line":
+            matched = (source, number) in lines and lines[(source, number)] == 0
+            if matched:
+                excluded_lines.add((source, number))
+        else:
+            branch_kind = kind.partition(":")[2]
+            keys = [key for key in branches if key[0] == source and key[1] == number
+                    and branches[key] == 0 and (not branch_kind or key[3] == branch_kind)]
+            excluded_branches.update(keys)
+            matched = bool(keys)
+        if not matched:
+            failures.append(f"exclusion {entry}: {source}:{number} {kind} is covered or not a point")
+
+    # TABLE
+    units = sorted({key[0] for key in lines} | {key[0] for key in branches})
+    rows, uncovered = [], []
+    total = [0, 0, 0, 0, 0, 0]
+    for unit in units:
+        unit_lines = [key for key in lines if key[0] == unit and key not in excluded_lines]
+        unit_branches = [key for key in branches if key[0] == unit and key not in excluded_branches]
+        hit_lines = sum(1 for key in unit_lines if lines[key])
+        hit_branches = sum(1 for key in unit_branches if branches[key])
+        excluded = sum(1 for key in excluded_lines if key[0] == unit) + \
+            sum(1 for key in excluded_branches if key[0] == unit)
+        line_pct = 100.0 * hit_lines / len(unit_lines) if unit_lines else 100.0
+        branch_pct = 100.0 * hit_branches / len(unit_branches) if unit_branches else 100.0
+        low = line_pct < TARGET or branch_pct < TARGET
+        rows.append((os.path.basename(unit)[:-3] if unit.endswith(".sv") else unit, hit_lines,
+                     len(unit_lines), line_pct, hit_branches, len(unit_branches), branch_pct,
+                     excluded, "below 90%" if low else ""))
+        if low:
+            failures.append(f"{unit}: lines {line_pct:.1f}%, branches {branch_pct:.1f}%")
+        for values, index in ((total, 0),):
+            values[0] += hit_lines
+            values[1] += len(unit_lines)
+            values[2] += hit_branches
+            values[3] += len(unit_branches)
+            values[4] += excluded
+        uncovered += [f"{key[0]}:{key[1]} line" for key in sorted(unit_lines) if not lines[key]]
+        uncovered += [f"{key[0]}:{key[1]} branch {key[3]} (column {key[2]})"
+                      for key in sorted(unit_branches) if not branches[key]]
+
+    header = ("unit", "lines", "of", "%", "branches", "of", "%", "excluded", "")
+    table = [f"{header[0]:<24} {header[1]:>6} {header[2]:>6} {header[3]:>6} {header[4]:>8} "
+             f"{header[5]:>6} {header[6]:>6} {header[7]:>8}"]
+    for row in rows:
+        table.append(f"{row[0]:<24} {row[1]:>6} {row[2]:>6} {row[3]:>6.1f} {row[4]:>8} "
+                     f"{row[5]:>6} {row[6]:>6.1f} {row[7]:>8}  {row[8]}".rstrip())
+    line_all = 100.0 * total[0] / total[1] if total[1] else 0.0
+    branch_all = 100.0 * total[2] / total[3] if total[3] else 0.0
+    table.append(f"{'all':<24} {total[0]:>6} {total[1]:>6} {line_all:>6.1f} {total[2]:>8} "
+                 f"{total[3]:>6} {branch_all:>6.1f} {total[4]:>8}")
+
+    # FUNCTIONAL BINS
+    waived = {}
+    with open(args.waived_bins) as handle:
+        for number, line in enumerate(handle, 1):
+            text = line.split("#", 1)[0].strip() if line.lstrip().startswith("#") else line.strip()
+            if text:
+                name, _, reason = text.partition("\t")
+                if not reason.strip():
+                    failures.append(f"{args.waived_bins}:{number}: a bin needs a reason")
+                waived[name.strip()] = reason.strip()
+    functional = []
+    for name in sorted(bins):
+        if bins[name]:
+            functional.append(f"{bins[name]:>10}  {name}")
+        elif name in waived:
+            functional.append(f"{'waived':>10}  {name}: {waived[name]}")
+        else:
+            functional.append(f"{'UNHIT':>10}  {name}")
+            failures.append(f"functional bin {name} not hit")
+    for name in sorted(set(waived) - set(bins)):
+        failures.append(f"waived bin {name} is not a bin of the data")
+    for name in sorted(name for name in waived if bins.get(name)):
+        failures.append(f"waived bin {name} is hit: its line can go")
+    if not bins:
+        failures.append("the data holds no covergroup bin")
+
+    report = ["LINE AND BRANCH COVERAGE PER UNIT", f"{len(files)} data files", ""] + table + \
+        ["", "FUNCTIONAL COVERAGE", f"{sum(1 for n in bins if bins[n])} of {len(bins)} bins hit", ""] + \
+        functional + ["", "FAILURES"] + (failures or ["none"])
+    with open(os.path.join(args.out, "report.txt"), "w") as handle:
+        handle.write("\n".join(report) + "\n")
+    with open(os.path.join(args.out, "uncovered.txt"), "w") as handle:
+        handle.write("\n".join(uncovered) + "\n")
+    print("\n".join(report))
+    print(f"uncovered points: {os.path.join(args.out, 'uncovered.txt')}")
+    return 1 if failures else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
