@@ -32,6 +32,8 @@ VERILATOR_RUN = ["+verilator+rand+reset+2"]
 # With --coverage, Verilator builds carry line, branch and covergroup points
 # and every Verilator run writes its own data file beside its log.
 VERILATOR_COVERAGE = ["--coverage-line", "--coverage-user"]
+# A coverage build compiled about 2.5 times as long as a plain one.
+COVERAGE_BUILD_TIMEOUT = 3 * BUILD_TIMEOUT
 
 
 def coverage_file(log):
@@ -180,7 +182,8 @@ class Runner:
                 ] + test.compile["verilator"]
                 if self.coverage:
                     command += VERILATOR_COVERAGE
-                code = run_logged(command, log, BUILD_TIMEOUT, self.root)
+                limit = COVERAGE_BUILD_TIMEOUT if self.coverage else BUILD_TIMEOUT
+                code = run_logged(command, log, limit, self.root)
                 entry[1] = (code == 0, os.path.join(folder, "sim") if code == 0 else log)
             return entry[1]
 
