@@ -4,12 +4,35 @@
 /* verilator lint_off UNUSEDSIGNAL */
 /* verilator lint_off UNUSEDPARAM */
 
+// Bin counts kept beside the covergroups and printed at the end of a run,
+// because only one of the two simulators writes covergroup data. The names
+// follow its data files: group, coverpoint or cross, then the bins joined
+// by _x_.
+package hem_tb_cov_pkg;
+  class hem_bin_count;
+    int unsigned hits[string];
+
+    function void declare(string name);
+      hits[name] = 0;
+    endfunction
+
+    function void hit(string name);
+      hits[name]++;
+    endfunction
+
+    function void print();
+      foreach (hits[name]) $display("coverage bin %s %0d", name, hits[name]);
+    endfunction
+  endclass
+endpackage
+
 // TREE ENGINE
 // Every command is classified at its completion from what crossed the
 // engine's ports since its first grant: probes, the words admitted per
 // class, the words freed, sibling reads, walks and suspended steps.
 module hem_tb_cov_engine
   import hem_pkg::*;
+  import hem_tb_cov_pkg::*;
 #(
     parameter hem_cfg_t CFG = HEM_CFG_FULL
 ) (
@@ -117,14 +140,82 @@ module hem_tb_cov_engine
     opcode: coverpoint cov_opcode {bins insert = {1'b0}; bins delete = {1'b1};}
   endgroup
 
-  cg_outcome outcome_cg = new();
-  cg_status  status_cg = new();
+  cg_outcome    outcome_cg = new();
+  cg_status     status_cg = new();
+  hem_bin_count bin_count = new();
+
+  function automatic string outcome_name(outcome_e outcome);
+    case (outcome)
+      OUT_SINGLE_PASS: return "single_pass";
+      OUT_LEAF_SPLIT: return "leaf_split";
+      OUT_SPLIT_CASCADE: return "split_cascade";
+      OUT_ROOT_SPLIT: return "root_split";
+      OUT_TREE_FULL: return "tree_full";
+      OUT_BORROW_LEFT: return "borrow_left";
+      OUT_BORROW_RIGHT: return "borrow_right";
+      OUT_MERGE: return "merge";
+      OUT_ROOT_SHRINK: return "root_shrink";
+      OUT_INTERNAL_DELETE: return "internal_delete";
+      OUT_TWO_PASS: return "two_pass";
+      OUT_WALK: return "walk";
+      OUT_SUSPENDED_WALK: return "suspended_walk";
+      default: return "resumed_walk";
+    endcase
+  endfunction
+
+  function automatic string status_name(hem_status_e status);
+    case (status)
+      ST_SUCCESS: return "success";
+      ST_NOT_FOUND: return "not_found";
+      ST_CAP_EXCEEDED: return "cap_exceeded";
+      ST_NO_SPACE: return "no_space";
+      ST_TREE_FULL: return "tree_full";
+      ST_OVF_FULL: return "ovf_full";
+      ST_BAD_CMD: return "bad_cmd";
+      ST_ECC_ERROR: return "ecc_error";
+      ST_PARTIAL: return "partial";
+      default: return "unsupported";
+    endcase
+  endfunction
+
+  function automatic string opcode_name(logic delete);
+    return delete ? "delete" : "insert";
+  endfunction
+
+  function automatic string family_name(logic family);
+    return family ? "ipv6" : "ipv4";
+  endfunction
+
+  initial begin
+    for (int op = 0; op < 2; op++) begin
+      bin_count.declare({"cg_outcome.opcode.", opcode_name(op[0])});
+      bin_count.declare({"cg_outcome.family.", family_name(op[0])});
+      bin_count.declare({"cg_status.opcode.", opcode_name(op[0])});
+      for (int family = 0; family < 2; family++) begin
+        for (int outcome = OUT_SINGLE_PASS; outcome <= OUT_RESUMED_WALK; outcome++) begin
+          bin_count.declare({"cg_outcome.outcome.", outcome_name(outcome_e'(outcome))});
+          bin_count.declare({"cg_outcome.opcode_family_outcome.", opcode_name(op[0]), "_x_",
+                        family_name(family[0]), "_x_", outcome_name(outcome_e'(outcome))});
+        end
+      end
+    end
+    for (int status = int'(ST_SUCCESS); status <= int'(ST_UNSUPPORTED); status++) begin
+      bin_count.declare({"cg_status.status.", status_name(hem_status_e'(status))});
+    end
+  end
+
+  final bin_count.print();
 
   function automatic void sample_outcome(outcome_e outcome);
     cov_opcode  = cmd.opcode == OP_DELETE;
     cov_family  = cmd.family;
     cov_outcome = outcome;
     outcome_cg.sample();
+    bin_count.hit({"cg_outcome.opcode.", opcode_name(cov_opcode)});
+    bin_count.hit({"cg_outcome.family.", family_name(cov_family)});
+    bin_count.hit({"cg_outcome.outcome.", outcome_name(outcome)});
+    bin_count.hit({"cg_outcome.opcode_family_outcome.", opcode_name(cov_opcode), "_x_",
+              family_name(cov_family), "_x_", outcome_name(outcome)});
   endfunction
 
   function automatic void clear_record();
@@ -194,6 +285,8 @@ module hem_tb_cov_engine
     cov_status = status;
     cov_opcode = cmd.opcode == OP_DELETE;
     status_cg.sample();
+    bin_count.hit({"cg_status.status.", status_name(status)});
+    bin_count.hit({"cg_status.opcode.", opcode_name(cov_opcode)});
     if (status == ST_TREE_FULL) sample_outcome(OUT_TREE_FULL);
     if (walks != 0 && (status == ST_SUCCESS || status == ST_PARTIAL)) sample_outcome(OUT_WALK);
     if (status != ST_SUCCESS) return;
@@ -296,6 +389,7 @@ endmodule
 // when others_wait_o was set at any cycle of the step, else to the bound.
 module hem_tb_cov_sched
   import hem_pkg::*;
+  import hem_tb_cov_pkg::*;
 #(
     parameter hem_cfg_t CFG = HEM_CFG_FULL,
     localparam int unsigned P = CFG.partitions
@@ -332,10 +426,27 @@ module hem_tb_cov_sched
   endgroup
 
   cg_sched sched_cg = new();
+  hem_bin_count bin_count = new();
+
+  function automatic string bin_name(int value);
+    case (value)
+      SCHED_FAST_FORWARD: return "fast_forward";
+      SCHED_CHUNK_BOUND: return "chunk_bound";
+      SCHED_CHUNK_WAITING: return "chunk_waiting";
+      default: return "ring_stall";
+    endcase
+  endfunction
+
+  initial begin
+    for (int value = SCHED_FAST_FORWARD; value <= SCHED_RING_STALL; value++) bin_count.declare({"cg_sched.sched_event.", bin_name(value)});
+  end
+
+  final bin_count.print();
 
   function automatic void sample_event(sched_event_e value);
     cov_event = value;
     sched_cg.sample();
+    bin_count.hit({"cg_sched.sched_event.", bin_name(value)});
   endfunction
 
   always @(posedge clk) begin
@@ -358,6 +469,7 @@ endmodule
 // ALLOCATOR
 module hem_tb_cov_alloc
   import hem_pkg::*;
+  import hem_tb_cov_pkg::*;
 #(
     parameter hem_cfg_t CFG = HEM_CFG_FULL
 ) (
@@ -391,10 +503,27 @@ module hem_tb_cov_alloc
   endgroup
 
   cg_refusal refusal_cg = new();
+  hem_bin_count bin_count = new();
+
+  function automatic string bin_name(int value);
+    case (value)
+      ALLOC_CAP_EXCEEDED: return "cap_exceeded";
+      ALLOC_NO_SPACE: return "no_space";
+      ALLOC_RESERVATION_REFUSED: return "reservation_refused";
+      default: return "cap_write_refused";
+    endcase
+  endfunction
+
+  initial begin
+    for (int value = ALLOC_CAP_EXCEEDED; value <= ALLOC_CAP_WRITE_REFUSED; value++) bin_count.declare({"cg_refusal.refusal.", bin_name(value)});
+  end
+
+  final bin_count.print();
 
   function automatic void sample_refusal(refusal_e value);
     cov_refusal = value;
     refusal_cg.sample();
+    bin_count.hit({"cg_refusal.refusal.", bin_name(value)});
   endfunction
 
   always @(posedge clk) begin
@@ -418,6 +547,7 @@ endmodule
 // was presented in.
 module hem_tb_cov_map
   import hem_pkg::*;
+  import hem_tb_cov_pkg::*;
 #(
     parameter hem_cfg_t CFG = HEM_CFG_FULL,
     localparam int unsigned P = CFG.partitions
@@ -455,6 +585,24 @@ module hem_tb_cov_map
   endgroup
 
   cg_map map_cg = new();
+  hem_bin_count bin_count = new();
+
+  function automatic string bin_name(int value);
+    case (value)
+      MAP_TAKEN: return "taken";
+      MAP_REFUSED_ROUTES: return "refused_routes";
+      MAP_REFUSED_QUEUED: return "refused_queued";
+      MAP_REFUSED_SUSPENDED: return "refused_suspended";
+      MAP_REFUSED_RUNNING: return "refused_running";
+      default: return "refused_range";
+    endcase
+  endfunction
+
+  initial begin
+    for (int value = MAP_TAKEN; value <= MAP_REFUSED_RANGE; value++) bin_count.declare({"cg_map.map_result.", bin_name(value)});
+  end
+
+  final bin_count.print();
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -480,6 +628,7 @@ module hem_tb_cov_map
       if (map_wr_o.valid) begin
         cov_result = map_wr_o.ok ? MAP_TAKEN : reason;
         map_cg.sample();
+        bin_count.hit({"cg_map.map_result.", bin_name(cov_result)});
       end
     end
   end
@@ -489,6 +638,7 @@ endmodule
 // A repair is a write-back wave taken from the scrubber.
 module hem_tb_cov_scrub
   import hem_pkg::*;
+  import hem_tb_cov_pkg::*;
 #(
     parameter hem_cfg_t CFG = HEM_CFG_FULL,
     localparam int unsigned STAT_W = 32
@@ -529,10 +679,29 @@ module hem_tb_cov_scrub
   endgroup
 
   cg_scrub scrub_cg = new();
+  hem_bin_count bin_count = new();
+
+  function automatic string bin_name(int value);
+    case (value)
+      SCRUB_REPAIR_NODE: return "repair_node";
+      SCRUB_REPAIR_ROOT: return "repair_root";
+      SCRUB_REPAIR_DEFAULT: return "repair_default";
+      SCRUB_UNCORRECTABLE: return "uncorrectable";
+      SCRUB_DROPPED: return "dropped";
+      default: return "lost";
+    endcase
+  endfunction
+
+  initial begin
+    for (int value = SCRUB_REPAIR_NODE; value <= SCRUB_LOST; value++) bin_count.declare({"cg_scrub.scrub_event.", bin_name(value)});
+  end
+
+  final bin_count.print();
 
   function automatic void sample_event(scrub_event_e value);
     cov_event = value;
     scrub_cg.sample();
+    bin_count.hit({"cg_scrub.scrub_event.", bin_name(value)});
   endfunction
 
   always @(posedge clk) begin
@@ -568,12 +737,11 @@ endmodule
 // source and stays in the bins to be reported as unreachable.
 module hem_tb_cov_ecc
   import hem_pkg::*;
-#(
-    parameter type event_t = hem_ecc_event_t
-) (
-    input logic                            clk,
-    input logic                            rst_n,
-    input event_t [1:0][ECC_EVENTS-1:0]    event_i
+  import hem_tb_cov_pkg::*;
+(
+    input logic                                  clk,
+    input logic                                  rst_n,
+    input hem_ecc_event_t [1:0][ECC_EVENTS-1:0] event_i
 );
   typedef enum int {
     KIND_LEVEL,
@@ -601,7 +769,39 @@ module hem_tb_cov_ecc
     kind_replica_outcome: cross kind, replica, outcome;
   endgroup
 
-  cg_ecc ecc_cg = new();
+  cg_ecc        ecc_cg = new();
+  hem_bin_count bin_count = new();
+
+  function automatic string kind_name(int kind);
+    case (kind)
+      KIND_LEVEL: return "level";
+      KIND_ROOT: return "root";
+      KIND_DEFAULT: return "default_table";
+      default: return "overflow";
+    endcase
+  endfunction
+
+  function automatic string ecc_name(hem_ecc_e ecc);
+    return ecc == ECC_CORRECTED ? "corrected" : "uncorrectable";
+  endfunction
+
+  initial begin
+    for (int kind = KIND_LEVEL; kind <= KIND_OVERFLOW; kind++) begin
+      bin_count.declare({"cg_ecc.kind.", kind_name(kind)});
+      for (int replica = 0; replica < 2; replica++) begin
+        for (int ecc = int'(ECC_CORRECTED); ecc <= int'(ECC_UNCORRECTABLE); ecc++) begin
+          bin_count.declare({"cg_ecc.kind_replica_outcome.", kind_name(kind), "_x_replica",
+                        replica[0] ? "1" : "0", "_x_", ecc_name(hem_ecc_e'(ecc))});
+        end
+      end
+    end
+    bin_count.declare("cg_ecc.replica.replica0");
+    bin_count.declare("cg_ecc.replica.replica1");
+    bin_count.declare("cg_ecc.outcome.corrected");
+    bin_count.declare("cg_ecc.outcome.uncorrectable");
+  end
+
+  final bin_count.print();
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -613,6 +813,11 @@ module hem_tb_cov_ecc
             cov_replica = r[0];
             cov_ecc = event_i[r][e].ecc;
             ecc_cg.sample();
+            bin_count.hit({"cg_ecc.kind.", kind_name(cov_kind)});
+            bin_count.hit({"cg_ecc.replica.replica", r[0] ? "1" : "0"});
+            bin_count.hit({"cg_ecc.outcome.", ecc_name(cov_ecc)});
+            bin_count.hit({"cg_ecc.kind_replica_outcome.", kind_name(cov_kind), "_x_replica",
+                      r[0] ? "1" : "0", "_x_", ecc_name(cov_ecc)});
           end
         end
       end
@@ -629,4 +834,4 @@ bind hem_sched hem_tb_cov_sched #(.CFG(CFG)) u_cov_sched (
 bind hem_alloc hem_tb_cov_alloc #(.CFG(CFG)) u_cov_alloc (.*);
 bind hem_vrf_map hem_tb_cov_map #(.CFG(CFG)) u_cov_map (.*);
 bind hem_scrub hem_tb_cov_scrub #(.CFG(CFG)) u_cov_scrub (.*);
-bind hem_ecc_log hem_tb_cov_ecc #(.event_t(event_t)) u_cov_ecc (.*);
+bind hem_ecc_log hem_tb_cov_ecc u_cov_ecc (.*);
