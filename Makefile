@@ -132,9 +132,9 @@ COVERAGE_OPTION = $(if $(filter 1,$(COVERAGE)),--coverage)
 COVERAGE_TESTS ?= $(BUILD)/test
 
 coverage: | $(BUILD)/coverage
-	python3 scripts/coverage/report.py --results $(COVERAGE_TESTS)/results.tsv \
-	  --tests $(COVERAGE_TESTS) --exclusions scripts/coverage/exclusions.tsv \
-	  --waived-bins scripts/coverage/waived_bins.tsv --out $(BUILD)/coverage
+	python3 scripts/coverage/report.py $(addprefix --run ,$(COVERAGE_TESTS)) \
+	  --exclusions scripts/coverage/exclusions.tsv --waived-bins scripts/coverage/waived_bins.tsv \
+	  --out $(BUILD)/coverage
 
 $(BUILD)/coverage:
 	mkdir -p $@

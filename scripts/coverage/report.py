@@ -10,23 +10,40 @@ import sys
 
 TARGET = 90.0
 POINT = re.compile(r"^C '(.*)' (\d+)\s*$")
+BIN_LINE = re.compile(r"^coverage bin (\S+) (\d+)\s*$")
 
 
-def read_runs(results, out):
-    """Data files of every Verilator run in the results, and the runs without one."""
-    files, missing = [], []
-    with open(results) as handle:
+def read_runs(folder):
+    """Data files of every Verilator run in a test run's results, the runs
+    without one, and the logs of the simulator's runs."""
+    files, missing, logs = [], [], []
+    with open(os.path.join(folder, "results.tsv")) as handle:
         for line in handle:
             fields = line.rstrip("\n").split("\t")
-            if len(fields) < 4 or fields[1] != "verilator":
+            if len(fields) < 4:
                 continue
-            name, _, seed, outcome = fields[:4]
-            path = os.path.join(out, name, f"verilator-seed{seed}.dat")
+            name, sim, seed, outcome = fields[:4]
+            if sim == "sim":
+                logs.append(os.path.join(folder, name, f"sim-seed{seed}.log"))
+                continue
+            path = os.path.join(folder, name, f"verilator-seed{seed}.dat")
             if os.path.exists(path):
                 files.append(path)
             else:
                 missing.append(f"{name} seed {seed} ({outcome})")
-    return files, missing
+    return files, missing, logs
+
+
+def read_bin_lines(log, bins):
+    """Bin counts that the testbench printed at the end of a simulator run."""
+    found = False
+    with open(log, errors="replace") as handle:
+        for line in handle:
+            match = BIN_LINE.match(line)
+            if match:
+                bins[match.group(1)] += int(match.group(2))
+                found = True
+    return found
 
 
 def read_points(path):
@@ -69,8 +86,8 @@ def read_exclusions(path):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--results", required=True, help="results.tsv of the test run")
-    parser.add_argument("--tests", required=True, help="output folder of the test run")
+    parser.add_argument("--run", action="append", required=True,
+                        help="output folder of a test run, holding its results.tsv")
     parser.add_argument("--exclusions", required=True)
     parser.add_argument("--waived-bins", required=True, help="functional bins left unhit, with reasons")
     parser.add_argument("--out", required=True)
@@ -79,12 +96,16 @@ def main():
     os.makedirs(args.out, exist_ok=True)
     failures = []
 
-    if not os.path.exists(args.results):
-        print(f"error: {args.results} not found: the tests have not been run with coverage")
-        return 1
-    files, missing = read_runs(args.results, args.tests)
-    for run in missing:
-        failures.append(f"no coverage data from {run}")
+    files, logs = [], []
+    for folder in args.run:
+        if not os.path.exists(os.path.join(folder, "results.tsv")):
+            print(f"error: {folder}/results.tsv not found: the tests have not been run with coverage")
+            return 1
+        run_files, missing, run_logs = read_runs(folder)
+        files += run_files
+        logs += run_logs
+        for run in missing:
+            failures.append(f"no coverage data from {run}")
     if not files:
         print("error: no coverage data to merge")
         return 1
@@ -104,6 +125,9 @@ def main():
     lines = collections.defaultdict(int)
     branches = collections.defaultdict(int)
     bins = collections.defaultdict(int)
+    for log in logs:
+        if not os.path.exists(log) or not read_bin_lines(log, bins):
+            failures.append(f"no bin counts in {log}")
     for fields, count in points:
         kind = fields.get("t")
         source = os.path.relpath(fields.get("f", ""))
@@ -206,7 +230,8 @@ def main():
     if not bins:
         failures.append("the data holds no covergroup bin")
 
-    report = ["LINE AND BRANCH COVERAGE PER UNIT", f"{len(files)} data files", ""] + table + \
+    report = ["LINE AND BRANCH COVERAGE PER UNIT",
+              f"{len(files)} data files, {len(logs)} simulator logs", ""] + table + \
         ["", "FUNCTIONAL COVERAGE", f"{sum(1 for n in bins if bins[n])} of {len(bins)} bins hit", ""] + \
         functional + ["", "FAILURES"] + (failures or ["none"])
     with open(os.path.join(args.out, "report.txt"), "w") as handle:
