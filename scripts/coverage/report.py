@@ -69,8 +69,9 @@ def expand(lines):
 
 
 def read_exclusions(path):
-    """Entries: file, line, kind (line, or branch:if, branch:else, branch:case...),
-    a text that the line must hold, and the reason, separated by tabs."""
+    """Entries: file, line or first-last, kind (line, branch, or branch:if,
+    branch:else...), a text that the first line must hold, and the reason,
+    separated by tabs. A range covers every point that starts in it."""
     entries = []
     with open(path) as handle:
         for number, line in enumerate(handle, 1):
@@ -78,9 +79,12 @@ def read_exclusions(path):
             if not text.strip():
                 continue
             fields = text.rstrip("\n").split("\t")
-            if len(fields) != 5 or not fields[1].isdigit() or not fields[4].strip():
+            span = fields[1].split("-") if len(fields) == 5 else []
+            if len(span) not in (1, 2) or not all(part.isdigit() for part in span) \
+                    or not fields[4].strip():
                 raise ValueError(f"{path}:{number}: expected file, line, kind, text and reason")
-            entries.append((fields[0], int(fields[1]), fields[2], fields[3], fields[4], number))
+            first, last = int(span[0]), int(span[-1])
+            entries.append((fields[0], first, last, fields[2], fields[3], fields[4], number))
     return entries
 
 
@@ -144,7 +148,7 @@ def main():
     # Exclusions
     excluded_lines, excluded_branches = set(), set()
     texts = {}
-    for source, number, kind, text, reason, entry in read_exclusions(args.exclusions):
+    for source, number, last, kind, text, reason, entry in read_exclusions(args.exclusions):
         if source not in texts:
             texts[source] = open(source).read().splitlines() if os.path.exists(source) else []
         held = texts[source][number - 1] if number <= len(texts[source]) else ""
@@ -152,12 +156,13 @@ def main():
             failures.append(f"exclusion {entry}: {source}:{number} no longer holds '{text}'")
             continue
         if kind == "line":
-            matched = (source, number) in lines and lines[(source, number)] == 0
-            if matched:
-                excluded_lines.add((source, number))
+            keys = [(source, line) for line in range(number, last + 1)
+                    if lines.get((source, line)) == 0]
+            excluded_lines.update(keys)
+            matched = bool(keys)
         else:
             branch_kind = kind.partition(":")[2]
-            keys = [key for key in branches if key[0] == source and key[1] == number
+            keys = [key for key in branches if key[0] == source and number <= key[1] <= last
                     and branches[key] == 0 and (not branch_kind or key[3] == branch_kind)]
             excluded_branches.update(keys)
             matched = bool(keys)
