@@ -202,8 +202,10 @@ def main():
     table = [f"{header[0]:<24} {header[1]:>6} {header[2]:>6} {header[3]:>6} {header[4]:>8} "
              f"{header[5]:>6} {header[6]:>6} {header[7]:>8}"]
     for row in rows:
-        table.append(f"{row[0]:<24} {row[1]:>6} {row[2]:>6} {row[3]:>6.1f} {row[4]:>8} "
-                     f"{row[5]:>6} {row[6]:>6.1f} {row[7]:>8}  {row[8]}".rstrip())
+        line_pct = f"{row[3]:.1f}" if row[2] else "-"
+        branch_pct = f"{row[6]:.1f}" if row[5] else "-"
+        table.append(f"{row[0]:<24} {row[1]:>6} {row[2]:>6} {line_pct:>6} {row[4]:>8} "
+                     f"{row[5]:>6} {branch_pct:>6} {row[7]:>8}  {row[8]}".rstrip())
     line_all = 100.0 * total[0] / total[1] if total[1] else 0.0
     branch_all = 100.0 * total[2] / total[3] if total[3] else 0.0
     table.append(f"{'all':<24} {total[0]:>6} {total[1]:>6} {line_all:>6.1f} {total[2]:>8} "
