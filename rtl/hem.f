@@ -44,15 +44,19 @@ rtl/update/hem_alloc_lists.sv
 rtl/update/hem_alloc.sv
 rtl/update/hem_vrf_map.sv
 rtl/update/hem_cmd_range.sv
+rtl/update/hem_cmd_check.sv
 rtl/update/hem_path_capture.sv
+rtl/update/hem_probe_path.sv
 rtl/update/hem_leaf_edit.sv
 rtl/update/hem_wave_build.sv
 rtl/update/hem_cmd_outcome.sv
+rtl/update/hem_decision.sv
 rtl/update/hem_pass_seq.sv
 rtl/update/hem_pop_seq.sv
 rtl/update/hem_split_plan.sv
 rtl/update/hem_node_split.sv
 rtl/update/hem_merge_plan.sv
+rtl/update/hem_sibling_read.sv
 rtl/update/hem_node_join.sv
 rtl/update/hem_cascade.sv
 rtl/update/hem_write_set.sv

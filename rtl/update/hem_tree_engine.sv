@@ -83,12 +83,6 @@ module hem_tree_engine
   localparam logic [PHASE_W-1:0] WALK_REPLACE = 2'd2;  // walk only
   localparam logic [PHASE_W-1:0] WALK_DELETE = 2'd3;  // walk, then remove the entries
 
-  typedef enum logic [1:0] {
-    KIND_TREE    = 2'd0,
-    KIND_DEFAULT = 2'd1,
-    KIND_OVF     = 2'd2
-  } kind_e;
-
   state_e state_q;
   state_e state_next;
   state_e state_last_q;
@@ -101,63 +95,62 @@ module hem_tree_engine
     end
   end
 
-  // COMMAND
-  logic     [PART_W-1:0] part_q;
-  hem_cmd_t              cmd_q;
-  logic                  remove_q;
-  logic     [CODE_W-1:0] len_q;
+  // COMMAND, CHECKS AND PARTITION QUERY
+  logic     [PART_W-1:0] part;
+  logic     [ VRF_W-1:0] cmd_vrf;
+  logic                  family;
+  logic     [  NH_W-1:0] next_hop;
+  logic     [COOKIE_W-1:0] cookie;
+  logic     [ LEN_W-1:0] cmd_len;
+  logic                  remove;
+  logic     [CODE_W-1:0] tree_len;
+  logic                  cmd_bad;
+  logic                  cmd_default;
+  logic                  cmd_overflow;
+  logic                  tree_cmd;
+  logic     [ADDR_W-1:0] range_start;
+  logic     [ADDR_W-1:0] range_bound;
+  logic     [ADDR_W-1:0] range_end;
+  logic                  range_bound_valid;
+  logic     [ KEY_W-1:0] ovf_prefix;
+  logic                  map_done;
+  logic                  map_ok;
+  logic                  map_faulted;
 
-  assign remove_q = cmd_q.opcode == OP_DELETE;
-  assign len_q    = cmd_q.len[CODE_W-1:0];
-
-  always_ff @(posedge clk) begin
-    if (grant_valid_i && grant_ready_o) begin
-      part_q <= grant_i.partition;
-      cmd_q  <= grant_i.cmd;
-    end
-  end
-
-  logic unused_cmd;
-  assign unused_cmd = ^{cmd_q.rsvd0, cmd_q.rsvd1, cmd_q.rsvd2};
-
-  // COMMAND CHECKS AND RANGE
-  logic               bad_q;
-  logic               default_q;
-  logic               overflow_q;
-  kind_e              kind;
-  logic  [ADDR_W-1:0] start_q;
-  logic  [ADDR_W-1:0] bound_q;
-  logic  [ADDR_W-1:0] end_q;
-  logic               bound_valid_q;
-  logic  [ KEY_W-1:0] ovf_prefix_q;
-
-  hem_cmd_range #(
-      .CFG(CFG)
-  ) u_cmd_range (
+  hem_cmd_check #(
+      .CFG      (CFG),
+      .map_req_t(hem_map_req_t),
+      .map_rsp_t(hem_map_rsp_t)
+  ) u_cmd_check (
       .clk          (clk),
       .rst_n        (rst_n),
-      .cmd_i        (cmd_q),
+      .grant_i      (grant_valid_i && grant_ready_o),
+      .grant_cmd_i  (grant_i),
       .setup_i      (state_q == S_SETUP),
       .prep_i       (state_q == S_PREP),
-      .bad_o        (bad_q),
-      .default_o    (default_q),
-      .overflow_o   (overflow_q),
-      .start_o      (start_q),
-      .bound_o      (bound_q),
-      .end_o        (end_q),
-      .bound_valid_o(bound_valid_q),
-      .ovf_prefix_o (ovf_prefix_q)
+      .part_query_o (part_query_o),
+      .part_answer_i(part_answer_i),
+      .part_o       (part),
+      .vrf_o        (cmd_vrf),
+      .family_o     (family),
+      .next_hop_o   (next_hop),
+      .cookie_o     (cookie),
+      .len_o        (cmd_len),
+      .remove_o     (remove),
+      .tree_len_o   (tree_len),
+      .bad_o        (cmd_bad),
+      .default_o    (cmd_default),
+      .overflow_o   (cmd_overflow),
+      .tree_o       (tree_cmd),
+      .start_o      (range_start),
+      .bound_o      (range_bound),
+      .end_o        (range_end),
+      .bound_valid_o(range_bound_valid),
+      .ovf_prefix_o (ovf_prefix),
+      .map_done_o   (map_done),
+      .map_ok_o     (map_ok),
+      .map_faulted_o(map_faulted)
   );
-
-  always_comb begin
-    if (default_q) begin
-      kind = KIND_DEFAULT;
-    end else if (overflow_q) begin
-      kind = KIND_OVF;
-    end else begin
-      kind = KIND_TREE;
-    end
-  end
 
   // TWO-LEAF INSERT
   // An insert whose start entry and boundary fall in different leaves runs
@@ -183,32 +176,6 @@ module hem_tree_engine
   logic [CODE_W-1:0] key_len;
   logic              key_bound_valid;
 
-  // PARTITION QUERY
-  logic              query_pending_q;
-  logic              map_done_q;
-  logic              map_ok_q;
-  logic              map_faulted_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      query_pending_q <= 1'b0;
-      map_done_q      <= 1'b0;
-      map_ok_q        <= 1'b0;
-      map_faulted_q   <= 1'b0;
-    end else if (state_q == S_PREP) begin
-      query_pending_q <= !bad_q;
-      map_done_q      <= 1'b0;
-      map_ok_q        <= 1'b0;
-    end else if (query_pending_q && part_answer_i.valid) begin
-      query_pending_q <= 1'b0;
-      map_done_q      <= 1'b1;
-      map_ok_q        <= part_answer_i.ok && part_answer_i.partition == part_q;
-      map_faulted_q   <= part_answer_i.faulted;
-    end
-  end
-
-  assign part_query_o = '{valid: query_pending_q, vrf: cmd_q.vrf, partition: '0};
-
   // WAVES IN FLIGHT
   logic                                wave_accept;
   logic [ FLIGHT_W-1:0]                flight_q;
@@ -219,149 +186,65 @@ module hem_tree_engine
 
   assign wave_accept = wave_valid_o && wave_ready_i;
 
-  // PROBE WAVE
-  logic                 probe_accept;
-  logic                 probe_live_q;
-  logic                 probe_done;
-  logic [WAVE_ID_W-1:0] probe_id_q;
+  // DECISION REGISTERS
+  logic                               two_leaf;  // first probe of a two-leaf insert
+  logic                               split_start;  // decision starts the passes of a split delete
+  logic                               needs_words;
+  logic                               read_next;  // the decision goes on to sibling reads
+  hem_status_e                        status;
+  logic        [    CLASS_W-1:0]      alloc_class;
+  logic                               alloc_one;
+  logic                               write_node;
+  logic                               edit_tree;
+  logic                               write_root;
+  logic                               write_root_valid;
+  logic                               write_default;
+  logic                               write_ovf;
+  logic        [      PTR_W-1:0]      node_ptr;  // word of a new leaf
+  hem_node_t                          node;
+  logic        [  OVF_IDX_W-1:0]      ovf_write_index;
+  hem_free_t                          free_one;
+  logic                               delta;
+  logic                               cpl_taken;
+  logic        [ MAX_STAGES-1:0]      split;  // insert: nodes that split
+  logic                               root_split;
+  logic        [ MAX_STAGES-1:0]      borrow;  // delete: levels that borrow
+  logic        [ MAX_STAGES-1:0]      merge;  // delete: levels that merge
+  logic                               shrink;
+  logic                               joining;  // delete that leaves its leaf underfull
+  logic        [NUM_CLASSES-1:0][2:0] count;
+  logic        [NUM_CLASSES-1:0][2:0] shadow;
+  logic                               pop_one_done;
 
-  assign probe_accept = wave_accept && state_q == S_PROBE;
-  assign probe_done   = probe_live_q && wave_done_i && wave_done_id_i == probe_id_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      probe_live_q <= 1'b0;
-    end else if (probe_accept) begin
-      probe_live_q <= 1'b1;
-    end else if (probe_done) begin
-      probe_live_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (probe_accept) begin
-      probe_id_q <= wave_id_i;
-    end
-  end
-
-  // PATH CAPTURE
-  // Lane 0 follows {s, L} and lane 1 the boundary {e+1, 0}. Taps of the
-  // wave's last cycle are still taken, since its done may coincide with the
-  // last tap.
-  logic           [1:0]                            root_seen;
-  hem_root_t      [1:0]                            root;
-  logic           [1:0]                            default_seen;
-  hem_default_t   [1:0]                            dflt;
-  logic           [1:0]                            leaf_tap;
-  hem_node_t      [1:0]                            leaf_tap_node;
-  logic           [1:0][MAX_STAGES-1:0]            path_seen;
-  hem_node_t      [1:0][MAX_STAGES-1:0]            path_node;
+  // PROBE AND PATH CAPTURE
+  logic                                        probe_accept;
+  logic                                        probe_done;
+  logic                                        root_seen;
+  logic                                        root_valid;
+  logic           [STAGE_W-1:0]                root_stage;
+  logic                                        default_seen;
+  logic                                        default_valid;
+  logic           [1:0][MAX_STAGES-1:0]        path_seen;
+  hem_node_t      [1:0][MAX_STAGES-1:0]        path_node;
   logic           [1:0][MAX_STAGES-1:0][PTR_W-1:0] path_ptr;
   logic           [1:0][MAX_STAGES-1:0][COUNT_W:0] path_index;
-  logic           [1:0][MAX_STAGES-1:0]            path_match;
-  logic           [1:0]                            path_busy;
-  logic           [1:0]                            inner_touch;
-  logic           [1:0]                            inner_match;
-  logic           [1:0]                            inner_other;
-  logic           [1:0]                            rsp_seen;
-  hem_probe_rsp_t [1:0]                            rsp;
-  logic           [1:0][    ADDR_W-1:0]            probe_key;
-  logic           [1:0][    CODE_W-1:0]            probe_code;
-  logic           [1:0]                            store;
-  logic           [1:0][   STAGE_W-1:0]            store_stage;
-  hem_node_t      [1:0]                            store_node;
-  logic           [1:0]                            inner_longer;
-  hem_value_t     [1:0]                            inner_longer_value;
-  hem_value_t     [1:0]                            inner_longer_under;
-  logic           [1:0]                            inner_bound_addr;
-  hem_value_t     [1:0]                            inner_bound_value;
-
-  assign probe_key[0]  = key_addr;
-  assign probe_code[0] = key_len;
-  assign probe_key[1]  = key_bound_valid ? bound_q : key_addr;
-  assign probe_code[1] = key_bound_valid ? '0 : key_len;
-
-  // Lane 1 serves the plan and the boundary value only.
-  logic unused_lane1;
-  assign unused_lane1 = ^{root_seen[1], root[1], default_seen[1], dflt[1], leaf_tap[1],
-                          leaf_tap_node[1], inner_touch[1], inner_match[1], inner_other[1],
-                          path_index[1], inner_longer[1], inner_longer_value[1],
-                          inner_longer_under[1], inner_bound_addr[0], inner_bound_value[0]};
-
-  for (genvar lane = 0; lane < 2; lane++) begin : g_capture
-    hem_path_capture #(
-        .CFG         (CFG),
-        .RANGE_CHECKS(lane == 0)
-    ) u_capture (
-        .clk            (clk),
-        .rst_n          (rst_n),
-        .clear_i        (probe_accept),
-        .enable_i       (probe_live_q),
-        .wave_i         (probe_id_q),
-        .family_i       (cmd_q.family),
-        .key_i          (probe_key[lane]),
-        .code_i         (probe_code[lane]),
-        .start_addr_i   (key_addr),
-        .bound_addr_i   (bound_q),
-        .bound_valid_i  (key_bound_valid),
-        .len_i          (key_len),
-        .tap_root_i     (tap_root_i[lane]),
-        .tap_default_i  (tap_default_i[lane]),
-        .tap_node_i     (tap_node_i[lane]),
-        .probe_rsp_i    (probe_rsp_i[lane]),
-        .store_i        (store[lane]),
-        .store_stage_i  (store_stage[lane]),
-        .store_node_i   (store_node[lane]),
-        .root_seen_o    (root_seen[lane]),
-        .root_o         (root[lane]),
-        .default_seen_o (default_seen[lane]),
-        .default_o      (dflt[lane]),
-        .leaf_tap_o     (leaf_tap[lane]),
-        .leaf_tap_node_o(leaf_tap_node[lane]),
-        .seen_o         (path_seen[lane]),
-        .node_o         (path_node[lane]),
-        .ptr_o          (path_ptr[lane]),
-        .index_o        (path_index[lane]),
-        .match_o        (path_match[lane]),
-        .busy_o         (path_busy[lane]),
-        .inner_touch_o  (inner_touch[lane]),
-        .inner_match_o  (inner_match[lane]),
-        .inner_other_o  (inner_other[lane]),
-        .rsp_seen_o     (rsp_seen[lane]),
-        .rsp_o          (rsp[lane]),
-        .longer_o       (inner_longer[lane]),
-        .longer_value_o (inner_longer_value[lane]),
-        .longer_under_o (inner_longer_under[lane]),
-        .bound_addr_o   (inner_bound_addr[lane]),
-        .bound_value_o  (inner_bound_value[lane])
-    );
-  end
-
-  logic               ovf_seen_q;
-  hem_ovf_probe_rsp_t ovf_rsp_q;
-  logic               ovf_hit;
-
-  assign ovf_hit = probe_live_q && ovf_probe_rsp_i.valid && ovf_probe_rsp_i.wave == probe_id_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ovf_seen_q <= 1'b0;
-    end else if (probe_accept) begin
-      ovf_seen_q <= 1'b0;
-    end else if (ovf_hit) begin
-      ovf_seen_q <= 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (ovf_hit) begin
-      ovf_rsp_q <= ovf_probe_rsp_i;
-    end
-  end
-
-  // The entry is rewritten from the command, so only hit and index are kept.
-  logic unused_ovf;
-  assign unused_ovf = ^{ovf_rsp_q.valid, ovf_rsp_q.wave, ovf_rsp_q.entry};
+  logic           [1:0][MAX_STAGES-1:0]        path_match;
+  logic           [1:0]                        path_busy;
+  logic                                        inner_touch;
+  logic                                        inner_match;
+  logic                                        inner_other;
+  logic           [1:0]                        rsp_seen;
+  hem_probe_rsp_t [1:0]                        rsp;
+  logic                                        ovf_seen;
+  logic                                        ovf_hit;
+  logic           [OVF_IDX_W-1:0]              ovf_index;
+  logic                                        leaf_shared;
+  logic                                        longer_found;
+  hem_value_t                                  longer_value;
+  hem_value_t                                  longer_under;
+  logic                                        bound_addr_found;
+  hem_value_t                                  bound_addr_value;
+  logic           [MAX_STAGES-1:0]             sibling_tap;
 
   // INTERNAL ENTRY AND BOUNDARY
   logic                         inner_delete;
@@ -376,13 +259,10 @@ module hem_tree_engine
   hem_node_t                    new_leaf;
 
   // LEAF EDIT
-  // The edit starts in the cycle of lane 0's leaf tap, so that it is done
-  // by the slot that follows the probe wave. An empty tree edits an empty
-  // leaf once the wave is done.
   logic                         edit_start;
   hem_node_t                    edit_node;
   hem_node_t                    edit_held;
-  logic                         edit_started_q;
+  logic                         edit_started;
   logic                         edit_done;
   logic                         edit_found;
   logic                         edit_bound_found;
@@ -397,21 +277,6 @@ module hem_tree_engine
   logic       [MAX_ENTRIES+1:0] edit_start_slot;
   logic       [MAX_ENTRIES+1:0] edit_bound_slot;
 
-  assign edit_start = kind == KIND_TREE && !edit_started_q &&
-      (leaf_tap[0] || (state_q == S_PLAN && !path_seen[0][LEAF_STAGE]));
-  assign edit_node = leaf_tap[0] ? leaf_tap_node[0] : '0;
-  assign edit_held = path_seen[0][LEAF_STAGE] ? path_node[0][LEAF_STAGE] : '0;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      edit_started_q <= 1'b0;
-    end else if (probe_accept) begin
-      edit_started_q <= 1'b0;
-    end else if (edit_start) begin
-      edit_started_q <= 1'b1;
-    end
-  end
-
   hem_leaf_edit u_leaf_edit (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -419,17 +284,17 @@ module hem_tree_engine
       .start_i           (edit_start),
       .node_i            (edit_node),
       .held_node_i       (edit_held),
-      .remove_i          (remove_q),
+      .remove_i          (remove),
       .inner_i           (inner_delete),
       .bound_above_i     (bound_inner || bound_done_q),
       .inner_under_i     (inner_under),
       .plain_i           (bound_pass_q),
       .walked_i          (drop_q),
       .start_addr_i      (key_addr),
-      .bound_addr_i      (bound_q),
+      .bound_addr_i      (range_bound),
       .bound_valid_i     (key_bound_valid),
       .len_i             (key_len),
-      .next_hop_i        (cmd_q.next_hop),
+      .next_hop_i        (next_hop),
       .done_o            (edit_done),
       .found_o           (edit_found),
       .bound_found_o     (edit_bound_found),
@@ -450,7 +315,6 @@ module hem_tree_engine
   logic                        plan_start;
   logic                        decide_view;  // the decision's inputs are final
   logic                        plan_valid;
-  logic                        leaf_shared;
   logic [ MAX_STAGES-1:0]      plan_split;
   logic [ MAX_STAGES-1:0]      plan_bound_split;
   logic                        plan_root_split;
@@ -459,16 +323,13 @@ module hem_tree_engine
   logic [NUM_CLASSES-1:0][2:0] plan_count;
   logic [NUM_CLASSES-1:0][2:0] plan_shadow;
 
-  assign plan_ready = map_done_q && (kind != KIND_TREE ||
-      (edit_started_q && edit_done && path_busy == '0));
+  assign plan_ready = map_done && (!tree_cmd ||
+      (edit_started && edit_done && path_busy == '0));
   assign plan_start = state_q == S_PLAN && plan_ready;
 
   // The plan's last cycle already sees what the decision will see, so the
   // sibling reads can be offered a cycle ahead of it.
   assign decide_view = state_q == S_DECIDE || plan_start;
-
-  assign leaf_shared = path_seen[0][LEAF_STAGE] && path_seen[1][LEAF_STAGE] &&
-      path_ptr[0][LEAF_STAGE] == path_ptr[1][LEAF_STAGE];
 
   hem_split_plan #(
       .CFG(CFG)
@@ -476,13 +337,13 @@ module hem_tree_engine
       .clk(clk),
       .rst_n(rst_n),
       .start_i(plan_start),
-      .tree_i(kind == KIND_TREE && root_seen[0] && root[0].valid),
-      .family_i(cmd_q.family),
-      .root_stage_i(root[0].stage),
+      .tree_i(tree_cmd && root_seen && root_valid),
+      .family_i(family),
+      .root_stage_i(root_stage),
       .same_leaf_i(leaf_shared || !key_bound_valid),
       .leaf_count_i(edit_count),
-      .add_start_i(!remove_q && !edit_found),
-      .add_bound_i  (!remove_q && key_bound_valid && !bound_done_q &&
+      .add_start_i(!remove && !edit_found),
+      .add_bound_i  (!remove && key_bound_valid && !bound_done_q &&
                      (path_match[1] & path_seen[1]) == '0),
       .node_i(path_node),
       .ptr_i(path_ptr),
@@ -511,9 +372,9 @@ module hem_tree_engine
   ) u_merge_plan (
       .clk         (clk),
       .rst_n       (rst_n),
-      .tree_i      (kind == KIND_TREE && remove_q && root_seen[0] && root[0].valid),
-      .family_i    (cmd_q.family),
-      .root_stage_i(root[0].stage),
+      .tree_i      (tree_cmd && remove && root_seen && root_valid),
+      .family_i    (family),
+      .root_stage_i(root_stage),
       .leaf_count_i(new_count),
       .node_i      (path_node[0]),
       .sibling_i   (path_node[1]),
@@ -529,40 +390,7 @@ module hem_tree_engine
   // with the boundary off lane 0's path is only carried out without repairs.
   logic bound_usable;
 
-  assign bound_usable = bound_inner && (bound_shared || !remove_q || merge_read == '0);
-
-  // Sibling of each path node, left of it unless it is its parent's first
-  // child. A level without a parent gives an unused pointer.
-  logic [MAX_STAGES-1:0][PTR_W-1:0] sibling_ptr;
-
-  always_comb begin
-    sibling_ptr = '0;
-    for (int unsigned stage = 1; stage < MAX_STAGES; stage++) begin
-      for (int unsigned j = 0; j < MAX_CHILDREN; j++) begin
-        if (path_index[0][stage-1] != '0 && (COUNT_W + 1)'(j) + 1'b1 == path_index[0][stage-1]) begin
-          sibling_ptr[stage] = path_node[0][stage-1].children[j];
-        end
-        if (path_index[0][stage-1] == '0 && j == 1) begin
-          sibling_ptr[stage] = path_node[0][stage-1].children[j];
-        end
-      end
-    end
-  end
-
-  // VALUES AT s AND e+1
-  // A new entry takes the value at its address, from the leaf or else from
-  // an internal entry that shares the address.
-  logic       longer_found;
-  hem_value_t longer_value;
-  hem_value_t longer_under;
-  logic       bound_addr_found;
-  hem_value_t bound_addr_value;
-
-  assign longer_found     = edit_longer_found || inner_longer[0];
-  assign longer_value     = edit_longer_found ? edit_longer_value : inner_longer_value[0];
-  assign longer_under     = edit_longer_found ? edit_longer_under : inner_longer_under[0];
-  assign bound_addr_found = edit_bound_addr_found || inner_bound_addr[1];
-  assign bound_addr_value = edit_bound_addr_found ? edit_bound_value : inner_bound_value[1];
+  assign bound_usable = bound_inner && (bound_shared || !remove || merge_read == '0);
 
   // OUTCOME
   logic                          walked_q;  // delete's walk done, entries still to go
@@ -570,7 +398,6 @@ module hem_tree_engine
   hem_status_e                   decide_status;
   logic                          decide_replace;
   logic                          decide_split;
-  logic                          split_start;  // decision starts the passes of a split delete
   logic                          decide_alloc;
   logic        [    CLASS_W-1:0] decide_class;
   logic                          decide_node;
@@ -591,27 +418,27 @@ module hem_tree_engine
   ) u_outcome (
       .clk                    (clk),
       .rst_n                  (rst_n),
-      .default_i              (default_q),
-      .overflow_i             (overflow_q),
-      .remove_i               (remove_q),
-      .map_ok_i               (map_ok_q),
-      .faulted_i              (map_faulted_q),
-      .family_i               (cmd_q.family),
+      .default_i              (cmd_default),
+      .overflow_i             (cmd_overflow),
+      .remove_i               (remove),
+      .map_ok_i               (map_ok),
+      .faulted_i              (map_faulted),
+      .family_i               (family),
       .len_i                  (key_len),
-      .next_hop_i             (cmd_q.next_hop),
+      .next_hop_i             (next_hop),
       .start_i                (key_addr),
-      .bound_i                (bound_q),
+      .bound_i                (range_bound),
       .bound_valid_i          (key_bound_valid),
       .plain_i                (bound_pass_q),
       .pass_i                 (drop_q),
-      .root_seen_i            (root_seen[0]),
-      .tree_root_valid_i      (root[0].valid),
-      .tree_root_stage_i      (root[0].stage),
-      .default_seen_i         (default_seen[0]),
-      .default_present_i      (dflt[0].valid),
+      .root_seen_i            (root_seen),
+      .tree_root_valid_i      (root_valid),
+      .tree_root_stage_i      (root_stage),
+      .default_seen_i         (default_seen),
+      .default_present_i      (default_valid),
       .leaf_seen_i            ({path_seen[1][LEAF_STAGE], path_seen[0][LEAF_STAGE]}),
       .leaf_ptr_i             ({path_ptr[1][LEAF_STAGE], path_ptr[0][LEAF_STAGE]}),
-      .inner_match_i          (inner_match[0]),
+      .inner_match_i          (inner_match),
       .inner_left_i           (inner_left),
       .walked_i               (walked_q),
       .walk_need_i            (walk_need),
@@ -620,9 +447,9 @@ module hem_tree_engine
       .bound_adjacent_i       (bound_adjacent),
       .rsp_seen_i             (rsp_seen),
       .rsp_i                  (rsp),
-      .ovf_seen_i             (ovf_seen_q),
-      .ovf_hit_i              (ovf_rsp_q.hit),
-      .ovf_index_i            (ovf_rsp_q.index),
+      .ovf_seen_i             (ovf_seen),
+      .ovf_hit_i              (ovf_hit),
+      .ovf_index_i            (ovf_index),
       .edit_found_i           (edit_found),
       .edit_bound_found_i     (edit_bound_found),
       .edit_longer_found_i    (longer_found),
@@ -660,12 +487,12 @@ module hem_tree_engine
       .clk             (clk),
       .rst_n           (rst_n),
       .decide_i        (decide_view),
-      .remove_i        (remove_q),
-      .len_i           (len_q),
+      .remove_i        (remove),
+      .len_i           (tree_len),
       .bound_pass_i    (bound_pass_q),
       .bound_done_i    (bound_done_q),
       .bound_valid_i   (key_bound_valid),
-      .inner_match_i   (inner_match[0]),
+      .inner_match_i   (inner_match),
       .path_seen_i     (path_seen),
       .path_match_i    (path_match),
       .path_index_i    (path_index),
@@ -689,24 +516,6 @@ module hem_tree_engine
   );
 
 
-  logic                        needs_words;
-
-  logic                        two_leaf;  // first probe of a two-leaf insert
-  logic [NUM_CLASSES-1:0][2:0] total_count_q;  // words of both passes
-  logic [NUM_CLASSES-1:0][2:0] total_shadow_q;
-
-  assign two_leaf = decide_status == ST_SUCCESS && kind == KIND_TREE && !remove_q && decide_edit &&
-      key_bound_valid && !leaf_shared && !bound_inner && !bound_pass_q && !bound_done_q;
-  assign needs_words = decide_alloc ||
-      (decide_edit && !remove_q && (bound_pass_q ? total_count_q != '0 : plan_alloc));
-
-  always_ff @(posedge clk) begin
-    if (state_q == S_DECIDE && two_leaf) begin
-      total_count_q  <= plan_count;
-      total_shadow_q <= plan_shadow;
-    end
-  end
-
   hem_pass_seq u_pass_seq (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -716,11 +525,11 @@ module hem_tree_engine
       .pass_end_i       (state_q == S_FREE && state_next == S_PROBE),
       .admitted_i       (state_q == S_ADMIT && adm_done_i && adm_rsp_i.ok),
       .release_i        (adm_release_o),
-      .remove_i         (remove_q),
-      .start_i          (start_q),
-      .bound_i          (bound_q),
-      .bound_valid_i    (bound_valid_q),
-      .len_i            (len_q),
+      .remove_i         (remove),
+      .start_i          (range_start),
+      .bound_i          (range_bound),
+      .bound_valid_i    (range_bound_valid),
+      .len_i            (tree_len),
       .bound_pass_o     (bound_pass_q),
       .bound_done_o     (bound_done_q),
       .more_o           (pass_more),
@@ -732,42 +541,38 @@ module hem_tree_engine
   );
 
   // SIBLING READS
-  // Siblings land in lane 1's path buffer, which a delete no longer needs
-  // once its leaf is known to be shared. The first read wave is offered from
-  // the plan's last cycle, so that it takes the slot right after the probe,
-  // and may be taken while the decision is made.
-  logic                             read_next;  // the decision goes on to sibling reads
-  logic [MAX_STAGES-1:0]            read_pending_q;
-  logic [MAX_STAGES-1:0]            read_pick_q;
-  logic [MAX_STAGES-1:0][PTR_W-1:0] read_ptr_q;
-  logic [MAX_STAGES-1:0]            sibling_tap;
-  logic                             sibling_wave;
+  logic [MAX_STAGES-1:0]            read_pending;
+  logic [MAX_STAGES-1:0]            read_pick;
+  logic [MAX_STAGES-1:0][PTR_W-1:0] read_ptr;
+  logic [MAX_STAGES-1:0]            offer_read_pending;
+  logic [MAX_STAGES-1:0][PTR_W-1:0] offer_read_ptr;
 
-  always_comb begin
-    sibling_wave = 1'b0;
-    for (int unsigned i = 0; i < MAX_WAVES; i++) begin
-      for (int unsigned stage = 0; stage < MAX_STAGES; stage++) begin
-        if (FLIGHT_W'(i) < flight_q && tap_node_i[0][cmd_q.family][stage].wave == flight_id_q[i]) begin
-          sibling_wave = 1'b1;
-        end
-      end
-    end
-    for (int unsigned stage = 0; stage < MAX_STAGES; stage++) begin
-      sibling_tap[stage] = (state_q == S_READ || state_q == S_READ_WAIT) && sibling_wave &&
-          tap_node_i[0][cmd_q.family][stage].valid && read_ptr_q[stage] ==
-          tap_node_i[0][cmd_q.family][stage].ptr;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      read_pending_q <= '0;
-    end else if (state_q == S_DECIDE) begin
-      read_pending_q <= read_next ? merge_read & ~(wave_accept ? read_pick_q : '0) : '0;
-    end else if (wave_accept && state_q == S_READ) begin
-      read_pending_q <= read_pending_q & ~read_pick_q;
-    end
-  end
+  hem_sibling_read #(
+      .MAX_WAVES(MAX_WAVES),
+      .FLIGHT_W (FLIGHT_W)
+  ) u_sibling_read (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .decide_i       (state_q == S_DECIDE),
+      .decide_view_i  (decide_view),
+      .read_i         (state_q == S_READ),
+      .reading_i      (state_q == S_READ || state_q == S_READ_WAIT),
+      .read_next_i    (read_next),
+      .wave_accept_i  (wave_accept),
+      .read_pick_i    (read_pick),
+      .merge_read_i   (merge_read),
+      .family_i       (family),
+      .path_index_i   (path_index[0]),
+      .path_node_i    (path_node[0]),
+      .flight_i       (flight_q),
+      .flight_id_i    (flight_id_q),
+      .tap_node_i     (tap_node_i[0]),
+      .sibling_tap_o  (sibling_tap),
+      .read_pending_o (read_pending),
+      .read_ptr_o     (read_ptr),
+      .offer_pending_o(offer_read_pending),
+      .offer_ptr_o    (offer_read_ptr)
+  );
 
   // RANGE WALK
   logic       [FRAMES_W-1:0] frames_q;
@@ -808,15 +613,12 @@ module hem_tree_engine
   // A delete whose boundary is held in an internal node on lane 0's path,
   // with no other internal entry of the path in [s, e+1], finds every entry
   // of [s, e] in lane 0's leaf, and the leaf edit gives them their value.
-  assign walk_skip = remove_q && !drop_q && bound_inner && bound_shared && bound_adjacent &&
-      !inner_match[0] && !inner_other[0];
-  assign walk_need = kind == KIND_TREE && root[0].valid &&
-      (((!leaf_shared || inner_touch[0]) && !walk_skip) || (!bound_valid_q && !rightmost));
+  assign walk_skip = remove && !drop_q && bound_inner && bound_shared && bound_adjacent &&
+      !inner_match && !inner_other;
+  assign walk_need = tree_cmd && root_valid &&
+      (((!leaf_shared || inner_touch) && !walk_skip) || (!range_bound_valid && !rightmost));
   assign walk_first = decide_status == ST_SUCCESS &&
-      (decide_replace || (remove_q && (walk_need || decide_split) && !walked_q));
-  assign split_start = decide_status == ST_SUCCESS && decide_split && !walk_first;
-  assign read_next = decide_status == ST_SUCCESS && !two_leaf && !split_start && !walk_first &&
-      !adm_held_q && !needs_words && decide_edit && remove_q && merge_read != '0;
+      (decide_replace || (remove && (walk_need || decide_split) && !walked_q));
   assign walk_enter = state_q != S_WALK && state_next == S_WALK;
   assign walk_launch = state_q == S_WALK && state_last_q != S_WALK;
 
@@ -831,7 +633,7 @@ module hem_tree_engine
         walk_phase_q <= decide_replace ? WALK_REPLACE : WALK_DELETE;
       end
       if (decide_replace || state_q == S_FREE) begin
-        walk_value_q <= '{len: len_q, next_hop: cmd_q.next_hop};
+        walk_value_q <= '{len: tree_len, next_hop: next_hop};
       end else begin
         walk_value_q <= inner_delete ? inner_under : edit_own_under;
       end
@@ -849,7 +651,7 @@ module hem_tree_engine
       suspend_q    <= 1'b0;
     end else begin
       if (state_q == S_DECIDE) begin
-        walk_after_q <= decide_status == ST_SUCCESS && !remove_q && decide_edit && walk_need &&
+        walk_after_q <= decide_status == ST_SUCCESS && !remove && decide_edit && walk_need &&
             !two_leaf && !bound_pass_q;
       end
       if (state_q == S_WALK && walk_done) begin
@@ -869,11 +671,11 @@ module hem_tree_engine
       .launch_phase_i(walk_phase_q),
       .launch_below_i(walk_phase_q == WALK_INSERT),
       .launch_value_i(walk_value_q),
-      .vrf_i         (cmd_q.vrf),
-      .family_i      (cmd_q.family),
-      .start_i       (start_q),
-      .end_i         (end_q),
-      .len_i         (len_q),
+      .vrf_i         (cmd_vrf),
+      .family_i      (family),
+      .start_i       (range_start),
+      .end_i         (range_end),
+      .len_i         (tree_len),
       .frames_i      (frames_q),
       .wrote_i       (wave_accept && state_q == S_WRITE),
       .walk_valid_o  (walk_valid_o),
@@ -892,157 +694,105 @@ module hem_tree_engine
   );
 
   // DECISION
-  hem_status_e                        status_q;
-  logic        [    CLASS_W-1:0]      alloc_class_q;
-  logic                               alloc_one_q;
-  logic                               write_node_q;
-  logic                               edit_tree_q;
-  logic                               write_root_q;
-  logic                               root_valid_q;
-  logic                               write_default_q;
-  logic                               write_ovf_q;
-  logic        [      PTR_W-1:0]      node_ptr_q;  // word of a new leaf
-  hem_node_t                          node_q;
-  logic        [  OVF_IDX_W-1:0]      ovf_index_q;
-  hem_free_t                          free_one_q;
-  logic                               delta_q;
-  logic                               cpl_taken_q;
-  logic        [ MAX_STAGES-1:0]      split_q;  // insert: nodes that split
-  logic                               root_split_q;
-  logic        [ MAX_STAGES-1:0]      borrow_q;  // delete: levels that borrow
-  logic        [ MAX_STAGES-1:0]      merge_q;  // delete: levels that merge
-  logic                               shrink_q;
-  logic                               joining_q;  // delete that leaves its leaf underfull
-  logic        [NUM_CLASSES-1:0][2:0] count_q;
-  logic        [NUM_CLASSES-1:0][2:0] shadow_q;
+  hem_decision #(
+      .CFG      (CFG),
+      .adm_rsp_t(hem_adm_rsp_t)
+  ) u_decision (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .idle_i             (state_q == S_IDLE),
+      .prep_i             (state_q == S_PREP),
+      .decide_i           (state_q == S_DECIDE),
+      .judge_i            (state_q == S_JUDGE),
+      .admit_i            (state_q == S_ADMIT),
+      .walk_i             (state_q == S_WALK),
+      .cpl_i              (state_q == S_CPL),
+      .bad_i              (cmd_bad),
+      .tree_i             (tree_cmd),
+      .remove_i           (remove),
+      .family_i           (family),
+      .part_i             (part),
+      .root_stage_i       (root_stage),
+      .key_bound_valid_i  (key_bound_valid),
+      .leaf_shared_i      (leaf_shared),
+      .bound_inner_i      (bound_inner),
+      .bound_pass_i       (bound_pass_q),
+      .bound_done_i       (bound_done_q),
+      .adm_held_i         (adm_held_q),
+      .walk_first_i       (walk_first),
+      .written_i          (written),
+      .decide_status_i    (decide_status),
+      .decide_split_i     (decide_split),
+      .decide_alloc_i     (decide_alloc),
+      .decide_class_i     (decide_class),
+      .decide_node_i      (decide_node),
+      .decide_edit_i      (decide_edit),
+      .decide_root_i      (decide_root),
+      .decide_root_valid_i(decide_root_valid),
+      .decide_default_i   (decide_default),
+      .decide_ovf_i       (decide_ovf),
+      .decide_free_class_i(decide_free_class),
+      .decide_free_ptr_i  (decide_free_ptr),
+      .decide_delta_i     (decide_delta),
+      .new_leaf_i         (new_leaf),
+      .plan_alloc_i       (plan_alloc),
+      .plan_split_i       (plan_split),
+      .plan_root_split_i  (plan_root_split),
+      .plan_count_i       (plan_count),
+      .plan_shadow_i      (plan_shadow),
+      .merge_read_i       (merge_read),
+      .merge_borrow_i     (merge_borrow),
+      .merge_merge_i      (merge_merge),
+      .merge_shrink_i     (merge_shrink),
+      .merge_count_i      (merge_count),
+      .ovf_index_i        (ovf_index),
+      .pop_one_done_i     (pop_one_done),
+      .pop_index_i        (pop_ptr_i[OVF_IDX_W-1:0]),
+      .adm_done_i         (adm_done_i),
+      .adm_rsp_i          (adm_rsp_i),
+      .walk_done_i        (walk_done),
+      .walk_error_i       (walk_error),
+      .cpl_ready_i        (cpl_ready_i),
+      .two_leaf_o         (two_leaf),
+      .split_start_o      (split_start),
+      .needs_words_o      (needs_words),
+      .read_next_o        (read_next),
+      .status_o           (status),
+      .alloc_class_o      (alloc_class),
+      .alloc_one_o        (alloc_one),
+      .write_node_o       (write_node),
+      .edit_tree_o        (edit_tree),
+      .write_root_o       (write_root),
+      .write_root_valid_o (write_root_valid),
+      .write_default_o    (write_default),
+      .write_ovf_o        (write_ovf),
+      .node_o             (node),
+      .ovf_write_index_o  (ovf_write_index),
+      .free_one_o         (free_one),
+      .delta_o            (delta),
+      .cpl_taken_o        (cpl_taken),
+      .split_o            (split),
+      .root_split_o       (root_split),
+      .borrow_o           (borrow),
+      .merge_o            (merge),
+      .shrink_o           (shrink),
+      .joining_o          (joining),
+      .count_o            (count),
+      .shadow_o           (shadow)
+  );
 
+  // STATE AND FRAMES
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q         <= S_IDLE;
-      status_q        <= ST_SUCCESS;
-      alloc_one_q     <= 1'b0;
-      write_node_q    <= 1'b0;
-      edit_tree_q     <= 1'b0;
-      write_root_q    <= 1'b0;
-      root_valid_q    <= 1'b0;
-      write_default_q <= 1'b0;
-      write_ovf_q     <= 1'b0;
-      delta_q         <= 1'b0;
-      cpl_taken_q     <= 1'b0;
-      frames_q        <= '0;
-      alloc_class_q   <= '0;
-      split_q         <= '0;
-      root_split_q    <= 1'b0;
-      borrow_q        <= '0;
-      merge_q         <= '0;
-      shrink_q        <= 1'b0;
-      joining_q       <= 1'b0;
+      state_q  <= S_IDLE;
+      frames_q <= '0;
     end else begin
       state_q <= state_next;
-
       if (grant_valid_i && grant_ready_o) begin
         frames_q <= FRAMES_W'(slot_i == '0);
       end else if (state_q != S_IDLE && slot_i == '0 && frames_q != '1) begin
         frames_q <= frames_q + 1'b1;
       end
-
-      case (state_q)
-        S_IDLE: begin
-          alloc_one_q     <= 1'b0;
-          write_node_q    <= 1'b0;
-          edit_tree_q     <= 1'b0;
-          write_root_q    <= 1'b0;
-          write_default_q <= 1'b0;
-          write_ovf_q     <= 1'b0;
-          delta_q         <= 1'b0;
-          cpl_taken_q     <= 1'b0;
-          split_q         <= '0;
-          root_split_q    <= 1'b0;
-          borrow_q        <= '0;
-          merge_q         <= '0;
-          shrink_q        <= 1'b0;
-          joining_q       <= 1'b0;
-        end
-
-        S_PREP: begin
-          if (bad_q) begin
-            status_q <= ST_BAD_CMD;
-          end
-        end
-
-        S_DECIDE: begin
-          // A refusal after the walk of a delete has written is partly applied.
-          status_q <= written && decide_status != ST_SUCCESS ? ST_PARTIAL : decide_status;
-          alloc_class_q <= decide_class;
-          alloc_one_q <= decide_alloc;
-          write_node_q <= decide_node;
-          edit_tree_q <= decide_edit;
-          write_root_q <= decide_root;
-          root_valid_q <= decide_root_valid;
-          write_default_q <= decide_default;
-          write_ovf_q <= decide_ovf;
-          // A split delete counts its route in the start pass, ahead of
-          // its boundary pass.
-          delta_q         <= (delta_q && bound_pass_q && remove_q) ||
-              (decide_delta && !walk_first && !two_leaf && !bound_pass_q);
-          split_q <= decide_edit && !remove_q ? plan_split : '0;
-          root_split_q <= decide_edit && !remove_q && plan_root_split;
-          joining_q <= decide_edit && remove_q && merge_read != '0;
-        end
-
-        S_JUDGE: begin
-          borrow_q <= merge_borrow;
-          merge_q  <= merge_merge;
-          shrink_q <= merge_shrink;
-        end
-
-        S_ADMIT: begin
-          if (adm_done_i && !adm_rsp_i.ok) begin
-            if (written) begin
-              status_q <= ST_PARTIAL;
-            end else if (alloc_class_q == CLASS_W'(CLASS_OVF) && !edit_tree_q) begin
-              status_q <= ST_OVF_FULL;
-            end else begin
-              status_q <= adm_rsp_i.status;
-            end
-            write_node_q <= 1'b0;
-            edit_tree_q  <= 1'b0;
-            write_root_q <= 1'b0;
-            write_ovf_q  <= 1'b0;
-            delta_q      <= 1'b0;
-          end
-        end
-
-        S_WALK: begin
-          if (walk_done && walk_error) begin
-            status_q <= written ? ST_PARTIAL : ST_ECC_ERROR;
-          end else if (walk_done) begin
-            status_q <= ST_SUCCESS;
-          end
-        end
-
-        S_CPL: begin
-          if (cpl_ready_i) begin
-            cpl_taken_q <= 1'b1;
-          end
-        end
-
-        default: ;
-      endcase
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (state_q == S_DECIDE) begin
-      node_q     <= new_leaf;
-      free_one_q <= '{partition: part_q, class_id: decide_free_class, ptr: decide_free_ptr};
-      count_q    <= bound_pass_q ? total_count_q : plan_count;
-      shadow_q   <= bound_pass_q ? total_shadow_q : plan_shadow;
-      read_ptr_q <= sibling_ptr;
-    end
-    if (state_q == S_JUDGE) begin
-      count_q  <= merge_count;
-      shadow_q <= merge_count;
     end
   end
 
@@ -1053,7 +803,6 @@ module hem_tree_engine
 
   // WORD POPS
   logic                             pop_idle;
-  logic                             pop_one_done;
   logic [     PTR_W-1:0]            pop_one_ptr;
   logic [MAX_STAGES-1:0][PTR_W-1:0] left_ptr_q;
   logic [MAX_STAGES-1:0][PTR_W-1:0] right_ptr_q;
@@ -1061,7 +810,7 @@ module hem_tree_engine
   logic [   STAGE_W-1:0]            new_root_stage;
   logic                             decide_pops;
 
-  assign new_root_stage = root[0].stage - 1'b1;
+  assign new_root_stage = root_stage - 1'b1;
   assign decide_pops = state_q == S_DECIDE && state_next == S_POP;
 
   hem_pop_seq u_pop_seq (
@@ -1073,14 +822,14 @@ module hem_tree_engine
       .decide_one_i    (decide_status == ST_SUCCESS && decide_alloc),
       .decide_split_i  (decide_status == ST_SUCCESS && decide_edit ? plan_split : '0),
       .decide_root_i   (decide_status == ST_SUCCESS && decide_edit && plan_root_split),
-      .one_i           (alloc_one_q),
-      .split_i         (split_q),
-      .borrow_i        (borrow_q),
-      .merge_i         (merge_q),
-      .root_split_i    (root_split_q),
+      .one_i           (alloc_one),
+      .split_i         (split),
+      .borrow_i        (borrow),
+      .merge_i         (merge),
+      .root_split_i    (root_split),
       .active_i        (state_q == S_POP),
-      .family_i        (cmd_q.family),
-      .one_class_i     (alloc_class_q),
+      .family_i        (family),
+      .one_class_i     (alloc_class),
       .new_root_stage_i(new_root_stage),
       .pop_valid_o     (pop_valid_o),
       .pop_class_o     (pop_class_o),
@@ -1094,16 +843,8 @@ module hem_tree_engine
       .new_root_ptr_o  (new_root_ptr_q)
   );
 
-  always_ff @(posedge clk) begin
-    if (state_q == S_DECIDE) begin
-      ovf_index_q <= ovf_rsp_q.index;
-    end else if (pop_one_done) begin
-      ovf_index_q <= pop_ptr_i[OVF_IDX_W-1:0];
-    end
-  end
-
-  assign node_ptr_q = pop_one_ptr;
-  assign adm_release_o = state_q == S_POP && pop_idle && !(bound_pass_q && !remove_q);
+  assign node_ptr = pop_one_ptr;
+  assign adm_release_o = state_q == S_POP && pop_idle && !(bound_pass_q && !remove);
 
   // SPLIT AND MERGE CASCADE
   // The leaf after its edit is taken whole. A split leaves its halves in
@@ -1142,9 +883,9 @@ module hem_tree_engine
       .rst_n             (rst_n),
       .enter_i           (build_enter),
       .active_i          (state_q == S_BUILD),
-      .joining_i         (joining_q),
-      .family_i          (cmd_q.family),
-      .root_stage_i      (root[0].stage),
+      .joining_i         (joining),
+      .family_i          (family),
+      .root_stage_i      (root_stage),
       .wide_count_i      (new_count),
       .wide_entries_i    (new_entries),
       .leaf_i            (new_leaf),
@@ -1153,8 +894,8 @@ module hem_tree_engine
       .path_index_i      (path_index[0]),
       .left_ptr_i        (left_ptr_q),
       .right_ptr_i       (right_ptr_q),
-      .borrow_i          (borrow_q),
-      .merge_i           (merge_q),
+      .borrow_i          (borrow),
+      .merge_i           (merge),
       .start_o           (build_start_q),
       .insert_o          (build_insert_q),
       .stage_o           (build_stage_q),
@@ -1178,41 +919,94 @@ module hem_tree_engine
       .done_o            (build_done)
   );
 
-  // Lane 0's buffer takes the node kept at this level, or the rewritten
-  // parent one level up. Lane 1's takes right halves and sibling reads.
-  always_comb begin
-    store[0]       = state_q == S_DECIDE && decide_edit &&
-        (inner_delete || (bound_inner && bound_shared)) && decide_status == ST_SUCCESS;
-    store_stage[0] = state_q == S_DECIDE ? (inner_delete ? inner_stage : bound_stage) :
-        build_stage_q;
-    store_node[0] = state_q == S_DECIDE ? inner_node : split_fits ? split_whole : split_left;
-    store[1] = 1'b0;
-    store_stage[1] = build_stage_q;
-    store_node[1] = split_right;
-    if (build_split && split_done) begin
-      store[0] = 1'b1;
-      store[1] = !split_fits;
-    end
-    if (build_join && join_nodes_done) begin
-      store[0]      = 1'b1;
-      store_node[0] = join_first;
-      store[1]      = borrow_q[build_stage_q];
-      store_node[1] = join_second;
-    end
-    if (build_join && join_parent_done && !join_carry && !(merge_q[build_stage_q] && shrink_q &&
-                                                           parent_is_root)) begin
-      store[0]       = 1'b1;
-      store_stage[0] = parent_stage;
-      store_node[0]  = join_parent;
-    end
-    for (int unsigned stage = 0; stage < MAX_STAGES; stage++) begin
-      if (sibling_tap[stage]) begin
-        store[1]       = 1'b1;
-        store_stage[1] = STAGE_W'(stage);
-        store_node[1]  = tap_node_i[0][cmd_q.family][stage].node;
-      end
-    end
-  end
+  // PROBE, PATHS AND BUFFER STORES
+  hem_probe_path #(
+      .CFG        (CFG),
+      .probe_rsp_t(hem_probe_rsp_t),
+      .ovf_rsp_t  (hem_ovf_probe_rsp_t)
+  ) u_probe_path (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .probe_i                (state_q == S_PROBE),
+      .plan_i                 (state_q == S_PLAN),
+      .wave_accept_i          (wave_accept),
+      .wave_id_i              (wave_id_i),
+      .wave_done_i            (wave_done_i),
+      .wave_done_id_i         (wave_done_id_i),
+      .tree_i                 (tree_cmd),
+      .family_i               (family),
+      .key_addr_i             (key_addr),
+      .key_len_i              (key_len),
+      .key_bound_valid_i      (key_bound_valid),
+      .bound_i                (range_bound),
+      .tap_root_i             (tap_root_i),
+      .tap_default_i          (tap_default_i),
+      .tap_node_i             (tap_node_i),
+      .probe_rsp_i            (probe_rsp_i),
+      .ovf_probe_rsp_i        (ovf_probe_rsp_i),
+      .edit_longer_found_i    (edit_longer_found),
+      .edit_longer_value_i    (edit_longer_value),
+      .edit_longer_under_i    (edit_longer_under),
+      .edit_bound_addr_found_i(edit_bound_addr_found),
+      .edit_bound_value_i     (edit_bound_value),
+      .decide_i               (state_q == S_DECIDE),
+      .decide_store_i         (state_q == S_DECIDE && decide_edit &&
+                               (inner_delete || (bound_inner && bound_shared)) &&
+                               decide_status == ST_SUCCESS),
+      .decide_stage_i         (inner_delete ? inner_stage : bound_stage),
+      .decide_node_i          (inner_node),
+      .build_stage_i          (build_stage_q),
+      .build_split_i          (build_split),
+      .build_join_i           (build_join),
+      .parent_stage_i         (parent_stage),
+      .parent_is_root_i       (parent_is_root),
+      .split_done_i           (split_done),
+      .split_fits_i           (split_fits),
+      .split_whole_i          (split_whole),
+      .split_left_i           (split_left),
+      .split_right_i          (split_right),
+      .join_nodes_done_i      (join_nodes_done),
+      .join_parent_done_i     (join_parent_done),
+      .join_first_i           (join_first),
+      .join_second_i          (join_second),
+      .join_parent_i          (join_parent),
+      .join_carry_i           (join_carry),
+      .borrow_i               (borrow),
+      .merge_i                (merge),
+      .shrink_i               (shrink),
+      .sibling_tap_i          (sibling_tap),
+      .probe_accept_o         (probe_accept),
+      .probe_done_o           (probe_done),
+      .root_seen_o            (root_seen),
+      .root_valid_o           (root_valid),
+      .root_stage_o           (root_stage),
+      .default_seen_o         (default_seen),
+      .default_valid_o        (default_valid),
+      .path_seen_o            (path_seen),
+      .path_node_o            (path_node),
+      .path_ptr_o             (path_ptr),
+      .path_index_o           (path_index),
+      .path_match_o           (path_match),
+      .path_busy_o            (path_busy),
+      .inner_touch_o          (inner_touch),
+      .inner_match_o          (inner_match),
+      .inner_other_o          (inner_other),
+      .rsp_seen_o             (rsp_seen),
+      .rsp_o                  (rsp),
+      .ovf_seen_o             (ovf_seen),
+      .ovf_hit_o              (ovf_hit),
+      .ovf_index_o            (ovf_index),
+      .leaf_shared_o          (leaf_shared),
+      .edit_start_o           (edit_start),
+      .edit_node_o            (edit_node),
+      .edit_held_o            (edit_held),
+      .edit_started_o         (edit_started),
+      .longer_found_o         (longer_found),
+      .longer_value_o         (longer_value),
+      .longer_under_o         (longer_under),
+      .bound_addr_found_o     (bound_addr_found),
+      .bound_addr_value_o     (bound_addr_value)
+  );
 
   // DEFERRED FREE AND WRITE SET
   logic                       simple_pending_q;
@@ -1246,16 +1040,16 @@ module hem_tree_engine
       .write_i           (state_q == S_WRITE),
       .free_i            (state_q == S_FREE),
       .wave_accept_i     (wave_accept),
-      .edit_tree_i       (edit_tree_q),
-      .part_i            (part_q),
-      .family_i          (cmd_q.family),
+      .edit_tree_i       (edit_tree),
+      .part_i            (part),
+      .family_i          (family),
       .path_node_i       (path_node[0]),
       .path_ptr_i        (path_ptr),
-      .read_ptr_i        (read_ptr_q),
+      .read_ptr_i        (read_ptr),
       .decide_edit_i     (decide_edit),
       .decide_status_i   (decide_status),
       .decide_free_i     (decide_free),
-      .free_one_i        (free_one_q),
+      .free_one_i        (free_one),
       .inner_delete_i    (inner_delete),
       .inner_stage_i     (inner_stage),
       .bound_inner_i     (bound_inner),
@@ -1274,9 +1068,9 @@ module hem_tree_engine
       .join_nodes_done_i (join_nodes_done),
       .join_parent_done_i(join_parent_done),
       .join_carry_i      (join_carry),
-      .borrow_i          (borrow_q),
-      .merge_i           (merge_q),
-      .shrink_i          (shrink_q),
+      .borrow_i          (borrow),
+      .merge_i           (merge),
+      .shrink_i          (shrink),
       .left_ptr_i        (left_ptr_q),
       .right_ptr_i       (right_ptr_q),
       .new_root_ptr_i    (new_root_ptr_q),
@@ -1330,33 +1124,33 @@ module hem_tree_engine
       .probe_i           (state_q == S_PROBE),
       .read_i            (state_q == S_READ || (decide_view && read_next)),
       .write_i           (state_q == S_WRITE),
-      .edit_tree_i       (edit_tree_q),
+      .edit_tree_i       (edit_tree),
       .simple_pending_i  (simple_pending_q),
-      .read_pending_i    (decide_view ? merge_read : read_pending_q),
+      .read_pending_i    (offer_read_pending),
       .left_pending_i    (left_pending_q),
       .right_pending_i   (right_pending_q),
       .new_root_pending_i(new_root_pending_q),
       .link_pending_i    (link_pending_q),
-      .default_i         (default_q),
-      .overflow_i        (overflow_q),
-      .remove_i          (remove_q),
-      .vrf_i             (cmd_q.vrf),
-      .family_i          (cmd_q.family),
-      .len_i             (bound_pass_q ? '0 : cmd_q.len),
-      .next_hop_i        (cmd_q.next_hop),
+      .default_i         (cmd_default),
+      .overflow_i        (cmd_overflow),
+      .remove_i          (remove),
+      .vrf_i             (cmd_vrf),
+      .family_i          (family),
+      .len_i             (bound_pass_q ? '0 : cmd_len),
+      .next_hop_i        (next_hop),
       .start_i           (key_addr),
-      .bound_i           (bound_q),
+      .bound_i           (range_bound),
       .bound_valid_i     (key_bound_valid),
-      .ovf_prefix_i      (ovf_prefix_q),
-      .write_node_i      (write_node_q),
-      .write_root_i      (write_root_q),
-      .root_valid_i      (root_valid_q),
-      .write_default_i   (write_default_q),
-      .write_ovf_i       (write_ovf_q),
-      .node_ptr_i        (node_ptr_q),
-      .node_i            (node_q),
-      .ovf_index_i       (ovf_index_q),
-      .read_ptr_i        (decide_view ? sibling_ptr : read_ptr_q),
+      .ovf_prefix_i      (ovf_prefix),
+      .write_node_i      (write_node),
+      .write_root_i      (write_root),
+      .root_valid_i      (write_root_valid),
+      .write_default_i   (write_default),
+      .write_ovf_i       (write_ovf),
+      .node_ptr_i        (node_ptr),
+      .node_i            (node),
+      .ovf_index_i       (ovf_write_index),
+      .read_ptr_i        (offer_read_ptr),
       .link_root_i       (link_root_q),
       .inner_pending_i   (inner_pending),
       .inner_alone_i     (inner_far_q),
@@ -1374,7 +1168,7 @@ module hem_tree_engine
       .new_root_ptr_i    (new_root_ptr_q),
       .root_link_stage_i (root_link_stage_q),
       .root_link_ptr_i   (root_link_ptr_q),
-      .read_pick_o       (read_pick_q),
+      .read_pick_o       (read_pick),
       .left_pick_o       (left_pick_q),
       .right_pick_o      (right_pick_q),
       .new_root_pick_o   (new_root_pick_q),
@@ -1389,7 +1183,7 @@ module hem_tree_engine
       S_IDLE:       if (grant_valid_i && grant_ready_o) state_next = S_SETUP;
       S_SETUP:      state_next = S_PREP;
       S_PREP: begin
-        if (bad_q) begin
+        if (cmd_bad) begin
           state_next = S_CPL;
         end else if (resume) begin
           state_next = S_WALK;
@@ -1419,7 +1213,7 @@ module hem_tree_engine
           state_next = S_WRITE;
         end
       end
-      S_READ:       if (read_pending_q == '0 && !offer_q) state_next = S_READ_WAIT;
+      S_READ:       if (read_pending == '0 && !offer_q) state_next = S_READ_WAIT;
       S_READ_WAIT:  if (flight_q == '0) state_next = S_JUDGE;
       S_JUDGE:      state_next = S_ADMIT;
       S_ADMIT: begin
@@ -1429,16 +1223,16 @@ module hem_tree_engine
       end
       S_POP: begin
         if (pop_idle) begin
-          if (status_q != ST_SUCCESS) begin
+          if (status != ST_SUCCESS) begin
             state_next = S_CPL;
           end else begin
-            state_next = edit_tree_q ? S_BUILD : S_WRITE;
+            state_next = edit_tree ? S_BUILD : S_WRITE;
           end
         end
       end
       S_BUILD:      if (build_done) state_next = S_WRITE;
       S_WRITE: begin
-        if (!offer_q && !want_offer && !(edit_tree_q ? tree_pending : simple_pending_q)) begin
+        if (!offer_q && !want_offer && !(edit_tree ? tree_pending : simple_pending_q)) begin
           state_next = S_DRAIN;
         end
       end
@@ -1488,16 +1282,16 @@ module hem_tree_engine
       .cpl_i          (state_q == S_CPL),
       .last_cpl_i     (state_last_q == S_CPL),
       .step_i         (state_q == S_STEP),
-      .part_i         (part_q),
-      .vrf_i          (cmd_q.vrf),
-      .cookie_i       (cmd_q.cookie),
-      .remove_i       (remove_q),
-      .status_i       (status_q),
+      .part_i         (part),
+      .vrf_i          (cmd_vrf),
+      .cookie_i       (cookie),
+      .remove_i       (remove),
+      .status_i       (status),
       .frames_i       (frames_q),
       .suspend_i      (suspend_q),
       .walk_ctx_i     (walk_ctx),
-      .delta_i        (delta_q),
-      .map_faulted_i  (map_faulted_q),
+      .delta_i        (delta),
+      .map_faulted_i  (map_faulted),
       .decide_status_i(decide_status),
       .written_i      (written),
       .walk_launch_i  (walk_launch),
@@ -1506,10 +1300,10 @@ module hem_tree_engine
       .probe_accept_i (probe_accept),
       .wave_valid_i   (wave_valid_o),
       .wave_ready_i   (wave_ready_i),
-      .edit_tree_i    (edit_tree_q),
-      .alloc_class_i  (alloc_class_q),
-      .count_i        (count_q),
-      .shadow_i       (shadow_q),
+      .edit_tree_i    (edit_tree),
+      .alloc_class_i  (alloc_class),
+      .count_i        (count),
+      .shadow_i       (shadow),
       .adm_done_i     (adm_done_i),
       .adm_ok_i       (adm_rsp_i.ok),
       .engine_vrf_o   (engine_vrf_o),
@@ -1528,7 +1322,7 @@ module hem_tree_engine
   logic unused_assertion_state;
   assign unused_assertion_state = ^{
     plan_valid,
-    cpl_taken_q,
+    cpl_taken,
     walk_busy,
     build_start_q,
     build_insert_q,
@@ -1542,10 +1336,10 @@ module hem_tree_engine
   // The checks read only the fields they judge.
   /* verilator lint_off UNUSEDSIGNAL */
   // A non-root node written by a tree wave holds at least the minimum fill.
-  function automatic bit fill_ok(hem_wave_t wave, logic [STAGE_W-1:0] root_stage, logic new_root);
+  function automatic bit fill_ok(hem_wave_t wave, logic [STAGE_W-1:0] old_root_stage, logic new_root);
     for (int unsigned a = 0; a < WAVE_WRITES; a++) begin
       if (wave.ops[a].valid && wave.ops[a].target == TGT_NODE &&
-          wave.ops[a].stage != (new_root ? root_stage - 1'b1 : root_stage) &&
+          wave.ops[a].stage != (new_root ? old_root_stage - 1'b1 : old_root_stage) &&
           32'(wave.ops[a].node.count) < min_entries(
               CFG, wave.ops[a].family
           )) begin
@@ -1568,7 +1362,7 @@ module hem_tree_engine
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assert property (@(posedge clk) disable iff (!rst_n) step_valid_o |-> cpl_taken_q == step_o.finished)
+  assert property (@(posedge clk) disable iff (!rst_n) step_valid_o |-> cpl_taken == step_o.finished)
   else $error("hem_tree_engine: step and completion disagree");
 
   assert property (@(posedge clk) disable iff (!rst_n) walk_valid_o |-> flight_q == '0 && !offer_q)
@@ -1578,12 +1372,12 @@ module hem_tree_engine
   else $error("hem_tree_engine: wave offered while a walk runs");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      state_q == S_WALK && walk_done && !walk_error |-> walk_finished || !cpl_taken_q)
+      state_q == S_WALK && walk_done && !walk_error |-> walk_finished || !cpl_taken)
   else $error("hem_tree_engine: walk after the completion");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      wave_valid_o && state_q == S_WRITE && edit_tree_q |-> fill_ok(
-      wave_o, root[0].stage, root_split_q
+      wave_valid_o && state_q == S_WRITE && edit_tree |-> fill_ok(
+      wave_o, root_stage, root_split
   ))
   else $error("hem_tree_engine: non-root node written below the minimum fill");
 
@@ -1601,57 +1395,48 @@ module hem_tree_engine
   assert property (@(posedge clk) disable iff (!rst_n) cpl_valid_o |-> flight_q == '0)
   else $error("hem_tree_engine: completion before the last wave is done");
 
-  assert property (@(posedge clk) disable iff (!rst_n)
-      part_query_o.valid && !part_answer_i.valid |=> part_query_o.valid && $stable(
-      part_query_o
-  ))
-  else $error("hem_tree_engine: partition query dropped");
-
   // The cascade splits exactly the nodes that admission paid for.
   assert property (@(posedge clk) disable iff (!rst_n)
-      build_split && split_done |-> split_fits == !split_q[build_stage_q])
+      build_split && split_done |-> split_fits == !split[build_stage_q])
   else $error("hem_tree_engine: split at stage %0d not in the plan", build_stage_q);
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      build_done && build_split |-> (build_at_root && !split_fits) == root_split_q)
+      build_done && build_split |-> (build_at_root && !split_fits) == root_split)
   else $error("hem_tree_engine: root split not in the plan");
 
   assert property (@(posedge clk) disable iff (!rst_n)
       state_q == S_BUILD && build_start_q && build_insert_q |-> 32'(build_stage_q) < LEAF_STAGE
-      && path_seen[0][build_stage_q] && build_stage_q >= root[0].stage)
+      && path_seen[0][build_stage_q] && build_stage_q >= root_stage)
   else $error("hem_tree_engine: cascade left the captured path");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      state_q == S_DECIDE && decide_status == ST_SUCCESS && decide_edit && root_split_q == 1'b0
-      && plan_root_split |-> 32'(root[0].stage) > first_stage(
-      CFG, cmd_q.family
+      state_q == S_DECIDE && decide_status == ST_SUCCESS && decide_edit && root_split == 1'b0
+      && plan_root_split |-> 32'(root_stage) > first_stage(
+      CFG, family
   ))
   else $error("hem_tree_engine: root split planned at the top level");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      build_join && build_start_q |-> (borrow_q[build_stage_q] || merge_q[build_stage_q])
-      && build_stage_q > root[0].stage)
+      build_join && build_start_q |-> (borrow[build_stage_q] || merge[build_stage_q])
+      && build_stage_q > root_stage)
   else $error("hem_tree_engine: merge cascade at stage %0d not in the plan", build_stage_q);
 
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(sibling_tap))
-  else $error("hem_tree_engine: two sibling taps in a cycle");
-
   assert property (@(posedge clk) disable iff (!rst_n)
-      state_q == S_JUDGE |-> read_pending_q == '0 && flight_q == '0)
+      state_q == S_JUDGE |-> read_pending == '0 && flight_q == '0)
   else $error("hem_tree_engine: merge judged before its siblings were read");
 
   assert property (@(posedge clk) disable iff (!rst_n) state_q == S_DECIDE |-> plan_valid)
   else $error("hem_tree_engine: decision without its plan");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      state_q == S_DECIDE && kind == KIND_TREE && map_ok_q && !map_faulted_q && root[0].valid &&
+      state_q == S_DECIDE && tree_cmd && map_ok && !map_faulted && root_valid &&
       !rsp[0].error && !rsp[1].error
       |-> path_seen[0][LEAF_STAGE] && path_seen[1][LEAF_STAGE])
   else $error("hem_tree_engine: probe of a valid root returned no leaf");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      state_q == S_DECIDE && map_ok_q |->
-      (kind != KIND_DEFAULT || default_seen[0]) && (kind != KIND_OVF || ovf_seen_q))
+      state_q == S_DECIDE && map_ok |->
+      (!cmd_default || default_seen) && (cmd_default || !cmd_overflow || ovf_seen))
   else $error("hem_tree_engine: probe wave ended without its answer");
 
   // A read wave offered in the plan's last cycle stays offered, so the

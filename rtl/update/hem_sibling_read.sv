@@ -1,0 +1,118 @@
+// Sibling reads of a delete that repairs an underfull node, and their taps.
+module hem_sibling_read
+  import hem_pkg::*;
+#(
+    parameter int unsigned MAX_WAVES = 3,  // waves of the engine in flight
+    parameter int unsigned FLIGHT_W  = 2
+) (
+    input  logic                                            clk,
+    input  logic                                            rst_n,
+    input  logic                                            decide_i,         // engine in its decide state
+    input  logic                                            decide_view_i,    // decision inputs final
+    input  logic                                            read_i,           // engine in its read state
+    input  logic                                            reading_i,        // read or read-wait state
+    input  logic                                            read_next_i,      // the decision goes on to reads
+    input  logic                                            wave_accept_i,
+    input  logic          [MAX_STAGES-1:0]                  read_pick_i,      // picks of the offered wave
+    input  logic          [MAX_STAGES-1:0]                  merge_read_i,     // levels the merge plan reads
+    input  logic                                            family_i,
+    input  logic          [MAX_STAGES-1:0][      COUNT_W:0] path_index_i,     // lane 0
+    input  hem_node_t     [MAX_STAGES-1:0]                  path_node_i,
+    input  logic          [  FLIGHT_W-1:0]                  flight_i,
+    input  logic          [ MAX_WAVES-1:0][    WAVE_ID_W-1:0] flight_id_i,
+    input  hem_tap_node_t [           1:0][   MAX_STAGES-1:0] tap_node_i,     // lane 0
+    output logic          [MAX_STAGES-1:0]                  sibling_tap_o,
+    output logic          [MAX_STAGES-1:0]                  read_pending_o,
+    output logic          [MAX_STAGES-1:0][        PTR_W-1:0] read_ptr_o,
+    output logic          [MAX_STAGES-1:0]                  offer_pending_o,  // reads for the wave issue
+    output logic          [MAX_STAGES-1:0][        PTR_W-1:0] offer_ptr_o
+);
+
+  // SIBLING POINTERS
+  // Sibling of each path node, left of it unless it is its parent's first
+  // child. A level without a parent gives an unused pointer.
+  logic [MAX_STAGES-1:0][PTR_W-1:0] sibling_ptr;
+
+  always_comb begin
+    sibling_ptr = '0;
+    for (int unsigned stage = 1; stage < MAX_STAGES; stage++) begin
+      for (int unsigned j = 0; j < MAX_CHILDREN; j++) begin
+        if (path_index_i[stage-1] != '0 && (COUNT_W + 1)'(j) + 1'b1 == path_index_i[stage-1]) begin
+          sibling_ptr[stage] = path_node_i[stage-1].children[j];
+        end
+        if (path_index_i[stage-1] == '0 && j == 1) begin
+          sibling_ptr[stage] = path_node_i[stage-1].children[j];
+        end
+      end
+    end
+  end
+
+  // READ WAVES
+  // Siblings land in lane 1's path buffer, which a delete no longer needs
+  // once its leaf is known to be shared. The first read wave is offered from
+  // the plan's last cycle, so that it takes the slot right after the probe,
+  // and may be taken while the decision is made.
+  logic [MAX_STAGES-1:0]            read_pending_q;
+  logic [MAX_STAGES-1:0][PTR_W-1:0] read_ptr_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_pending_q <= '0;
+    end else if (decide_i) begin
+      read_pending_q <= read_next_i ? merge_read_i & ~(wave_accept_i ? read_pick_i : '0) : '0;
+    end else if (wave_accept_i && read_i) begin
+      read_pending_q <= read_pending_q & ~read_pick_i;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (decide_i) begin
+      read_ptr_q <= sibling_ptr;
+    end
+  end
+
+  assign read_pending_o  = read_pending_q;
+  assign read_ptr_o      = read_ptr_q;
+  assign offer_pending_o = decide_view_i ? merge_read_i : read_pending_q;
+  assign offer_ptr_o     = decide_view_i ? sibling_ptr : read_ptr_q;
+
+  // SIBLING TAPS
+  logic [MAX_STAGES-1:0] sibling_tap;
+  logic                  sibling_wave;
+
+  always_comb begin
+    sibling_wave = 1'b0;
+    for (int unsigned i = 0; i < MAX_WAVES; i++) begin
+      for (int unsigned stage = 0; stage < MAX_STAGES; stage++) begin
+        if (FLIGHT_W'(i) < flight_i && tap_node_i[family_i][stage].wave == flight_id_i[i]) begin
+          sibling_wave = 1'b1;
+        end
+      end
+    end
+    for (int unsigned stage = 0; stage < MAX_STAGES; stage++) begin
+      sibling_tap[stage] = reading_i && sibling_wave && tap_node_i[family_i][stage].valid &&
+          read_ptr_q[stage] == tap_node_i[family_i][stage].ptr;
+    end
+  end
+
+  assign sibling_tap_o = sibling_tap;
+
+  // ASSERTIONS
+  // Lint reads the reset in disable iff as a synchronous use of rst_n.
+  // verilator lint_off SYNCASYNCNET
+`ifndef SYNTHESIS
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(sibling_tap))
+  else $error("hem_sibling_read: two sibling taps in a cycle");
+
+  // Reads are only ever taken off the set the decision leaves.
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !decide_i |=> (read_pending_q & ~$past(read_pending_q)) == '0)
+  else $error("hem_sibling_read: sibling read added outside the decision");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_i && wave_accept_i |-> (read_pick_i & ~read_pending_q) == '0)
+  else $error("hem_sibling_read: read wave picked a level that is not pending");
+`endif
+  // verilator lint_on SYNCASYNCNET
+
+endmodule
