@@ -69,6 +69,7 @@ rtl/update/hem_walk_resume.sv
 rtl/update/hem_walk_waves.sv
 rtl/update/hem_range_walk.sv
 rtl/update/hem_walk_ctrl.sv
+rtl/update/hem_walk_step.sv
 rtl/update/hem_tree_engine.sv
 rtl/update/hem_scrub.sv
 rtl/top/hem_top.sv

@@ -77,12 +77,6 @@ module hem_tree_engine
     S_WALK       = 5'd18
   } state_e;
 
-  // Step of a command that a resume grant returns to.
-  localparam int unsigned PHASE_W = 2;
-  localparam logic [PHASE_W-1:0] WALK_INSERT = 2'd1;  // structure done, walk [s, e]
-  localparam logic [PHASE_W-1:0] WALK_REPLACE = 2'd2;  // walk only
-  localparam logic [PHASE_W-1:0] WALK_DELETE = 2'd3;  // walk, then remove the entries
-
   state_e state_q;
   state_e state_next;
   state_e state_last_q;
@@ -393,7 +387,7 @@ module hem_tree_engine
   assign bound_usable = bound_inner && (bound_shared || !remove || merge_read == '0);
 
   // OUTCOME
-  logic                          walked_q;  // delete's walk done, entries still to go
+  logic                          walked;  // delete's walk done, entries still to go
   logic                          walk_need;
   hem_status_e                   decide_status;
   logic                          decide_replace;
@@ -440,7 +434,7 @@ module hem_tree_engine
       .leaf_ptr_i             ({path_ptr[1][LEAF_STAGE], path_ptr[0][LEAF_STAGE]}),
       .inner_match_i          (inner_match),
       .inner_left_i           (inner_left),
-      .walked_i               (walked_q),
+      .walked_i               (walked),
       .walk_need_i            (walk_need),
       .bound_inner_i          (bound_usable),
       .bound_last_i           (bound_last),
@@ -576,121 +570,89 @@ module hem_tree_engine
 
   // RANGE WALK
   logic       [FRAMES_W-1:0] frames_q;
-
-  // The walk rewrites the values of [s, e] that lie outside the leaf the
-  // command edits. An insert walks after its own writes and a delete before
-  // them, so that every address changes its answer once. A replace that
-  // reaches beyond its leaf is a walk only.
-  logic                      rightmost;  // lane 0's leaf is the last of the tree
-  logic                      walk_skip;  // delete whose leaf holds all of [s, e]
   logic                      walk_first;  // decision starts a walk before any write
-  logic                      walk_after_q;  // the insert walks once its waves are done
+  logic                      walk_after;  // the insert walks once its waves are done
   logic                      walk_enter;
   logic                      walk_launch;
-  logic                      walk_from_start_q;
-  logic       [ PHASE_W-1:0] walk_phase_q;
-  hem_value_t                walk_value_q;
+  logic                      walk_delete;
   logic                      walk_done;
   logic                      walk_finished;
   logic                      walk_error;
   logic                      walk_busy;
   logic                      written;
   logic                      resume;
-  logic       [ PHASE_W-1:0] resume_phase;
   hem_ctx_t                  walk_ctx;
-  logic                      suspend_q;
+  logic                      suspend;
 
-  always_comb begin
-    rightmost = 1'b1;
-    for (int unsigned stage = 0; stage < LEAF_STAGE; stage++) begin
-      if (path_seen[0][stage] && path_index[0][stage] != (COUNT_W + 1)'(path_node[0][stage].count))
-      begin
-        rightmost = 1'b0;
-      end
-    end
-  end
-
-  // A delete whose boundary is held in an internal node on lane 0's path,
-  // with no other internal entry of the path in [s, e+1], finds every entry
-  // of [s, e] in lane 0's leaf, and the leaf edit gives them their value.
-  assign walk_skip = remove && !drop_q && bound_inner && bound_shared && bound_adjacent &&
-      !inner_match && !inner_other;
-  assign walk_need = tree_cmd && root_valid &&
-      (((!leaf_shared || inner_touch) && !walk_skip) || (!range_bound_valid && !rightmost));
-  assign walk_first = decide_status == ST_SUCCESS &&
-      (decide_replace || (remove && (walk_need || decide_split) && !walked_q));
-  assign walk_enter = state_q != S_WALK && state_next == S_WALK;
+  assign walk_enter  = state_q != S_WALK && state_next == S_WALK;
   assign walk_launch = state_q == S_WALK && state_last_q != S_WALK;
 
-  always_ff @(posedge clk) begin
-    if (walk_enter) begin
-      walk_from_start_q <= state_q != S_PREP;
-      if (state_q == S_PREP) begin
-        walk_phase_q <= resume_phase;
-      end else if (state_q == S_FREE) begin
-        walk_phase_q <= WALK_INSERT;
-      end else begin
-        walk_phase_q <= decide_replace ? WALK_REPLACE : WALK_DELETE;
-      end
-      if (decide_replace || state_q == S_FREE) begin
-        walk_value_q <= '{len: tree_len, next_hop: next_hop};
-      end else begin
-        walk_value_q <= inner_delete ? inner_under : edit_own_under;
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      walked_q     <= 1'b0;
-      walk_after_q <= 1'b0;
-      suspend_q    <= 1'b0;
-    end else if (state_q == S_IDLE) begin
-      walked_q     <= 1'b0;
-      walk_after_q <= 1'b0;
-      suspend_q    <= 1'b0;
-    end else begin
-      if (state_q == S_DECIDE) begin
-        walk_after_q <= decide_status == ST_SUCCESS && !remove && decide_edit && walk_need &&
-            !two_leaf && !bound_pass_q;
-      end
-      if (state_q == S_WALK && walk_done) begin
-        walked_q  <= walk_finished && walk_phase_q == WALK_DELETE;
-        suspend_q <= !walk_finished && !walk_error;
-      end
-    end
-  end
-
-  hem_walk_ctrl u_walk_ctrl (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .grant_i       (grant_valid_i && grant_ready_o),
-      .grant_ctx_i   (grant_i.ctx),
-      .launch_i      (walk_launch),
-      .launch_first_i(walk_from_start_q),
-      .launch_phase_i(walk_phase_q),
-      .launch_below_i(walk_phase_q == WALK_INSERT),
-      .launch_value_i(walk_value_q),
-      .vrf_i         (cmd_vrf),
-      .family_i      (family),
-      .start_i       (range_start),
-      .end_i         (range_end),
-      .len_i         (tree_len),
-      .frames_i      (frames_q),
-      .wrote_i       (wave_accept && state_q == S_WRITE),
-      .walk_valid_o  (walk_valid_o),
-      .walk_ready_i  (walk_ready_i),
-      .walk_o        (walk_o),
-      .walk_done_i   (walk_done_i),
-      .walk_rsp_i    (walk_rsp_i),
-      .resume_o      (resume),
-      .resume_phase_o(resume_phase),
-      .busy_o        (walk_busy),
-      .done_o        (walk_done),
-      .finished_o    (walk_finished),
-      .error_o       (walk_error),
-      .written_o     (written),
-      .ctx_o         (walk_ctx)
+  hem_walk_step #(
+      .CFG       (CFG),
+      .walk_req_t(hem_walk_req_t),
+      .walk_rsp_t(hem_walk_rsp_t)
+  ) u_walk_step (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .grant_i         (grant_valid_i && grant_ready_o),
+      .grant_ctx_i     (grant_i.ctx),
+      .idle_i          (state_q == S_IDLE),
+      .prep_i          (state_q == S_PREP),
+      .decide_i        (state_q == S_DECIDE),
+      .free_i          (state_q == S_FREE),
+      .walk_i          (state_q == S_WALK),
+      .enter_i         (walk_enter),
+      .launch_i        (walk_launch),
+      .tree_i          (tree_cmd),
+      .remove_i        (remove),
+      .root_valid_i    (root_valid),
+      .leaf_shared_i   (leaf_shared),
+      .inner_touch_i   (inner_touch),
+      .inner_match_i   (inner_match),
+      .inner_other_i   (inner_other),
+      .drop_i          (drop_q),
+      .bound_inner_i   (bound_inner),
+      .bound_shared_i  (bound_shared),
+      .bound_adjacent_i(bound_adjacent),
+      .bound_valid_i   (range_bound_valid),
+      .path_seen_i     (path_seen[0]),
+      .path_index_i    (path_index[0]),
+      .path_node_i     (path_node[0]),
+      .decide_status_i (decide_status),
+      .decide_replace_i(decide_replace),
+      .decide_split_i  (decide_split),
+      .decide_edit_i   (decide_edit),
+      .two_leaf_i      (two_leaf),
+      .bound_pass_i    (bound_pass_q),
+      .inner_delete_i  (inner_delete),
+      .inner_under_i   (inner_under),
+      .own_under_i     (edit_own_under),
+      .vrf_i           (cmd_vrf),
+      .family_i        (family),
+      .start_i         (range_start),
+      .end_i           (range_end),
+      .len_i           (tree_len),
+      .next_hop_i      (next_hop),
+      .frames_i        (frames_q),
+      .wrote_i         (wave_accept && state_q == S_WRITE),
+      .walk_valid_o    (walk_valid_o),
+      .walk_ready_i    (walk_ready_i),
+      .walk_o          (walk_o),
+      .walk_done_i     (walk_done_i),
+      .walk_rsp_i      (walk_rsp_i),
+      .need_o          (walk_need),
+      .first_o         (walk_first),
+      .walked_o        (walked),
+      .after_o         (walk_after),
+      .suspend_o       (suspend),
+      .resume_o        (resume),
+      .delete_o        (walk_delete),
+      .busy_o          (walk_busy),
+      .done_o          (walk_done),
+      .finished_o      (walk_finished),
+      .error_o         (walk_error),
+      .written_o       (written),
+      .ctx_o           (walk_ctx)
   );
 
   // DECISION
@@ -1242,7 +1204,7 @@ module hem_tree_engine
           if (pass_more) begin
             state_next = S_PROBE;
           end else begin
-            state_next = walk_after_q ? S_WALK : S_CPL;
+            state_next = walk_after ? S_WALK : S_CPL;
           end
         end
       end
@@ -1252,7 +1214,7 @@ module hem_tree_engine
             state_next = S_CPL;
           end else if (!walk_finished) begin
             state_next = S_STEP;
-          end else if (walk_phase_q == WALK_DELETE) begin
+          end else if (walk_delete) begin
             state_next = S_PROBE;
           end else begin
             state_next = S_CPL;
@@ -1288,7 +1250,7 @@ module hem_tree_engine
       .remove_i       (remove),
       .status_i       (status),
       .frames_i       (frames_q),
-      .suspend_i      (suspend_q),
+      .suspend_i      (suspend),
       .walk_ctx_i     (walk_ctx),
       .delta_i        (delta),
       .map_faulted_i  (map_faulted),

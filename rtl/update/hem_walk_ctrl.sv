@@ -2,7 +2,9 @@
 module hem_walk_ctrl
   import hem_pkg::*;
 #(
-    localparam int unsigned PHASE_W = 2  // phase code, opaque here
+    parameter type walk_req_t = hem_walk_req_t,
+    parameter type walk_rsp_t = hem_walk_rsp_t,
+    parameter int unsigned PHASE_W = 2  // phase code, opaque here
 ) (
     input  logic                         clk,
     input  logic                         rst_n,
@@ -22,9 +24,9 @@ module hem_walk_ctrl
     input  logic                         wrote_i,         // the command wrote a word outside a walk
     output logic                         walk_valid_o,
     input  logic                         walk_ready_i,
-    output hem_walk_req_t                walk_o,
+    output walk_req_t                    walk_o,
     input  logic                         walk_done_i,
-    input  hem_walk_rsp_t                walk_rsp_i,
+    input  walk_rsp_t                    walk_rsp_i,
     output logic                         resume_o,        // the granted command resumes a walk
     output logic          [ PHASE_W-1:0] resume_phase_o,
     output logic                         busy_o,          // walk offered or running
@@ -69,7 +71,7 @@ module hem_walk_ctrl
   // REQUEST
   logic          offer_q;
   logic          running_q;
-  hem_walk_req_t request_q;
+  walk_req_t     request_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -105,7 +107,7 @@ module hem_walk_ctrl
 
   // OUTCOME
   logic                        done_q;
-  hem_walk_rsp_t               rsp_q;
+  walk_rsp_t                   rsp_q;
   logic          [PHASE_W-1:0] phase_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
