@@ -235,4 +235,22 @@ module hem_internal_fix
   assign inner_node_o     = inner_node;
   assign new_leaf_o       = new_leaf;
 
+  // ASSERTIONS
+  // Lint reads the reset in disable iff as a synchronous use of rst_n.
+  // verilator lint_off SYNCASYNCNET
+`ifndef SYNTHESIS
+  assert property (@(posedge clk) disable iff (!rst_n) bound_adjacent |-> bound_shared)
+  else $error("hem_internal_fix: boundary predecessor taken from a leaf off its path");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      decide_i && inner_delete |-> path_seen_i[0][inner_stage] && path_match_i[0][inner_stage])
+  else $error("hem_internal_fix: deleted internal entry not on lane 0's path");
+
+  // The choices made at the decision hold until the next one.
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !decide_i |=> $stable(inner_keep_q) && $stable(take_last_q))
+  else $error("hem_internal_fix: kept choice changed outside the decision");
+`endif
+  // verilator lint_on SYNCASYNCNET
+
 endmodule
