@@ -569,7 +569,7 @@ module hem_tree_engine
   );
 
   // RANGE WALK
-  logic       [FRAMES_W-1:0] frames_q;
+  logic       [FRAMES_W-1:0] frames;
   logic                      walk_first;  // decision starts a walk before any write
   logic                      walk_after;  // the insert walks once its waves are done
   logic                      walk_enter;
@@ -594,6 +594,7 @@ module hem_tree_engine
   ) u_walk_step (
       .clk             (clk),
       .rst_n           (rst_n),
+      .slot_i          (slot_i),
       .grant_i         (grant_valid_i && grant_ready_o),
       .grant_ctx_i     (grant_i.ctx),
       .idle_i          (state_q == S_IDLE),
@@ -633,7 +634,6 @@ module hem_tree_engine
       .end_i           (range_end),
       .len_i           (tree_len),
       .next_hop_i      (next_hop),
-      .frames_i        (frames_q),
       .wrote_i         (wave_accept && state_q == S_WRITE),
       .walk_valid_o    (walk_valid_o),
       .walk_ready_i    (walk_ready_i),
@@ -652,7 +652,8 @@ module hem_tree_engine
       .finished_o      (walk_finished),
       .error_o         (walk_error),
       .written_o       (written),
-      .ctx_o           (walk_ctx)
+      .ctx_o           (walk_ctx),
+      .frames_o        (frames)
   );
 
   // DECISION
@@ -743,18 +744,12 @@ module hem_tree_engine
       .shadow_o           (shadow)
   );
 
-  // STATE AND FRAMES
+  // STATE
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q  <= S_IDLE;
-      frames_q <= '0;
+      state_q <= S_IDLE;
     end else begin
       state_q <= state_next;
-      if (grant_valid_i && grant_ready_o) begin
-        frames_q <= FRAMES_W'(slot_i == '0);
-      end else if (state_q != S_IDLE && slot_i == '0 && frames_q != '1) begin
-        frames_q <= frames_q + 1'b1;
-      end
     end
   end
 
@@ -1249,7 +1244,7 @@ module hem_tree_engine
       .cookie_i       (cookie),
       .remove_i       (remove),
       .status_i       (status),
-      .frames_i       (frames_q),
+      .frames_i       (frames),
       .suspend_i      (suspend),
       .walk_ctx_i     (walk_ctx),
       .delta_i        (delta),

@@ -2,12 +2,16 @@
 module hem_walk_ctrl
   import hem_pkg::*;
 #(
+    parameter hem_cfg_t CFG = HEM_CFG_FULL,
     parameter type walk_req_t = hem_walk_req_t,
     parameter type walk_rsp_t = hem_walk_rsp_t,
-    parameter int unsigned PHASE_W = 2  // phase code, opaque here
+    parameter int unsigned PHASE_W = 2,  // phase code, opaque here
+    localparam int unsigned SLOT_W = $clog2(CFG.frame_len)
 ) (
     input  logic                         clk,
     input  logic                         rst_n,
+    input  logic          [  SLOT_W-1:0] slot_i,
+    input  logic                         active_i,        // a command holds the engine
     input  logic                         grant_i,         // command granted this cycle
     input  hem_ctx_t                     grant_ctx_i,
     input  logic                         launch_i,        // offer a walk from the next cycle
@@ -20,7 +24,6 @@ module hem_walk_ctrl
     input  logic          [  ADDR_W-1:0] start_i,
     input  logic          [  ADDR_W-1:0] end_i,
     input  logic          [  CODE_W-1:0] len_i,
-    input  logic          [FRAMES_W-1:0] frames_i,
     input  logic                         wrote_i,         // the command wrote a word outside a walk
     output logic                         walk_valid_o,
     input  logic                         walk_ready_i,
@@ -34,7 +37,8 @@ module hem_walk_ctrl
     output logic                         finished_o,
     output logic                         error_o,
     output logic                         written_o,       // the command has written a word
-    output hem_ctx_t                     ctx_o            // context of an unfinished step
+    output hem_ctx_t                     ctx_o,           // context of an unfinished step
+    output logic          [FRAMES_W-1:0] frames_o         // slot-0 cycles before this one
 );
 
   // RESUME CONTEXT
@@ -68,9 +72,37 @@ module hem_walk_ctrl
   logic unused_ctx;
   assign unused_ctx = ^grant_ctx_i.phase[7:PHASE_W+1];
 
+  // FRAMES
+  // The step has one frame count, so that the chunk bound of a walk and the
+  // grant bound count the same frames. The rewriter takes the count with the
+  // walk, including the cycle it takes it in, and counts on while the walk
+  // runs. Here the count stands still meanwhile and resumes from the
+  // rewriter's at the done.
+  logic                offer_q;
+  logic                running_q;
+  logic [FRAMES_W-1:0] frames_q;
+  logic [FRAMES_W-1:0] frames_now;  // including this cycle
+  logic [FRAMES_W-1:0] frames_back;
+
+  assign frames_now  = (slot_i == '0 && frames_q != '1) ? frames_q + 1'b1 : frames_q;
+  assign frames_back = (slot_i == '0 && walk_rsp_i.frames != '1) ? walk_rsp_i.frames + 1'b1 :
+      walk_rsp_i.frames;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frames_q <= '0;
+    end else if (grant_i) begin
+      frames_q <= FRAMES_W'(slot_i == '0);
+    end else if (running_q && walk_done_i) begin
+      frames_q <= frames_back;
+    end else if (active_i && !running_q) begin
+      frames_q <= frames_now;
+    end
+  end
+
+  assign frames_o = frames_q;
+
   // REQUEST
-  logic          offer_q;
-  logic          running_q;
   walk_req_t     request_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -97,12 +129,16 @@ module hem_walk_ctrl
       request_q.below  <= launch_below_i;
       request_q.len    <= len_i;
       request_q.value  <= launch_first_i ? launch_value_i : resume_value_q;
-      request_q.frames <= frames_i;
+      request_q.frames <= '0;
     end
   end
 
   assign walk_valid_o = offer_q;
-  assign walk_o       = request_q;
+
+  always_comb begin
+    walk_o        = request_q;
+    walk_o.frames = frames_now;
+  end
   assign busy_o       = offer_q || running_q;
 
   // OUTCOME
@@ -148,8 +184,8 @@ module hem_walk_ctrl
     ctx_o.value              = request_q.value;
   end
 
-  // The engine keeps its own frame count, which covers the walk, and its own
-  // written flag.
+  // The frame count comes back at the done itself, and the written flag is
+  // kept here.
   logic unused_rsp;
   assign unused_rsp = ^{rsp_q.frames, rsp_q.wrote};
 
@@ -157,11 +193,16 @@ module hem_walk_ctrl
   // Lint reads the reset in disable iff as a synchronous use of rst_n.
   // verilator lint_off SYNCASYNCNET
 `ifndef SYNTHESIS
+  // The frame count of an offered walk is live.
   assert property (@(posedge clk) disable iff (!rst_n)
       walk_valid_o && !walk_ready_i |=> walk_valid_o && $stable(
-      walk_o
+      request_q
   ))
   else $error("hem_walk_ctrl: walk request changed before it was taken");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      running_q && walk_done_i |-> walk_rsp_i.frames >= frames_q)
+  else $error("hem_walk_ctrl: walk returned fewer frames than it took");
 
   assert property (@(posedge clk) disable iff (!rst_n) launch_i |-> !busy_o)
   else $error("hem_walk_ctrl: walk launched while one runs");

@@ -4,10 +4,12 @@ module hem_walk_step
 #(
     parameter hem_cfg_t CFG = HEM_CFG_FULL,
     parameter type walk_req_t = hem_walk_req_t,
-    parameter type walk_rsp_t = hem_walk_rsp_t
+    parameter type walk_rsp_t = hem_walk_rsp_t,
+    localparam int unsigned SLOT_W = $clog2(CFG.frame_len)
 ) (
     input  logic                                   clk,
     input  logic                                   rst_n,
+    input  logic         [  SLOT_W-1:0]            slot_i,
     input  logic                                   grant_i,            // command granted this cycle
     input  hem_ctx_t                               grant_ctx_i,
     input  logic                                   idle_i,             // engine in its idle state
@@ -47,7 +49,6 @@ module hem_walk_step
     input  logic         [  ADDR_W-1:0]            end_i,
     input  logic         [  CODE_W-1:0]            len_i,
     input  logic         [    NH_W-1:0]            next_hop_i,
-    input  logic         [FRAMES_W-1:0]            frames_i,
     input  logic                                   wrote_i,            // the command wrote a word outside a walk
     output logic                                   walk_valid_o,
     input  logic                                   walk_ready_i,
@@ -66,7 +67,8 @@ module hem_walk_step
     output logic                                   finished_o,
     output logic                                   error_o,
     output logic                                   written_o,
-    output hem_ctx_t                               ctx_o
+    output hem_ctx_t                               ctx_o,
+    output logic         [FRAMES_W-1:0]            frames_o            // frames of the step so far
 );
 
   localparam int unsigned LEAF_STAGE = CFG.stages - 1;
@@ -174,12 +176,15 @@ module hem_walk_step
 
   // WALK REQUESTS
   hem_walk_ctrl #(
+      .CFG       (CFG),
       .walk_req_t(walk_req_t),
       .walk_rsp_t(walk_rsp_t),
       .PHASE_W   (PHASE_W)
   ) u_walk_ctrl (
       .clk           (clk),
       .rst_n         (rst_n),
+      .slot_i        (slot_i),
+      .active_i      (!idle_i),
       .grant_i       (grant_i),
       .grant_ctx_i   (grant_ctx_i),
       .launch_i      (launch_i),
@@ -192,7 +197,6 @@ module hem_walk_step
       .start_i       (start_i),
       .end_i         (end_i),
       .len_i         (len_i),
-      .frames_i      (frames_i),
       .wrote_i       (wrote_i),
       .walk_valid_o  (walk_valid_o),
       .walk_ready_i  (walk_ready_i),
@@ -206,7 +210,8 @@ module hem_walk_step
       .finished_o    (walk_finished),
       .error_o       (walk_error),
       .written_o     (written_o),
-      .ctx_o         (ctx_o)
+      .ctx_o         (ctx_o),
+      .frames_o      (frames_o)
   );
 
   // ASSERTIONS
