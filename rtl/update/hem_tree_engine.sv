@@ -161,20 +161,20 @@ module hem_tree_engine
   // predecessor) walks first and then runs the two passes the other way
   // round, start entry first, each removing one entry with a probe and an
   // admission of its own.
-  logic              bound_pass_q;  // boundary pass of a two-pass command
-  logic              bound_done_q;  // boundary pass done, start pass runs
+  logic              bound_pass;  // boundary pass of a two-pass command
+  logic              bound_done;  // boundary pass done, start pass runs
   logic              pass_more;  // another pass follows this one
-  logic              drop_q;  // passes of a split delete
-  logic              adm_held_q;  // admitted words kept for the start pass
+  logic              drop;  // passes of a split delete
+  logic              adm_held;  // admitted words kept for the start pass
   logic [ADDR_W-1:0] key_addr;  // the pass's entry {key_addr, key_len}
   logic [CODE_W-1:0] key_len;
   logic              key_bound_valid;
 
   // WAVES IN FLIGHT
   logic                                wave_accept;
-  logic [ FLIGHT_W-1:0]                flight_q;
-  logic [MAX_WAVES-1:0][WAVE_ID_W-1:0] flight_id_q;  // oldest first
-  logic                                offer_q;
+  logic [ FLIGHT_W-1:0]                flight;
+  logic [MAX_WAVES-1:0][WAVE_ID_W-1:0] flight_id;  // oldest first
+  logic                                offer;
   logic                                want_offer;
   logic                                tree_pending;
 
@@ -280,10 +280,10 @@ module hem_tree_engine
       .held_node_i       (edit_held),
       .remove_i          (remove),
       .inner_i           (inner_delete),
-      .bound_above_i     (bound_inner || bound_done_q),
+      .bound_above_i     (bound_inner || bound_done),
       .inner_under_i     (inner_under),
-      .plain_i           (bound_pass_q),
-      .walked_i          (drop_q),
+      .plain_i           (bound_pass),
+      .walked_i          (drop),
       .start_addr_i      (key_addr),
       .bound_addr_i      (range_bound),
       .bound_valid_i     (key_bound_valid),
@@ -337,7 +337,7 @@ module hem_tree_engine
       .same_leaf_i(leaf_shared || !key_bound_valid),
       .leaf_count_i(edit_count),
       .add_start_i(!remove && !edit_found),
-      .add_bound_i  (!remove && key_bound_valid && !bound_done_q &&
+      .add_bound_i  (!remove && key_bound_valid && !bound_done &&
                      (path_match[1] & path_seen[1]) == '0),
       .node_i(path_node),
       .ptr_i(path_ptr),
@@ -423,8 +423,8 @@ module hem_tree_engine
       .start_i                (key_addr),
       .bound_i                (range_bound),
       .bound_valid_i          (key_bound_valid),
-      .plain_i                (bound_pass_q),
-      .pass_i                 (drop_q),
+      .plain_i                (bound_pass),
+      .pass_i                 (drop),
       .root_seen_i            (root_seen),
       .tree_root_valid_i      (root_valid),
       .tree_root_stage_i      (root_stage),
@@ -483,8 +483,8 @@ module hem_tree_engine
       .decide_i        (decide_view),
       .remove_i        (remove),
       .len_i           (tree_len),
-      .bound_pass_i    (bound_pass_q),
-      .bound_done_i    (bound_done_q),
+      .bound_pass_i    (bound_pass),
+      .bound_done_i    (bound_done),
       .bound_valid_i   (key_bound_valid),
       .inner_match_i   (inner_match),
       .path_seen_i     (path_seen),
@@ -524,11 +524,11 @@ module hem_tree_engine
       .bound_i          (range_bound),
       .bound_valid_i    (range_bound_valid),
       .len_i            (tree_len),
-      .bound_pass_o     (bound_pass_q),
-      .bound_done_o     (bound_done_q),
+      .bound_pass_o     (bound_pass),
+      .bound_done_o     (bound_done),
       .more_o           (pass_more),
-      .split_o          (drop_q),
-      .held_o           (adm_held_q),
+      .split_o          (drop),
+      .held_o           (adm_held),
       .key_addr_o       (key_addr),
       .key_len_o        (key_len),
       .key_bound_valid_o(key_bound_valid)
@@ -558,8 +558,8 @@ module hem_tree_engine
       .family_i       (family),
       .path_index_i   (path_index[0]),
       .path_node_i    (path_node[0]),
-      .flight_i       (flight_q),
-      .flight_id_i    (flight_id_q),
+      .flight_i       (flight),
+      .flight_id_i    (flight_id),
       .tap_node_i     (tap_node_i[0]),
       .sibling_tap_o  (sibling_tap),
       .read_pending_o (read_pending),
@@ -611,7 +611,7 @@ module hem_tree_engine
       .inner_touch_i   (inner_touch),
       .inner_match_i   (inner_match),
       .inner_other_i   (inner_other),
-      .drop_i          (drop_q),
+      .drop_i          (drop),
       .bound_inner_i   (bound_inner),
       .bound_shared_i  (bound_shared),
       .bound_adjacent_i(bound_adjacent),
@@ -624,7 +624,7 @@ module hem_tree_engine
       .decide_split_i  (decide_split),
       .decide_edit_i   (decide_edit),
       .two_leaf_i      (two_leaf),
-      .bound_pass_i    (bound_pass_q),
+      .bound_pass_i    (bound_pass),
       .inner_delete_i  (inner_delete),
       .inner_under_i   (inner_under),
       .own_under_i     (edit_own_under),
@@ -679,9 +679,9 @@ module hem_tree_engine
       .key_bound_valid_i  (key_bound_valid),
       .leaf_shared_i      (leaf_shared),
       .bound_inner_i      (bound_inner),
-      .bound_pass_i       (bound_pass_q),
-      .bound_done_i       (bound_done_q),
-      .adm_held_i         (adm_held_q),
+      .bound_pass_i       (bound_pass),
+      .bound_done_i       (bound_done),
+      .adm_held_i         (adm_held),
       .walk_first_i       (walk_first),
       .written_i          (written),
       .decide_status_i    (decide_status),
@@ -761,9 +761,9 @@ module hem_tree_engine
   // WORD POPS
   logic                             pop_idle;
   logic [     PTR_W-1:0]            pop_one_ptr;
-  logic [MAX_STAGES-1:0][PTR_W-1:0] left_ptr_q;
-  logic [MAX_STAGES-1:0][PTR_W-1:0] right_ptr_q;
-  logic [     PTR_W-1:0]            new_root_ptr_q;
+  logic [MAX_STAGES-1:0][PTR_W-1:0] left_ptr;
+  logic [MAX_STAGES-1:0][PTR_W-1:0] right_ptr;
+  logic [     PTR_W-1:0]            new_root_ptr;
   logic [   STAGE_W-1:0]            new_root_stage;
   logic                             decide_pops;
 
@@ -795,22 +795,22 @@ module hem_tree_engine
       .idle_o          (pop_idle),
       .one_done_o      (pop_one_done),
       .one_ptr_o       (pop_one_ptr),
-      .left_ptr_o      (left_ptr_q),
-      .right_ptr_o     (right_ptr_q),
-      .new_root_ptr_o  (new_root_ptr_q)
+      .left_ptr_o      (left_ptr),
+      .right_ptr_o     (right_ptr),
+      .new_root_ptr_o  (new_root_ptr)
   );
 
   assign node_ptr = pop_one_ptr;
-  assign adm_release_o = state_q == S_POP && pop_idle && !(bound_pass_q && !remove);
+  assign adm_release_o = state_q == S_POP && pop_idle && !(bound_pass && !remove);
 
   // SPLIT AND MERGE CASCADE
   // The leaf after its edit is taken whole. A split leaves its halves in
   // the path buffers (left in lane 0's, right in lane 1's) and carries its
   // median up. A merge or borrow rebuilds the underfull node with its
   // sibling, and the parent is rewritten in place or carried up.
-  logic                     build_start_q;
-  logic                     build_insert_q;
-  logic       [STAGE_W-1:0] build_stage_q;
+  logic                     build_start;
+  logic                     build_insert;
+  logic       [STAGE_W-1:0] build_stage;
   logic                     build_enter;
   logic                     build_split;
   logic                     build_join;
@@ -849,13 +849,13 @@ module hem_tree_engine
       .path_node_i       (path_node[0]),
       .sibling_node_i    (path_node[1]),
       .path_index_i      (path_index[0]),
-      .left_ptr_i        (left_ptr_q),
-      .right_ptr_i       (right_ptr_q),
+      .left_ptr_i        (left_ptr),
+      .right_ptr_i       (right_ptr),
       .borrow_i          (borrow),
       .merge_i           (merge),
-      .start_o           (build_start_q),
-      .insert_o          (build_insert_q),
-      .stage_o           (build_stage_q),
+      .start_o           (build_start),
+      .insert_o          (build_insert),
+      .stage_o           (build_stage),
       .split_o           (build_split),
       .join_o            (build_join),
       .at_root_o         (build_at_root),
@@ -912,7 +912,7 @@ module hem_tree_engine
                                decide_status == ST_SUCCESS),
       .decide_stage_i         (inner_delete ? inner_stage : bound_stage),
       .decide_node_i          (inner_node),
-      .build_stage_i          (build_stage_q),
+      .build_stage_i          (build_stage),
       .build_split_i          (build_split),
       .build_join_i           (build_join),
       .parent_stage_i         (parent_stage),
@@ -966,27 +966,27 @@ module hem_tree_engine
   );
 
   // DEFERRED FREE AND WRITE SET
-  logic                       simple_pending_q;
-  logic      [MAX_STAGES-1:0] left_pending_q;
-  logic      [MAX_STAGES-1:0] right_pending_q;
-  logic                       new_root_pending_q;
-  logic                       link_pending_q;
-  logic                       link_root_q;
-  logic      [   STAGE_W-1:0] top_stage_q;
-  logic      [   STAGE_W-1:0] root_link_stage_q;
-  logic      [     PTR_W-1:0] root_link_ptr_q;
-  hem_node_t                  new_root_q;
-  logic      [MAX_STAGES-1:0] left_pick_q;
-  logic      [MAX_STAGES-1:0] right_pick_q;
-  logic                       new_root_pick_q;
-  logic                       link_pick_q;
-  logic                       inner_pick_q;
+  logic                       simple_pending;
+  logic      [MAX_STAGES-1:0] left_pending;
+  logic      [MAX_STAGES-1:0] right_pending;
+  logic                       new_root_pending;
+  logic                       link_pending;
+  logic                       link_root;
+  logic      [   STAGE_W-1:0] top_stage;
+  logic      [   STAGE_W-1:0] root_link_stage;
+  logic      [     PTR_W-1:0] root_link_ptr;
+  hem_node_t                  new_root;
+  logic      [MAX_STAGES-1:0] left_pick;
+  logic      [MAX_STAGES-1:0] right_pick;
+  logic                       new_root_pick;
+  logic                       link_pick;
+  logic                       inner_pick;
   logic                       inner_pending;
-  logic                       inner_far_q;
-  logic      [   STAGE_W-1:0] inner_stage_q;
+  logic                       inner_far;
+  logic      [   STAGE_W-1:0] inner_write_stage;
   hem_node_t                  inner_write_node;
   logic      [     PTR_W-1:0] inner_write_ptr;
-  logic      [MAX_STAGES-1:0] free_split_q;
+  logic      [MAX_STAGES-1:0] free_split;
 
   hem_write_set u_write_set (
       .clk               (clk),
@@ -1016,7 +1016,7 @@ module hem_tree_engine
       .build_split_i     (build_split),
       .build_join_i      (build_join),
       .build_at_root_i   (build_at_root),
-      .build_stage_i     (build_stage_q),
+      .build_stage_i     (build_stage),
       .parent_stage_i    (parent_stage),
       .parent_is_root_i  (parent_is_root),
       .split_done_i      (split_done),
@@ -1028,31 +1028,31 @@ module hem_tree_engine
       .borrow_i          (borrow),
       .merge_i           (merge),
       .shrink_i          (shrink),
-      .left_ptr_i        (left_ptr_q),
-      .right_ptr_i       (right_ptr_q),
-      .new_root_ptr_i    (new_root_ptr_q),
+      .left_ptr_i        (left_ptr),
+      .right_ptr_i       (right_ptr),
+      .new_root_ptr_i    (new_root_ptr),
       .new_root_stage_i  (new_root_stage),
-      .left_pick_i       (left_pick_q),
-      .right_pick_i      (right_pick_q),
-      .new_root_pick_i   (new_root_pick_q),
-      .link_pick_i       (link_pick_q),
-      .inner_pick_i      (inner_pick_q),
-      .simple_pending_o  (simple_pending_q),
-      .left_pending_o    (left_pending_q),
-      .right_pending_o   (right_pending_q),
-      .new_root_pending_o(new_root_pending_q),
-      .link_pending_o    (link_pending_q),
-      .link_root_o       (link_root_q),
-      .top_stage_o       (top_stage_q),
-      .root_link_stage_o (root_link_stage_q),
-      .root_link_ptr_o   (root_link_ptr_q),
-      .new_root_o        (new_root_q),
+      .left_pick_i       (left_pick),
+      .right_pick_i      (right_pick),
+      .new_root_pick_i   (new_root_pick),
+      .link_pick_i       (link_pick),
+      .inner_pick_i      (inner_pick),
+      .simple_pending_o  (simple_pending),
+      .left_pending_o    (left_pending),
+      .right_pending_o   (right_pending),
+      .new_root_pending_o(new_root_pending),
+      .link_pending_o    (link_pending),
+      .link_root_o       (link_root),
+      .top_stage_o       (top_stage),
+      .root_link_stage_o (root_link_stage),
+      .root_link_ptr_o   (root_link_ptr),
+      .new_root_o        (new_root),
       .inner_pending_o   (inner_pending),
-      .inner_far_o       (inner_far_q),
-      .inner_stage_o     (inner_stage_q),
+      .inner_far_o       (inner_far),
+      .inner_stage_o     (inner_write_stage),
       .inner_write_node_o(inner_write_node),
       .inner_write_ptr_o (inner_write_ptr),
-      .free_split_o      (free_split_q),
+      .free_split_o      (free_split),
       .free_valid_o      (free_valid_o),
       .free_ready_i      (free_ready_i),
       .free_o            (free_o)
@@ -1073,27 +1073,27 @@ module hem_tree_engine
       .wave_id_i         (wave_id_i),
       .wave_done_i       (wave_done_i),
       .wave_done_id_i    (wave_done_id_i),
-      .flight_o          (flight_q),
-      .flight_id_o       (flight_id_q),
-      .offer_o           (offer_q),
+      .flight_o          (flight),
+      .flight_id_o       (flight_id),
+      .offer_o           (offer),
       .want_offer_o      (want_offer),
       .tree_pending_o    (tree_pending),
       .probe_i           (state_q == S_PROBE),
       .read_i            (state_q == S_READ || (decide_view && read_next)),
       .write_i           (state_q == S_WRITE),
       .edit_tree_i       (edit_tree),
-      .simple_pending_i  (simple_pending_q),
+      .simple_pending_i  (simple_pending),
       .read_pending_i    (offer_read_pending),
-      .left_pending_i    (left_pending_q),
-      .right_pending_i   (right_pending_q),
-      .new_root_pending_i(new_root_pending_q),
-      .link_pending_i    (link_pending_q),
+      .left_pending_i    (left_pending),
+      .right_pending_i   (right_pending),
+      .new_root_pending_i(new_root_pending),
+      .link_pending_i    (link_pending),
       .default_i         (cmd_default),
       .overflow_i        (cmd_overflow),
       .remove_i          (remove),
       .vrf_i             (cmd_vrf),
       .family_i          (family),
-      .len_i             (bound_pass_q ? '0 : cmd_len),
+      .len_i             (bound_pass ? '0 : cmd_len),
       .next_hop_i        (next_hop),
       .start_i           (key_addr),
       .bound_i           (range_bound),
@@ -1108,29 +1108,29 @@ module hem_tree_engine
       .node_i            (node),
       .ovf_index_i       (ovf_write_index),
       .read_ptr_i        (offer_read_ptr),
-      .link_root_i       (link_root_q),
+      .link_root_i       (link_root),
       .inner_pending_i   (inner_pending),
-      .inner_alone_i     (inner_far_q),
-      .inner_stage_i     (inner_stage_q),
+      .inner_alone_i     (inner_far),
+      .inner_stage_i     (inner_write_stage),
       .inner_ptr_i       (inner_write_ptr),
       .inner_node_i      (inner_write_node),
       .left_node_i       (path_node[0]),
       .right_node_i      (path_node[1]),
-      .left_ptr_i        (left_ptr_q),
-      .right_ptr_i       (right_ptr_q),
-      .top_stage_i       (top_stage_q),
-      .top_ptr_i         (path_ptr[0][top_stage_q]),
-      .new_root_i        (new_root_q),
+      .left_ptr_i        (left_ptr),
+      .right_ptr_i       (right_ptr),
+      .top_stage_i       (top_stage),
+      .top_ptr_i         (path_ptr[0][top_stage]),
+      .new_root_i        (new_root),
       .new_root_stage_i  (new_root_stage),
-      .new_root_ptr_i    (new_root_ptr_q),
-      .root_link_stage_i (root_link_stage_q),
-      .root_link_ptr_i   (root_link_ptr_q),
+      .new_root_ptr_i    (new_root_ptr),
+      .root_link_stage_i (root_link_stage),
+      .root_link_ptr_i   (root_link_ptr),
       .read_pick_o       (read_pick),
-      .left_pick_o       (left_pick_q),
-      .right_pick_o      (right_pick_q),
-      .new_root_pick_o   (new_root_pick_q),
-      .link_pick_o       (link_pick_q),
-      .inner_pick_o      (inner_pick_q)
+      .left_pick_o       (left_pick),
+      .right_pick_o      (right_pick),
+      .new_root_pick_o   (new_root_pick),
+      .link_pick_o       (link_pick),
+      .inner_pick_o      (inner_pick)
   );
 
   // CONTROL
@@ -1153,12 +1153,12 @@ module hem_tree_engine
       S_PLAN:       if (plan_ready) state_next = S_DECIDE;
       S_DECIDE: begin
         if (decide_status != ST_SUCCESS) begin
-          state_next = adm_held_q ? S_POP : S_CPL;
+          state_next = adm_held ? S_POP : S_CPL;
         end else if (two_leaf || split_start) begin
           state_next = S_PROBE;
         end else if (walk_first) begin
           state_next = S_WALK;
-        end else if (adm_held_q) begin
+        end else if (adm_held) begin
           state_next = S_POP;
         end else if (needs_words) begin
           state_next = S_ADMIT;
@@ -1170,8 +1170,8 @@ module hem_tree_engine
           state_next = S_WRITE;
         end
       end
-      S_READ:       if (read_pending == '0 && !offer_q) state_next = S_READ_WAIT;
-      S_READ_WAIT:  if (flight_q == '0) state_next = S_JUDGE;
+      S_READ:       if (read_pending == '0 && !offer) state_next = S_READ_WAIT;
+      S_READ_WAIT:  if (flight == '0) state_next = S_JUDGE;
       S_JUDGE:      state_next = S_ADMIT;
       S_ADMIT: begin
         if (adm_done_i) begin
@@ -1189,11 +1189,11 @@ module hem_tree_engine
       end
       S_BUILD:      if (build_done) state_next = S_WRITE;
       S_WRITE: begin
-        if (!offer_q && !want_offer && !(edit_tree ? tree_pending : simple_pending_q)) begin
+        if (!offer && !want_offer && !(edit_tree ? tree_pending : simple_pending)) begin
           state_next = S_DRAIN;
         end
       end
-      S_DRAIN:      if (flight_q == '0) state_next = S_FREE;
+      S_DRAIN:      if (flight == '0) state_next = S_FREE;
       S_FREE: begin
         if (!free_valid_o) begin
           if (pass_more) begin
@@ -1281,9 +1281,9 @@ module hem_tree_engine
     plan_valid,
     cpl_taken,
     walk_busy,
-    build_start_q,
-    build_insert_q,
-    free_split_q
+    build_start,
+    build_insert,
+    free_split
   };
 
   // ASSERTIONS
@@ -1293,10 +1293,10 @@ module hem_tree_engine
   // The checks read only the fields they judge.
   /* verilator lint_off UNUSEDSIGNAL */
   // A non-root node written by a tree wave holds at least the minimum fill.
-  function automatic bit fill_ok(hem_wave_t wave, logic [STAGE_W-1:0] old_root_stage, logic new_root);
+  function automatic bit fill_ok(hem_wave_t wave, logic [STAGE_W-1:0] old_root_stage, logic root_grew);
     for (int unsigned a = 0; a < WAVE_WRITES; a++) begin
       if (wave.ops[a].valid && wave.ops[a].target == TGT_NODE &&
-          wave.ops[a].stage != (new_root ? old_root_stage - 1'b1 : old_root_stage) &&
+          wave.ops[a].stage != (root_grew ? old_root_stage - 1'b1 : old_root_stage) &&
           32'(wave.ops[a].node.count) < min_entries(
               CFG, wave.ops[a].family
           )) begin
@@ -1322,7 +1322,7 @@ module hem_tree_engine
   assert property (@(posedge clk) disable iff (!rst_n) step_valid_o |-> cpl_taken == step_o.finished)
   else $error("hem_tree_engine: step and completion disagree");
 
-  assert property (@(posedge clk) disable iff (!rst_n) walk_valid_o |-> flight_q == '0 && !offer_q)
+  assert property (@(posedge clk) disable iff (!rst_n) walk_valid_o |-> flight == '0 && !offer)
   else $error("hem_tree_engine: walk offered with waves of the engine in flight");
 
   assert property (@(posedge clk) disable iff (!rst_n) wave_valid_o |-> !walk_busy)
@@ -1342,28 +1342,28 @@ module hem_tree_engine
   // is about to free, and none is offered once frees are handed over.
   assert property (@(posedge clk) disable iff (!rst_n)
       wave_valid_o && state_q == S_WRITE |-> !writes_freed(
-      wave_o, free_split_q, path_ptr[0]
+      wave_o, free_split, path_ptr[0]
   ))
   else $error("hem_tree_engine: wave writes a word that goes to deferred free");
 
-  assert property (@(posedge clk) disable iff (!rst_n) free_valid_o |-> flight_q == '0 && !offer_q)
+  assert property (@(posedge clk) disable iff (!rst_n) free_valid_o |-> flight == '0 && !offer)
   else $error("hem_tree_engine: word freed while a wave of the command may still write");
 
-  assert property (@(posedge clk) disable iff (!rst_n) cpl_valid_o |-> flight_q == '0)
+  assert property (@(posedge clk) disable iff (!rst_n) cpl_valid_o |-> flight == '0)
   else $error("hem_tree_engine: completion before the last wave is done");
 
   // The cascade splits exactly the nodes that admission paid for.
   assert property (@(posedge clk) disable iff (!rst_n)
-      build_split && split_done |-> split_fits == !split[build_stage_q])
-  else $error("hem_tree_engine: split at stage %0d not in the plan", build_stage_q);
+      build_split && split_done |-> split_fits == !split[build_stage])
+  else $error("hem_tree_engine: split at stage %0d not in the plan", build_stage);
 
   assert property (@(posedge clk) disable iff (!rst_n)
       build_done && build_split |-> (build_at_root && !split_fits) == root_split)
   else $error("hem_tree_engine: root split not in the plan");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      state_q == S_BUILD && build_start_q && build_insert_q |-> 32'(build_stage_q) < LEAF_STAGE
-      && path_seen[0][build_stage_q] && build_stage_q >= root_stage)
+      state_q == S_BUILD && build_start && build_insert |-> 32'(build_stage) < LEAF_STAGE
+      && path_seen[0][build_stage] && build_stage >= root_stage)
   else $error("hem_tree_engine: cascade left the captured path");
 
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -1374,12 +1374,12 @@ module hem_tree_engine
   else $error("hem_tree_engine: root split planned at the top level");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      build_join && build_start_q |-> (borrow[build_stage_q] || merge[build_stage_q])
-      && build_stage_q > root_stage)
-  else $error("hem_tree_engine: merge cascade at stage %0d not in the plan", build_stage_q);
+      build_join && build_start |-> (borrow[build_stage] || merge[build_stage])
+      && build_stage > root_stage)
+  else $error("hem_tree_engine: merge cascade at stage %0d not in the plan", build_stage);
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      state_q == S_JUDGE |-> read_pending == '0 && flight_q == '0)
+      state_q == S_JUDGE |-> read_pending == '0 && flight == '0)
   else $error("hem_tree_engine: merge judged before its siblings were read");
 
   assert property (@(posedge clk) disable iff (!rst_n) state_q == S_DECIDE |-> plan_valid)
