@@ -475,13 +475,9 @@ A step that runs no walk holds the update engine for at most
 ``4 + 36 p`` frames, where ``p`` is the number of probes it makes, plus
 every frame in which the engine offered a wave that the sequencer gave to
 another source. A bad command makes no probe, a command in one pass one, and
-a two-leaf insert or a split delete three. A step that runs a walk holds the
-engine for the walk's own bound (see Range walks) plus these frames, since
-an insert writes its structure before its walk in the same step and a delete
-that finishes its walk probes again and removes its entries in that step.
-``C`` is therefore at most ``B + 124`` frames plus the frames given to other
-sources. The 36 frames of one pass are, with the node allocator answering a
-pop and taking a freed word within two cycles each:
+a two-leaf insert or a split delete three, so a structural step takes at
+most 112 frames. The 36 frames of one pass are, with the node allocator
+answering a pop and taking a freed word within two cycles each:
 
 .. list-table:: Frames of one pass
    :header-rows: 1
@@ -500,6 +496,43 @@ pop and taking a freed word within two cycles each:
      - 10
    * - deferred free and the completion
      - 2
+
+A step counts its frames once, from the grant to its completion or
+suspension. The engine hands its count to the range rewriter with the walk
+and takes the rewriter's count back when the walk is done, so the chunk
+bound B counts the frames the step spent before its walk as well. The walk
+bound (see Range walks) then holds for the step as a whole, and the frames
+before and after the walk give the longest step of each kind:
+
+.. list-table:: Longest step
+   :header-rows: 1
+
+   * - Step
+     - Frames before the walk
+     - Frames after the walk
+     - Longest step
+   * - structural, no walk
+     - none
+     - none
+     - 112
+   * - insert, structure and then its walk
+     - up to 112 (three passes)
+     - none
+     - ``max(B, 112) + 12``
+   * - replace, or a walk chunk that is suspended
+     - up to 40 (grant and one probe)
+     - none
+     - ``max(B, 40) + 12``
+   * - delete, walk and then its entries
+     - up to 40 (grant and one probe)
+     - up to 72 (two passes)
+     - ``max(B, 40) + 84``
+
+``C`` is therefore ``max(B + 84, 124)`` frames. Every frame that the
+sequencer gives to another source while the engine offers a wave is added,
+and so are 4 frames for each extra probe or read of a walk around an
+uncorrectable word. A resumed step starts its walk within the frames of its
+grant, so it is bounded by the same rows.
 
 While a partition is eligible and the weights are unchanged, the arbiter
 never leaves the update engine for more than one frame without a step
