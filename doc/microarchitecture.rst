@@ -314,8 +314,15 @@ that carry another id (a scrubber read, an older wave) are ignored.
 
    * - Module
      - Work
+   * - ``hem_cmd_check``
+     - the granted command, the partition query of its VRF, and its checks
+       and range over ``hem_cmd_range``
    * - ``hem_cmd_range``
      - checks, start ``s`` and boundary ``e+1`` of the route
+   * - ``hem_probe_path``
+     - the probe wave, both path captures and the overflow answer, the start
+       of the leaf edit, the values at ``s`` and ``e+1``, and what is stored
+       into the path buffers after the probe
    * - ``hem_path_capture``
      - one per lane: root, default, probe answer, and the node word, pointer
        and child index of every level of the search path
@@ -340,9 +347,18 @@ that carry another id (a scrubber read, an older wave) are ignored.
        pointers they return
    * - ``hem_wave_build``
      - probe, read and write waves, packed three operations to a wave
+   * - ``hem_sibling_read``
+     - sibling pointers, the read waves still owed and the taps that bring
+       the siblings into lane 1's buffer
+   * - ``hem_decision``
+     - where a pass goes after its decision, and the status, write, node,
+       free and word-count registers of the command
+   * - ``hem_walk_step``
+     - whether a command walks and when, the phase and value of its walk,
+       and what the walk leaves, over ``hem_walk_ctrl``
    * - ``hem_walk_ctrl``
-     - the walk request, its answer, the written flag and the context of
-       an unfinished step
+     - the walk request, its answer, the written flag, the context of an
+       unfinished step and the frame count of the step
    * - ``hem_pass_seq``
      - the boundary pass and start pass of a two-leaf insert or a split
        delete, and the key each pass probes
@@ -359,8 +375,8 @@ that carry another id (a scrubber read, an older wave) are ignored.
      - the completion, step, fault, route count and admission ports, and
        the frames and probes of each step
 
-The engine file itself holds the command registers, the probe, the sibling
-reads, the decision and the state machine, and connects the modules above.
+The engine file itself holds the control state machine and connects the
+modules above. Each module sees the states it acts in as single flags.
 
 A tree command runs through these steps:
 
@@ -473,7 +489,11 @@ earlier step of the command wrote. The resume grant skips the probe and
 goes straight to the walk from ``next_key``. A delete continues with its
 second probe once the walk finishes. The route count changes in the step
 that writes the route's entries. The frame count of a step runs from its
-grant to the step and covers the walk.
+grant to the step. It is one count: the walk control hands it to the
+rewriter with the walk, including the cycle in which the walk is taken,
+holds it while the walk runs and goes on from the rewriter's count at the
+done. The chunk bound and the charge of the step therefore count the same
+frames.
 
 Uncorrectable words
 ~~~~~~~~~~~~~~~~~~~
