@@ -12,7 +12,3 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/pkg/hem_pkg.sv" -match "*function variab
 // elaboration at the reduced size is checked through it, and the full-size
 // build checks the pins.
 lint_off -rule PINMISSING -file "*lint/hem_top_reduced.sv"
-
-// The engine does not read the faulted flag of the VRF map answer yet. Remove
-// this waiver when it refuses commands of faulted VRFs.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/update/hem_tree_engine.sv" -match "*'part_answer_i'*"
