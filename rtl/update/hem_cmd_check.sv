@@ -6,34 +6,34 @@ module hem_cmd_check
     parameter type map_req_t = hem_map_req_t,
     parameter type map_rsp_t = hem_map_rsp_t
 ) (
-    input  logic                  clk,
-    input  logic                  rst_n,
-    input  logic                  grant_i,         // command granted this cycle
-    input  hem_grant_t            grant_cmd_i,
-    input  logic                  setup_i,         // engine in its setup state
-    input  logic                  prep_i,          // engine in its prep state
-    output map_req_t              part_query_o,
-    input  map_rsp_t              part_answer_i,
-    output logic     [PART_W-1:0] part_o,
-    output logic     [ VRF_W-1:0] vrf_o,
-    output logic                  family_o,
-    output logic     [  NH_W-1:0] next_hop_o,
-    output logic     [COOKIE_W-1:0] cookie_o,
-    output logic                  remove_o,
-    output logic     [ LEN_W-1:0] len_o,
-    output logic     [CODE_W-1:0] tree_len_o,      // length as a tree value code
-    output logic                  bad_o,
-    output logic                  default_o,
-    output logic                  overflow_o,
-    output logic                  tree_o,          // neither default nor overflow
-    output logic     [ADDR_W-1:0] start_o,
-    output logic     [ADDR_W-1:0] bound_o,         // e+1
-    output logic     [ADDR_W-1:0] end_o,
-    output logic                  bound_valid_o,
-    output logic     [ KEY_W-1:0] ovf_prefix_o,
-    output logic                  map_done_o,
-    output logic                  map_ok_o,        // VRF belongs to the command's partition
-    output logic                  map_faulted_o
+    input  logic                      clk,
+    input  logic                      rst_n,
+    input  logic                      grant_i,        // command granted this cycle
+    input  hem_grant_t                grant_cmd_i,
+    input  logic                      setup_i,        // engine in its setup state
+    input  logic                      prep_i,         // engine in its prep state
+    output map_req_t                  part_query_o,
+    input  map_rsp_t                  part_answer_i,
+    output logic       [  PART_W-1:0] part_o,
+    output logic       [   VRF_W-1:0] vrf_o,
+    output logic                      family_o,
+    output logic       [    NH_W-1:0] next_hop_o,
+    output logic       [COOKIE_W-1:0] cookie_o,
+    output logic                      remove_o,
+    output logic       [   LEN_W-1:0] len_o,
+    output logic       [  CODE_W-1:0] tree_len_o,     // length as a tree value code
+    output logic                      bad_o,
+    output logic                      default_o,
+    output logic                      overflow_o,
+    output logic                      tree_o,         // neither default nor overflow
+    output logic       [  ADDR_W-1:0] start_o,
+    output logic       [  ADDR_W-1:0] bound_o,        // e+1
+    output logic       [  ADDR_W-1:0] end_o,
+    output logic                      bound_valid_o,
+    output logic       [   KEY_W-1:0] ovf_prefix_o,
+    output logic                      map_done_o,
+    output logic                      map_ok_o,       // VRF belongs to the command's partition
+    output logic                      map_faulted_o
 );
 
   // COMMAND
@@ -47,7 +47,7 @@ module hem_cmd_check
     end
   end
 
-  assign part_o   = part_q;
+  assign part_o     = part_q;
   assign vrf_o      = cmd_q.vrf;
   assign family_o   = cmd_q.family;
   assign next_hop_o = cmd_q.next_hop;

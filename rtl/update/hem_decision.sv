@@ -5,92 +5,92 @@ module hem_decision
     parameter hem_cfg_t CFG = HEM_CFG_FULL,
     parameter type adm_rsp_t = hem_adm_rsp_t
 ) (
-    input  logic                                       clk,
-    input  logic                                       rst_n,
-    input  logic                                       idle_i,              // engine in its idle state
-    input  logic                                       prep_i,              // engine in its prep state
-    input  logic                                       decide_i,            // engine in its decide state
-    input  logic                                       judge_i,             // engine in its judge state
-    input  logic                                       admit_i,             // engine in its admit state
-    input  logic                                       walk_i,              // engine in its walk state
-    input  logic                                       cpl_i,               // engine in its completion state
-    input  logic                                       bad_i,
-    input  logic                                       tree_i,
-    input  logic                                       remove_i,
-    input  logic                                       family_i,
-    input  logic        [         PART_W-1:0]          part_i,
-    input  logic        [        STAGE_W-1:0]          root_stage_i,
-    input  logic                                       key_bound_valid_i,
-    input  logic                                       leaf_shared_i,
-    input  logic                                       bound_inner_i,
-    input  logic                                       bound_pass_i,
-    input  logic                                       bound_done_i,
-    input  logic                                       adm_held_i,
-    input  logic                                       walk_first_i,        // decision starts a walk
-    input  logic                                       written_i,
+    input logic clk,
+    input logic rst_n,
+    input logic idle_i,  // engine in its idle state
+    input logic prep_i,  // engine in its prep state
+    input logic decide_i,  // engine in its decide state
+    input logic judge_i,  // engine in its judge state
+    input logic admit_i,  // engine in its admit state
+    input logic walk_i,  // engine in its walk state
+    input logic cpl_i,  // engine in its completion state
+    input logic bad_i,
+    input logic tree_i,
+    input logic remove_i,
+    input logic family_i,
+    input logic [PART_W-1:0] part_i,
+    input logic [STAGE_W-1:0] root_stage_i,
+    input logic key_bound_valid_i,
+    input logic leaf_shared_i,
+    input logic bound_inner_i,
+    input logic bound_pass_i,
+    input logic bound_done_i,
+    input logic adm_held_i,
+    input logic walk_first_i,  // decision starts a walk
+    input logic written_i,
     // outcome
-    input  hem_status_e                                decide_status_i,
-    input  logic                                       decide_split_i,
-    input  logic                                       decide_alloc_i,
-    input  logic        [        CLASS_W-1:0]          decide_class_i,
-    input  logic                                       decide_node_i,
-    input  logic                                       decide_edit_i,
-    input  logic                                       decide_root_i,
-    input  logic                                       decide_root_valid_i,
-    input  logic                                       decide_default_i,
-    input  logic                                       decide_ovf_i,
-    input  logic        [        CLASS_W-1:0]          decide_free_class_i,
-    input  logic        [          PTR_W-1:0]          decide_free_ptr_i,
-    input  logic                                       decide_delta_i,
-    input  hem_node_t                                  new_leaf_i,
+    input hem_status_e decide_status_i,
+    input logic decide_split_i,
+    input logic decide_alloc_i,
+    input logic [CLASS_W-1:0] decide_class_i,
+    input logic decide_node_i,
+    input logic decide_edit_i,
+    input logic decide_root_i,
+    input logic decide_root_valid_i,
+    input logic decide_default_i,
+    input logic decide_ovf_i,
+    input logic [CLASS_W-1:0] decide_free_class_i,
+    input logic [PTR_W-1:0] decide_free_ptr_i,
+    input logic decide_delta_i,
+    input hem_node_t new_leaf_i,
     // plans
-    input  logic                                       plan_alloc_i,
-    input  logic        [     MAX_STAGES-1:0]          plan_split_i,
-    input  logic                                       plan_root_split_i,
-    input  logic        [    NUM_CLASSES-1:0][2:0]     plan_count_i,
-    input  logic        [    NUM_CLASSES-1:0][2:0]     plan_shadow_i,
-    input  logic        [     MAX_STAGES-1:0]          merge_read_i,
-    input  logic        [     MAX_STAGES-1:0]          merge_borrow_i,
-    input  logic        [     MAX_STAGES-1:0]          merge_merge_i,
-    input  logic                                       merge_shrink_i,
-    input  logic        [    NUM_CLASSES-1:0][2:0]     merge_count_i,
+    input logic plan_alloc_i,
+    input logic [MAX_STAGES-1:0] plan_split_i,
+    input logic plan_root_split_i,
+    input logic [NUM_CLASSES-1:0][2:0] plan_count_i,
+    input logic [NUM_CLASSES-1:0][2:0] plan_shadow_i,
+    input logic [MAX_STAGES-1:0] merge_read_i,
+    input logic [MAX_STAGES-1:0] merge_borrow_i,
+    input logic [MAX_STAGES-1:0] merge_merge_i,
+    input logic merge_shrink_i,
+    input logic [NUM_CLASSES-1:0][2:0] merge_count_i,
     // overflow slot, admission, walk and completion
-    input  logic        [      OVF_IDX_W-1:0]          ovf_index_i,         // probe's answer
-    input  logic                                       pop_one_done_i,
-    input  logic        [      OVF_IDX_W-1:0]          pop_index_i,         // popped overflow slot
-    input  logic                                       adm_done_i,
-    input  adm_rsp_t                                   adm_rsp_i,
-    input  logic                                       walk_done_i,
-    input  logic                                       walk_error_i,
-    input  logic                                       cpl_ready_i,
+    input logic [OVF_IDX_W-1:0] ovf_index_i,  // probe's answer
+    input logic pop_one_done_i,
+    input logic [OVF_IDX_W-1:0] pop_index_i,  // popped overflow slot
+    input logic adm_done_i,
+    input adm_rsp_t adm_rsp_i,
+    input logic walk_done_i,
+    input logic walk_error_i,
+    input logic cpl_ready_i,
     // where the pass goes next
-    output logic                                       two_leaf_o,          // first probe of a two-leaf insert
-    output logic                                       split_start_o,       // passes of a split delete start
-    output logic                                       needs_words_o,
-    output logic                                       read_next_o,         // on to sibling reads
+    output logic two_leaf_o,  // first probe of a two-leaf insert
+    output logic split_start_o,  // passes of a split delete start
+    output logic needs_words_o,
+    output logic read_next_o,  // on to sibling reads
     // registers
-    output hem_status_e                                status_o,
-    output logic        [        CLASS_W-1:0]          alloc_class_o,
-    output logic                                       alloc_one_o,
-    output logic                                       write_node_o,
-    output logic                                       edit_tree_o,
-    output logic                                       write_root_o,
-    output logic                                       write_root_valid_o,
-    output logic                                       write_default_o,
-    output logic                                       write_ovf_o,
-    output hem_node_t                                  node_o,              // new leaf
-    output logic        [      OVF_IDX_W-1:0]          ovf_write_index_o,
-    output hem_free_t                                  free_one_o,
-    output logic                                       delta_o,
-    output logic                                       cpl_taken_o,
-    output logic        [     MAX_STAGES-1:0]          split_o,             // insert: nodes that split
-    output logic                                       root_split_o,
-    output logic        [     MAX_STAGES-1:0]          borrow_o,            // delete: levels that borrow
-    output logic        [     MAX_STAGES-1:0]          merge_o,             // delete: levels that merge
-    output logic                                       shrink_o,
-    output logic                                       joining_o,           // delete leaves its leaf underfull
-    output logic        [    NUM_CLASSES-1:0][2:0]     count_o,
-    output logic        [    NUM_CLASSES-1:0][2:0]     shadow_o
+    output hem_status_e status_o,
+    output logic [CLASS_W-1:0] alloc_class_o,
+    output logic alloc_one_o,
+    output logic write_node_o,
+    output logic edit_tree_o,
+    output logic write_root_o,
+    output logic write_root_valid_o,
+    output logic write_default_o,
+    output logic write_ovf_o,
+    output hem_node_t node_o,  // new leaf
+    output logic [OVF_IDX_W-1:0] ovf_write_index_o,
+    output hem_free_t free_one_o,
+    output logic delta_o,
+    output logic cpl_taken_o,
+    output logic [MAX_STAGES-1:0] split_o,  // insert: nodes that split
+    output logic root_split_o,
+    output logic [MAX_STAGES-1:0] borrow_o,  // delete: levels that borrow
+    output logic [MAX_STAGES-1:0] merge_o,  // delete: levels that merge
+    output logic shrink_o,
+    output logic joining_o,  // delete leaves its leaf underfull
+    output logic [NUM_CLASSES-1:0][2:0] count_o,
+    output logic [NUM_CLASSES-1:0][2:0] shadow_o
 );
 
   // NEXT STEP
@@ -106,7 +106,7 @@ module hem_decision
       (decide_edit_i && !remove_i && (bound_pass_i ? total_count_q != '0 : plan_alloc_i));
   assign split_start = decide_status_i == ST_SUCCESS && decide_split_i && !walk_first_i;
 
-  assign two_leaf_o    = two_leaf;
+  assign two_leaf_o = two_leaf;
   assign split_start_o = split_start;
   assign needs_words_o = needs_words;
   assign read_next_o   = decide_status_i == ST_SUCCESS && !two_leaf && !split_start &&
@@ -288,12 +288,24 @@ module hem_decision
   else $error("hem_decision: root split planned at the top level");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      !(prep_i || decide_i || admit_i || walk_i) |=> status_q == $past(status_q))
+      !(prep_i || decide_i || admit_i || walk_i) |=> status_q == $past(
+      status_q
+  ))
   else $error("hem_decision: status changed outside its states");
 
-  assert property (@(posedge clk) disable iff (!rst_n)
-      $rose(write_node_q) || $rose(edit_tree_q) || $rose(write_root_q) || $rose(write_ovf_q)
-      || $rose(write_default_q) |-> $past(decide_i))
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      write_node_q
+  ) || $rose(
+      edit_tree_q
+  ) || $rose(
+      write_root_q
+  ) || $rose(
+      write_ovf_q
+  ) || $rose(
+      write_default_q
+  ) |-> $past(
+      decide_i
+  ))
   else $error("hem_decision: write set outside the decision");
 
   assert property (@(posedge clk) disable iff (!rst_n) two_leaf |-> !split_start)

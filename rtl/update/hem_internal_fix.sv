@@ -247,8 +247,11 @@ module hem_internal_fix
   else $error("hem_internal_fix: deleted internal entry not on lane 0's path");
 
   // The choices made at the decision hold until the next one.
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !decide_i |=> $stable(inner_keep_q) && $stable(take_last_q))
+  assert property (@(posedge clk) disable iff (!rst_n) !decide_i |=> $stable(
+      inner_keep_q
+  ) && $stable(
+      take_last_q
+  ))
   else $error("hem_internal_fix: kept choice changed outside the decision");
 `endif
   // verilator lint_on SYNCASYNCNET

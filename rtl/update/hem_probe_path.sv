@@ -6,89 +6,89 @@ module hem_probe_path
     parameter type probe_rsp_t = hem_probe_rsp_t,
     parameter type ovf_rsp_t = hem_ovf_probe_rsp_t
 ) (
-    input  logic                                                clk,
-    input  logic                                                rst_n,
-    input  logic                                                probe_i,                // engine in its probe state
-    input  logic                                                plan_i,                 // engine in its plan state
-    input  logic                                                wave_accept_i,
-    input  logic           [WAVE_ID_W-1:0]                      wave_id_i,
-    input  logic                                                wave_done_i,
-    input  logic           [WAVE_ID_W-1:0]                      wave_done_id_i,
-    input  logic                                                tree_i,                 // tree command
-    input  logic                                                family_i,
-    input  logic           [   ADDR_W-1:0]                      key_addr_i,             // the pass's entry
-    input  logic           [   CODE_W-1:0]                      key_len_i,
-    input  logic                                                key_bound_valid_i,
-    input  logic           [   ADDR_W-1:0]                      bound_i,                // e+1
-    input  hem_tap_root_t  [          1:0]                      tap_root_i,
-    input  hem_tap_default_t [        1:0]                      tap_default_i,
-    input  hem_tap_node_t  [          1:0][1:0][MAX_STAGES-1:0] tap_node_i,
-    input  probe_rsp_t     [          1:0]                      probe_rsp_i,
-    input  ovf_rsp_t                                            ovf_probe_rsp_i,
+    input logic clk,
+    input logic rst_n,
+    input logic probe_i,  // engine in its probe state
+    input logic plan_i,  // engine in its plan state
+    input logic wave_accept_i,
+    input logic [WAVE_ID_W-1:0] wave_id_i,
+    input logic wave_done_i,
+    input logic [WAVE_ID_W-1:0] wave_done_id_i,
+    input logic tree_i,  // tree command
+    input logic family_i,
+    input logic [ADDR_W-1:0] key_addr_i,  // the pass's entry
+    input logic [CODE_W-1:0] key_len_i,
+    input logic key_bound_valid_i,
+    input logic [ADDR_W-1:0] bound_i,  // e+1
+    input hem_tap_root_t [1:0] tap_root_i,
+    input hem_tap_default_t [1:0] tap_default_i,
+    input hem_tap_node_t [1:0][1:0][MAX_STAGES-1:0] tap_node_i,
+    input probe_rsp_t [1:0] probe_rsp_i,
+    input ovf_rsp_t ovf_probe_rsp_i,
     // values of the leaf edit at s and e+1
-    input  logic                                                edit_longer_found_i,
-    input  hem_value_t                                          edit_longer_value_i,
-    input  hem_value_t                                          edit_longer_under_i,
-    input  logic                                                edit_bound_addr_found_i,
-    input  hem_value_t                                          edit_bound_value_i,
+    input logic edit_longer_found_i,
+    input hem_value_t edit_longer_value_i,
+    input hem_value_t edit_longer_under_i,
+    input logic edit_bound_addr_found_i,
+    input hem_value_t edit_bound_value_i,
     // stores of the decision
-    input  logic                                                decide_i,               // engine in its decide state
-    input  logic                                                decide_store_i,
-    input  logic           [  STAGE_W-1:0]                      decide_stage_i,
-    input  hem_node_t                                           decide_node_i,
+    input logic decide_i,  // engine in its decide state
+    input logic decide_store_i,
+    input logic [STAGE_W-1:0] decide_stage_i,
+    input hem_node_t decide_node_i,
     // stores of the cascade
-    input  logic           [  STAGE_W-1:0]                      build_stage_i,
-    input  logic                                                build_split_i,
-    input  logic                                                build_join_i,
-    input  logic           [  STAGE_W-1:0]                      parent_stage_i,
-    input  logic                                                parent_is_root_i,
-    input  logic                                                split_done_i,
-    input  logic                                                split_fits_i,
-    input  hem_node_t                                           split_whole_i,
-    input  hem_node_t                                           split_left_i,
-    input  hem_node_t                                           split_right_i,
-    input  logic                                                join_nodes_done_i,
-    input  logic                                                join_parent_done_i,
-    input  hem_node_t                                           join_first_i,
-    input  hem_node_t                                           join_second_i,
-    input  hem_node_t                                           join_parent_i,
-    input  logic                                                join_carry_i,
-    input  logic           [MAX_STAGES-1:0]                     borrow_i,
-    input  logic           [MAX_STAGES-1:0]                     merge_i,
-    input  logic                                                shrink_i,
+    input logic [STAGE_W-1:0] build_stage_i,
+    input logic build_split_i,
+    input logic build_join_i,
+    input logic [STAGE_W-1:0] parent_stage_i,
+    input logic parent_is_root_i,
+    input logic split_done_i,
+    input logic split_fits_i,
+    input hem_node_t split_whole_i,
+    input hem_node_t split_left_i,
+    input hem_node_t split_right_i,
+    input logic join_nodes_done_i,
+    input logic join_parent_done_i,
+    input hem_node_t join_first_i,
+    input hem_node_t join_second_i,
+    input hem_node_t join_parent_i,
+    input logic join_carry_i,
+    input logic [MAX_STAGES-1:0] borrow_i,
+    input logic [MAX_STAGES-1:0] merge_i,
+    input logic shrink_i,
     // stores of the sibling reads
-    input  logic           [MAX_STAGES-1:0]                     sibling_tap_i,
-    output logic                                                probe_accept_o,
-    output logic                                                probe_done_o,
-    output logic                                                root_seen_o,            // lane 0
-    output logic                                                root_valid_o,
-    output logic           [  STAGE_W-1:0]                      root_stage_o,
-    output logic                                                default_seen_o,
-    output logic                                                default_valid_o,
-    output logic           [          1:0][MAX_STAGES-1:0]      path_seen_o,
-    output hem_node_t      [          1:0][MAX_STAGES-1:0]      path_node_o,
-    output logic           [          1:0][MAX_STAGES-1:0][PTR_W-1:0] path_ptr_o,
-    output logic           [          1:0][MAX_STAGES-1:0][COUNT_W:0] path_index_o,
-    output logic           [          1:0][MAX_STAGES-1:0]      path_match_o,
-    output logic           [          1:0]                      path_busy_o,
-    output logic                                                inner_touch_o,          // lane 0
-    output logic                                                inner_match_o,
-    output logic                                                inner_other_o,
-    output logic           [          1:0]                      rsp_seen_o,
-    output probe_rsp_t     [          1:0]                      rsp_o,
-    output logic                                                ovf_seen_o,
-    output logic                                                ovf_hit_o,
-    output logic           [OVF_IDX_W-1:0]                      ovf_index_o,
-    output logic                                                leaf_shared_o,          // both lanes reach one leaf
-    output logic                                                edit_start_o,
-    output hem_node_t                                           edit_node_o,
-    output hem_node_t                                           edit_held_o,
-    output logic                                                edit_started_o,
-    output logic                                                longer_found_o,         // value at s
-    output hem_value_t                                          longer_value_o,
-    output hem_value_t                                          longer_under_o,
-    output logic                                                bound_addr_found_o,     // value at e+1
-    output hem_value_t                                          bound_addr_value_o
+    input logic [MAX_STAGES-1:0] sibling_tap_i,
+    output logic probe_accept_o,
+    output logic probe_done_o,
+    output logic root_seen_o,  // lane 0
+    output logic root_valid_o,
+    output logic [STAGE_W-1:0] root_stage_o,
+    output logic default_seen_o,
+    output logic default_valid_o,
+    output logic [1:0][MAX_STAGES-1:0] path_seen_o,
+    output hem_node_t [1:0][MAX_STAGES-1:0] path_node_o,
+    output logic [1:0][MAX_STAGES-1:0][PTR_W-1:0] path_ptr_o,
+    output logic [1:0][MAX_STAGES-1:0][COUNT_W:0] path_index_o,
+    output logic [1:0][MAX_STAGES-1:0] path_match_o,
+    output logic [1:0] path_busy_o,
+    output logic inner_touch_o,  // lane 0
+    output logic inner_match_o,
+    output logic inner_other_o,
+    output logic [1:0] rsp_seen_o,
+    output probe_rsp_t [1:0] rsp_o,
+    output logic ovf_seen_o,
+    output logic ovf_hit_o,
+    output logic [OVF_IDX_W-1:0] ovf_index_o,
+    output logic leaf_shared_o,  // both lanes reach one leaf
+    output logic edit_start_o,
+    output hem_node_t edit_node_o,
+    output hem_node_t edit_held_o,
+    output logic edit_started_o,
+    output logic longer_found_o,  // value at s
+    output hem_value_t longer_value_o,
+    output hem_value_t longer_under_o,
+    output logic bound_addr_found_o,  // value at e+1
+    output hem_value_t bound_addr_value_o
 );
 
   localparam int unsigned LEAF_STAGE = CFG.stages - 1;
@@ -210,18 +210,18 @@ module hem_probe_path
     );
   end
 
-  assign root_seen_o    = root_seen[0];
-  assign root_valid_o   = root[0].valid;
-  assign root_stage_o   = root[0].stage;
+  assign root_seen_o = root_seen[0];
+  assign root_valid_o = root[0].valid;
+  assign root_stage_o = root[0].stage;
   assign default_seen_o = default_seen[0];
   assign default_valid_o = dflt[0].valid;
-  assign path_seen_o    = path_seen;
-  assign path_node_o    = path_node;
-  assign path_ptr_o     = path_ptr;
-  assign path_index_o   = path_index;
-  assign inner_touch_o  = inner_touch[0];
-  assign inner_match_o  = inner_match[0];
-  assign inner_other_o  = inner_other[0];
+  assign path_seen_o = path_seen;
+  assign path_node_o = path_node;
+  assign path_ptr_o = path_ptr;
+  assign path_index_o = path_index;
+  assign inner_touch_o = inner_touch[0];
+  assign inner_match_o = inner_match[0];
+  assign inner_other_o = inner_other[0];
 
   assign leaf_shared_o = path_seen[0][LEAF_STAGE] && path_seen[1][LEAF_STAGE] &&
       path_ptr[0][LEAF_STAGE] == path_ptr[1][LEAF_STAGE];
@@ -279,7 +279,7 @@ module hem_probe_path
     end
   end
 
-  assign edit_start_o   = edit_start;
+  assign edit_start_o = edit_start;
   assign edit_started_o = edit_started_q;
 
   // VALUES AT s AND e+1

@@ -5,27 +5,27 @@ module hem_sibling_read
     parameter int unsigned MAX_WAVES = 3,  // waves of the engine in flight
     parameter int unsigned FLIGHT_W  = 2
 ) (
-    input  logic                                            clk,
-    input  logic                                            rst_n,
-    input  logic                                            decide_i,         // engine in its decide state
-    input  logic                                            decide_view_i,    // decision inputs final
-    input  logic                                            read_i,           // engine in its read state
-    input  logic                                            reading_i,        // read or read-wait state
-    input  logic                                            read_next_i,      // the decision goes on to reads
-    input  logic                                            wave_accept_i,
-    input  logic          [MAX_STAGES-1:0]                  read_pick_i,      // picks of the offered wave
-    input  logic          [MAX_STAGES-1:0]                  merge_read_i,     // levels the merge plan reads
-    input  logic                                            family_i,
-    input  logic          [MAX_STAGES-1:0][      COUNT_W:0] path_index_i,     // lane 0
-    input  hem_node_t     [MAX_STAGES-1:0]                  path_node_i,
-    input  logic          [  FLIGHT_W-1:0]                  flight_i,
-    input  logic          [ MAX_WAVES-1:0][    WAVE_ID_W-1:0] flight_id_i,
-    input  hem_tap_node_t [           1:0][   MAX_STAGES-1:0] tap_node_i,     // lane 0
-    output logic          [MAX_STAGES-1:0]                  sibling_tap_o,
-    output logic          [MAX_STAGES-1:0]                  read_pending_o,
-    output logic          [MAX_STAGES-1:0][        PTR_W-1:0] read_ptr_o,
-    output logic          [MAX_STAGES-1:0]                  offer_pending_o,  // reads for the wave issue
-    output logic          [MAX_STAGES-1:0][        PTR_W-1:0] offer_ptr_o
+    input logic clk,
+    input logic rst_n,
+    input logic decide_i,  // engine in its decide state
+    input logic decide_view_i,  // decision inputs final
+    input logic read_i,  // engine in its read state
+    input logic reading_i,  // read or read-wait state
+    input logic read_next_i,  // the decision goes on to reads
+    input logic wave_accept_i,
+    input logic [MAX_STAGES-1:0] read_pick_i,  // picks of the offered wave
+    input logic [MAX_STAGES-1:0] merge_read_i,  // levels the merge plan reads
+    input logic family_i,
+    input logic [MAX_STAGES-1:0][COUNT_W:0] path_index_i,  // lane 0
+    input hem_node_t [MAX_STAGES-1:0] path_node_i,
+    input logic [FLIGHT_W-1:0] flight_i,
+    input logic [MAX_WAVES-1:0][WAVE_ID_W-1:0] flight_id_i,
+    input hem_tap_node_t [1:0][MAX_STAGES-1:0] tap_node_i,  // lane 0
+    output logic [MAX_STAGES-1:0] sibling_tap_o,
+    output logic [MAX_STAGES-1:0] read_pending_o,
+    output logic [MAX_STAGES-1:0][PTR_W-1:0] read_ptr_o,
+    output logic [MAX_STAGES-1:0] offer_pending_o,  // reads for the wave issue
+    output logic [MAX_STAGES-1:0][PTR_W-1:0] offer_ptr_o
 );
 
   // SIBLING POINTERS
@@ -105,8 +105,9 @@ module hem_sibling_read
   else $error("hem_sibling_read: two sibling taps in a cycle");
 
   // Reads are only ever taken off the set the decision leaves.
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !decide_i |=> (read_pending_q & ~$past(read_pending_q)) == '0)
+  assert property (@(posedge clk) disable iff (!rst_n) !decide_i |=> (read_pending_q & ~$past(
+      read_pending_q
+  )) == '0)
   else $error("hem_sibling_read: sibling read added outside the decision");
 
   assert property (@(posedge clk) disable iff (!rst_n)

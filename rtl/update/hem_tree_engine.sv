@@ -90,26 +90,26 @@ module hem_tree_engine
   end
 
   // COMMAND, CHECKS AND PARTITION QUERY
-  logic     [PART_W-1:0] part;
-  logic     [ VRF_W-1:0] cmd_vrf;
-  logic                  family;
-  logic     [  NH_W-1:0] next_hop;
-  logic     [COOKIE_W-1:0] cookie;
-  logic     [ LEN_W-1:0] cmd_len;
-  logic                  remove;
-  logic     [CODE_W-1:0] tree_len;
-  logic                  cmd_bad;
-  logic                  cmd_default;
-  logic                  cmd_overflow;
-  logic                  tree_cmd;
-  logic     [ADDR_W-1:0] range_start;
-  logic     [ADDR_W-1:0] range_bound;
-  logic     [ADDR_W-1:0] range_end;
-  logic                  range_bound_valid;
-  logic     [ KEY_W-1:0] ovf_prefix;
-  logic                  map_done;
-  logic                  map_ok;
-  logic                  map_faulted;
+  logic [  PART_W-1:0] part;
+  logic [   VRF_W-1:0] cmd_vrf;
+  logic                family;
+  logic [    NH_W-1:0] next_hop;
+  logic [COOKIE_W-1:0] cookie;
+  logic [   LEN_W-1:0] cmd_len;
+  logic                remove;
+  logic [  CODE_W-1:0] tree_len;
+  logic                cmd_bad;
+  logic                cmd_default;
+  logic                cmd_overflow;
+  logic                tree_cmd;
+  logic [  ADDR_W-1:0] range_start;
+  logic [  ADDR_W-1:0] range_bound;
+  logic [  ADDR_W-1:0] range_end;
+  logic                range_bound_valid;
+  logic [   KEY_W-1:0] ovf_prefix;
+  logic                map_done;
+  logic                map_ok;
+  logic                map_faulted;
 
   hem_cmd_check #(
       .CFG      (CFG),
@@ -161,14 +161,14 @@ module hem_tree_engine
   // predecessor) walks first and then runs the two passes the other way
   // round, start entry first, each removing one entry with a probe and an
   // admission of its own.
-  logic              bound_pass;  // boundary pass of a two-pass command
-  logic              bound_done;  // boundary pass done, start pass runs
-  logic              pass_more;  // another pass follows this one
-  logic              drop;  // passes of a split delete
-  logic              adm_held;  // admitted words kept for the start pass
-  logic [ADDR_W-1:0] key_addr;  // the pass's entry {key_addr, key_len}
-  logic [CODE_W-1:0] key_len;
-  logic              key_bound_valid;
+  logic                                bound_pass;  // boundary pass of a two-pass command
+  logic                                bound_done;  // boundary pass done, start pass runs
+  logic                                pass_more;  // another pass follows this one
+  logic                                drop;  // passes of a split delete
+  logic                                adm_held;  // admitted words kept for the start pass
+  logic [   ADDR_W-1:0]                key_addr;  // the pass's entry {key_addr, key_len}
+  logic [   CODE_W-1:0]                key_len;
+  logic                                key_bound_valid;
 
   // WAVES IN FLIGHT
   logic                                wave_accept;
@@ -181,95 +181,95 @@ module hem_tree_engine
   assign wave_accept = wave_valid_o && wave_ready_i;
 
   // DECISION REGISTERS
-  logic                               two_leaf;  // first probe of a two-leaf insert
-  logic                               split_start;  // decision starts the passes of a split delete
-  logic                               needs_words;
-  logic                               read_next;  // the decision goes on to sibling reads
-  hem_status_e                        status;
-  logic        [    CLASS_W-1:0]      alloc_class;
-  logic                               alloc_one;
-  logic                               write_node;
-  logic                               edit_tree;
-  logic                               write_root;
-  logic                               write_root_valid;
-  logic                               write_default;
-  logic                               write_ovf;
-  logic        [      PTR_W-1:0]      node_ptr;  // word of a new leaf
-  hem_node_t                          node;
-  logic        [  OVF_IDX_W-1:0]      ovf_write_index;
-  hem_free_t                          free_one;
-  logic                               delta;
-  logic                               cpl_taken;
-  logic        [ MAX_STAGES-1:0]      split;  // insert: nodes that split
-  logic                               root_split;
-  logic        [ MAX_STAGES-1:0]      borrow;  // delete: levels that borrow
-  logic        [ MAX_STAGES-1:0]      merge;  // delete: levels that merge
-  logic                               shrink;
-  logic                               joining;  // delete that leaves its leaf underfull
-  logic        [NUM_CLASSES-1:0][2:0] count;
-  logic        [NUM_CLASSES-1:0][2:0] shadow;
-  logic                               pop_one_done;
+  logic two_leaf;  // first probe of a two-leaf insert
+  logic split_start;  // decision starts the passes of a split delete
+  logic needs_words;
+  logic read_next;  // the decision goes on to sibling reads
+  hem_status_e status;
+  logic [CLASS_W-1:0] alloc_class;
+  logic alloc_one;
+  logic write_node;
+  logic edit_tree;
+  logic write_root;
+  logic write_root_valid;
+  logic write_default;
+  logic write_ovf;
+  logic [PTR_W-1:0] node_ptr;  // word of a new leaf
+  hem_node_t node;
+  logic [OVF_IDX_W-1:0] ovf_write_index;
+  hem_free_t free_one;
+  logic delta;
+  logic cpl_taken;
+  logic [MAX_STAGES-1:0] split;  // insert: nodes that split
+  logic root_split;
+  logic [MAX_STAGES-1:0] borrow;  // delete: levels that borrow
+  logic [MAX_STAGES-1:0] merge;  // delete: levels that merge
+  logic shrink;
+  logic joining;  // delete that leaves its leaf underfull
+  logic [NUM_CLASSES-1:0][2:0] count;
+  logic [NUM_CLASSES-1:0][2:0] shadow;
+  logic pop_one_done;
 
   // PROBE AND PATH CAPTURE
-  logic                                        probe_accept;
-  logic                                        probe_done;
-  logic                                        root_seen;
-  logic                                        root_valid;
-  logic           [STAGE_W-1:0]                root_stage;
-  logic                                        default_seen;
-  logic                                        default_valid;
-  logic           [1:0][MAX_STAGES-1:0]        path_seen;
-  hem_node_t      [1:0][MAX_STAGES-1:0]        path_node;
-  logic           [1:0][MAX_STAGES-1:0][PTR_W-1:0] path_ptr;
-  logic           [1:0][MAX_STAGES-1:0][COUNT_W:0] path_index;
-  logic           [1:0][MAX_STAGES-1:0]        path_match;
-  logic           [1:0]                        path_busy;
-  logic                                        inner_touch;
-  logic                                        inner_match;
-  logic                                        inner_other;
-  logic           [1:0]                        rsp_seen;
-  hem_probe_rsp_t [1:0]                        rsp;
-  logic                                        ovf_seen;
-  logic                                        ovf_hit;
-  logic           [OVF_IDX_W-1:0]              ovf_index;
-  logic                                        leaf_shared;
-  logic                                        longer_found;
-  hem_value_t                                  longer_value;
-  hem_value_t                                  longer_under;
-  logic                                        bound_addr_found;
-  hem_value_t                                  bound_addr_value;
-  logic           [MAX_STAGES-1:0]             sibling_tap;
+  logic probe_accept;
+  logic probe_done;
+  logic root_seen;
+  logic root_valid;
+  logic [STAGE_W-1:0] root_stage;
+  logic default_seen;
+  logic default_valid;
+  logic [1:0][MAX_STAGES-1:0] path_seen;
+  hem_node_t [1:0][MAX_STAGES-1:0] path_node;
+  logic [1:0][MAX_STAGES-1:0][PTR_W-1:0] path_ptr;
+  logic [1:0][MAX_STAGES-1:0][COUNT_W:0] path_index;
+  logic [1:0][MAX_STAGES-1:0] path_match;
+  logic [1:0] path_busy;
+  logic inner_touch;
+  logic inner_match;
+  logic inner_other;
+  logic [1:0] rsp_seen;
+  hem_probe_rsp_t [1:0] rsp;
+  logic ovf_seen;
+  logic ovf_hit;
+  logic [OVF_IDX_W-1:0] ovf_index;
+  logic leaf_shared;
+  logic longer_found;
+  hem_value_t longer_value;
+  hem_value_t longer_under;
+  logic bound_addr_found;
+  hem_value_t bound_addr_value;
+  logic [MAX_STAGES-1:0] sibling_tap;
 
   // INTERNAL ENTRY AND BOUNDARY
-  logic                         inner_delete;
-  logic       [    STAGE_W-1:0] inner_stage;
-  hem_value_t                   inner_under;  // covering route of the deleted entry
-  logic                         inner_left;
-  logic                         bound_inner;
-  logic                         bound_shared;  // node also on lane 0's path
-  logic       [    STAGE_W-1:0] bound_stage;
-  logic                         bound_last;
-  logic                         bound_adjacent;
-  hem_node_t                    new_leaf;
+  logic inner_delete;
+  logic [STAGE_W-1:0] inner_stage;
+  hem_value_t inner_under;  // covering route of the deleted entry
+  logic inner_left;
+  logic bound_inner;
+  logic bound_shared;  // node also on lane 0's path
+  logic [STAGE_W-1:0] bound_stage;
+  logic bound_last;
+  logic bound_adjacent;
+  hem_node_t new_leaf;
 
   // LEAF EDIT
-  logic                         edit_start;
-  hem_node_t                    edit_node;
-  hem_node_t                    edit_held;
-  logic                         edit_started;
-  logic                         edit_done;
-  logic                         edit_found;
-  logic                         edit_bound_found;
-  logic                         edit_longer_found;
-  hem_value_t                   edit_longer_value;
-  hem_value_t                   edit_longer_under;
-  hem_value_t                   edit_own_under;
-  logic                         edit_bound_addr_found;
-  hem_value_t                   edit_bound_value;
-  logic       [      COUNT_W:0] edit_count;
+  logic edit_start;
+  hem_node_t edit_node;
+  hem_node_t edit_held;
+  logic edit_started;
+  logic edit_done;
+  logic edit_found;
+  logic edit_bound_found;
+  logic edit_longer_found;
+  hem_value_t edit_longer_value;
+  hem_value_t edit_longer_under;
+  hem_value_t edit_own_under;
+  logic edit_bound_addr_found;
+  hem_value_t edit_bound_value;
+  logic [COUNT_W:0] edit_count;
   hem_entry_t [MAX_ENTRIES+1:0] edit_entries;
-  logic       [MAX_ENTRIES+1:0] edit_start_slot;
-  logic       [MAX_ENTRIES+1:0] edit_bound_slot;
+  logic [MAX_ENTRIES+1:0] edit_start_slot;
+  logic [MAX_ENTRIES+1:0] edit_bound_slot;
 
   hem_leaf_edit u_leaf_edit (
       .clk               (clk),
@@ -317,9 +317,8 @@ module hem_tree_engine
   logic [NUM_CLASSES-1:0][2:0] plan_count;
   logic [NUM_CLASSES-1:0][2:0] plan_shadow;
 
-  assign plan_ready = map_done && (!tree_cmd ||
-      (edit_started && edit_done && path_busy == '0));
-  assign plan_start = state_q == S_PLAN && plan_ready;
+  assign plan_ready  = map_done && (!tree_cmd || (edit_started && edit_done && path_busy == '0));
+  assign plan_start  = state_q == S_PLAN && plan_ready;
 
   // The plan's last cycle already sees what the decision will see, so the
   // sibling reads can be offered a cycle ahead of it.
@@ -569,20 +568,20 @@ module hem_tree_engine
   );
 
   // RANGE WALK
-  logic       [FRAMES_W-1:0] frames;
-  logic                      walk_first;  // decision starts a walk before any write
-  logic                      walk_after;  // the insert walks once its waves are done
-  logic                      walk_enter;
-  logic                      walk_launch;
-  logic                      walk_delete;
-  logic                      walk_done;
-  logic                      walk_finished;
-  logic                      walk_error;
-  logic                      walk_busy;
-  logic                      written;
-  logic                      resume;
-  hem_ctx_t                  walk_ctx;
-  logic                      suspend;
+  logic     [FRAMES_W-1:0] frames;
+  logic                    walk_first;  // decision starts a walk before any write
+  logic                    walk_after;  // the insert walks once its waves are done
+  logic                    walk_enter;
+  logic                    walk_launch;
+  logic                    walk_delete;
+  logic                    walk_done;
+  logic                    walk_finished;
+  logic                    walk_error;
+  logic                    walk_busy;
+  logic                    written;
+  logic                    resume;
+  hem_ctx_t                walk_ctx;
+  logic                    suspend;
 
   assign walk_enter  = state_q != S_WALK && state_next == S_WALK;
   assign walk_launch = state_q == S_WALK && state_last_q != S_WALK;
@@ -882,87 +881,87 @@ module hem_tree_engine
       .probe_rsp_t(hem_probe_rsp_t),
       .ovf_rsp_t  (hem_ovf_probe_rsp_t)
   ) u_probe_path (
-      .clk                    (clk),
-      .rst_n                  (rst_n),
-      .probe_i                (state_q == S_PROBE),
-      .plan_i                 (state_q == S_PLAN),
-      .wave_accept_i          (wave_accept),
-      .wave_id_i              (wave_id_i),
-      .wave_done_i            (wave_done_i),
-      .wave_done_id_i         (wave_done_id_i),
-      .tree_i                 (tree_cmd),
-      .family_i               (family),
-      .key_addr_i             (key_addr),
-      .key_len_i              (key_len),
-      .key_bound_valid_i      (key_bound_valid),
-      .bound_i                (range_bound),
-      .tap_root_i             (tap_root_i),
-      .tap_default_i          (tap_default_i),
-      .tap_node_i             (tap_node_i),
-      .probe_rsp_i            (probe_rsp_i),
-      .ovf_probe_rsp_i        (ovf_probe_rsp_i),
-      .edit_longer_found_i    (edit_longer_found),
-      .edit_longer_value_i    (edit_longer_value),
-      .edit_longer_under_i    (edit_longer_under),
+      .clk(clk),
+      .rst_n(rst_n),
+      .probe_i(state_q == S_PROBE),
+      .plan_i(state_q == S_PLAN),
+      .wave_accept_i(wave_accept),
+      .wave_id_i(wave_id_i),
+      .wave_done_i(wave_done_i),
+      .wave_done_id_i(wave_done_id_i),
+      .tree_i(tree_cmd),
+      .family_i(family),
+      .key_addr_i(key_addr),
+      .key_len_i(key_len),
+      .key_bound_valid_i(key_bound_valid),
+      .bound_i(range_bound),
+      .tap_root_i(tap_root_i),
+      .tap_default_i(tap_default_i),
+      .tap_node_i(tap_node_i),
+      .probe_rsp_i(probe_rsp_i),
+      .ovf_probe_rsp_i(ovf_probe_rsp_i),
+      .edit_longer_found_i(edit_longer_found),
+      .edit_longer_value_i(edit_longer_value),
+      .edit_longer_under_i(edit_longer_under),
       .edit_bound_addr_found_i(edit_bound_addr_found),
-      .edit_bound_value_i     (edit_bound_value),
-      .decide_i               (state_q == S_DECIDE),
+      .edit_bound_value_i(edit_bound_value),
+      .decide_i(state_q == S_DECIDE),
       .decide_store_i         (state_q == S_DECIDE && decide_edit &&
                                (inner_delete || (bound_inner && bound_shared)) &&
                                decide_status == ST_SUCCESS),
-      .decide_stage_i         (inner_delete ? inner_stage : bound_stage),
-      .decide_node_i          (inner_node),
-      .build_stage_i          (build_stage),
-      .build_split_i          (build_split),
-      .build_join_i           (build_join),
-      .parent_stage_i         (parent_stage),
-      .parent_is_root_i       (parent_is_root),
-      .split_done_i           (split_done),
-      .split_fits_i           (split_fits),
-      .split_whole_i          (split_whole),
-      .split_left_i           (split_left),
-      .split_right_i          (split_right),
-      .join_nodes_done_i      (join_nodes_done),
-      .join_parent_done_i     (join_parent_done),
-      .join_first_i           (join_first),
-      .join_second_i          (join_second),
-      .join_parent_i          (join_parent),
-      .join_carry_i           (join_carry),
-      .borrow_i               (borrow),
-      .merge_i                (merge),
-      .shrink_i               (shrink),
-      .sibling_tap_i          (sibling_tap),
-      .probe_accept_o         (probe_accept),
-      .probe_done_o           (probe_done),
-      .root_seen_o            (root_seen),
-      .root_valid_o           (root_valid),
-      .root_stage_o           (root_stage),
-      .default_seen_o         (default_seen),
-      .default_valid_o        (default_valid),
-      .path_seen_o            (path_seen),
-      .path_node_o            (path_node),
-      .path_ptr_o             (path_ptr),
-      .path_index_o           (path_index),
-      .path_match_o           (path_match),
-      .path_busy_o            (path_busy),
-      .inner_touch_o          (inner_touch),
-      .inner_match_o          (inner_match),
-      .inner_other_o          (inner_other),
-      .rsp_seen_o             (rsp_seen),
-      .rsp_o                  (rsp),
-      .ovf_seen_o             (ovf_seen),
-      .ovf_hit_o              (ovf_hit),
-      .ovf_index_o            (ovf_index),
-      .leaf_shared_o          (leaf_shared),
-      .edit_start_o           (edit_start),
-      .edit_node_o            (edit_node),
-      .edit_held_o            (edit_held),
-      .edit_started_o         (edit_started),
-      .longer_found_o         (longer_found),
-      .longer_value_o         (longer_value),
-      .longer_under_o         (longer_under),
-      .bound_addr_found_o     (bound_addr_found),
-      .bound_addr_value_o     (bound_addr_value)
+      .decide_stage_i(inner_delete ? inner_stage : bound_stage),
+      .decide_node_i(inner_node),
+      .build_stage_i(build_stage),
+      .build_split_i(build_split),
+      .build_join_i(build_join),
+      .parent_stage_i(parent_stage),
+      .parent_is_root_i(parent_is_root),
+      .split_done_i(split_done),
+      .split_fits_i(split_fits),
+      .split_whole_i(split_whole),
+      .split_left_i(split_left),
+      .split_right_i(split_right),
+      .join_nodes_done_i(join_nodes_done),
+      .join_parent_done_i(join_parent_done),
+      .join_first_i(join_first),
+      .join_second_i(join_second),
+      .join_parent_i(join_parent),
+      .join_carry_i(join_carry),
+      .borrow_i(borrow),
+      .merge_i(merge),
+      .shrink_i(shrink),
+      .sibling_tap_i(sibling_tap),
+      .probe_accept_o(probe_accept),
+      .probe_done_o(probe_done),
+      .root_seen_o(root_seen),
+      .root_valid_o(root_valid),
+      .root_stage_o(root_stage),
+      .default_seen_o(default_seen),
+      .default_valid_o(default_valid),
+      .path_seen_o(path_seen),
+      .path_node_o(path_node),
+      .path_ptr_o(path_ptr),
+      .path_index_o(path_index),
+      .path_match_o(path_match),
+      .path_busy_o(path_busy),
+      .inner_touch_o(inner_touch),
+      .inner_match_o(inner_match),
+      .inner_other_o(inner_other),
+      .rsp_seen_o(rsp_seen),
+      .rsp_o(rsp),
+      .ovf_seen_o(ovf_seen),
+      .ovf_hit_o(ovf_hit),
+      .ovf_index_o(ovf_index),
+      .leaf_shared_o(leaf_shared),
+      .edit_start_o(edit_start),
+      .edit_node_o(edit_node),
+      .edit_held_o(edit_held),
+      .edit_started_o(edit_started),
+      .longer_found_o(longer_found),
+      .longer_value_o(longer_value),
+      .longer_under_o(longer_under),
+      .bound_addr_found_o(bound_addr_found),
+      .bound_addr_value_o(bound_addr_value)
   );
 
   // DEFERRED FREE AND WRITE SET
@@ -1293,7 +1292,8 @@ module hem_tree_engine
   // The checks read only the fields they judge.
   /* verilator lint_off UNUSEDSIGNAL */
   // A non-root node written by a tree wave holds at least the minimum fill.
-  function automatic bit fill_ok(hem_wave_t wave, logic [STAGE_W-1:0] old_root_stage, logic root_grew);
+  function automatic bit fill_ok(hem_wave_t wave, logic [STAGE_W-1:0] old_root_stage,
+                                 logic root_grew);
     for (int unsigned a = 0; a < WAVE_WRITES; a++) begin
       if (wave.ops[a].valid && wave.ops[a].target == TGT_NODE &&
           wave.ops[a].stage != (root_grew ? old_root_stage - 1'b1 : old_root_stage) &&

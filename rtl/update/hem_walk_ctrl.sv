@@ -8,37 +8,37 @@ module hem_walk_ctrl
     parameter int unsigned PHASE_W = 2,  // phase code, opaque here
     localparam int unsigned SLOT_W = $clog2(CFG.frame_len)
 ) (
-    input  logic                         clk,
-    input  logic                         rst_n,
-    input  logic          [  SLOT_W-1:0] slot_i,
-    input  logic                         active_i,        // a command holds the engine
-    input  logic                         grant_i,         // command granted this cycle
-    input  hem_ctx_t                     grant_ctx_i,
-    input  logic                         launch_i,        // offer a walk from the next cycle
-    input  logic                         launch_first_i,  // from s, else from the resume key
-    input  logic          [ PHASE_W-1:0] launch_phase_i,
-    input  logic                         launch_below_i,
-    input  hem_value_t                   launch_value_i,
-    input  logic          [   VRF_W-1:0] vrf_i,
-    input  logic                         family_i,
-    input  logic          [  ADDR_W-1:0] start_i,
-    input  logic          [  ADDR_W-1:0] end_i,
-    input  logic          [  CODE_W-1:0] len_i,
-    input  logic                         wrote_i,         // the command wrote a word outside a walk
-    output logic                         walk_valid_o,
-    input  logic                         walk_ready_i,
-    output walk_req_t                    walk_o,
-    input  logic                         walk_done_i,
-    input  walk_rsp_t                    walk_rsp_i,
-    output logic                         resume_o,        // the granted command resumes a walk
-    output logic          [ PHASE_W-1:0] resume_phase_o,
-    output logic                         busy_o,          // walk offered or running
-    output logic                         done_o,          // walk_done_i of our walk
-    output logic                         finished_o,
-    output logic                         error_o,
-    output logic                         written_o,       // the command has written a word
-    output hem_ctx_t                     ctx_o,           // context of an unfinished step
-    output logic          [FRAMES_W-1:0] frames_o         // slot-0 cycles before this one
+    input  logic                      clk,
+    input  logic                      rst_n,
+    input  logic       [  SLOT_W-1:0] slot_i,
+    input  logic                      active_i,        // a command holds the engine
+    input  logic                      grant_i,         // command granted this cycle
+    input  hem_ctx_t                  grant_ctx_i,
+    input  logic                      launch_i,        // offer a walk from the next cycle
+    input  logic                      launch_first_i,  // from s, else from the resume key
+    input  logic       [ PHASE_W-1:0] launch_phase_i,
+    input  logic                      launch_below_i,
+    input  hem_value_t                launch_value_i,
+    input  logic       [   VRF_W-1:0] vrf_i,
+    input  logic                      family_i,
+    input  logic       [  ADDR_W-1:0] start_i,
+    input  logic       [  ADDR_W-1:0] end_i,
+    input  logic       [  CODE_W-1:0] len_i,
+    input  logic                      wrote_i,         // the command wrote a word outside a walk
+    output logic                      walk_valid_o,
+    input  logic                      walk_ready_i,
+    output walk_req_t                 walk_o,
+    input  logic                      walk_done_i,
+    input  walk_rsp_t                 walk_rsp_i,
+    output logic                      resume_o,        // the granted command resumes a walk
+    output logic       [ PHASE_W-1:0] resume_phase_o,
+    output logic                      busy_o,          // walk offered or running
+    output logic                      done_o,          // walk_done_i of our walk
+    output logic                      finished_o,
+    output logic                      error_o,
+    output logic                      written_o,       // the command has written a word
+    output hem_ctx_t                  ctx_o,           // context of an unfinished step
+    output logic       [FRAMES_W-1:0] frames_o         // slot-0 cycles before this one
 );
 
   // RESUME CONTEXT
@@ -84,7 +84,7 @@ module hem_walk_ctrl
   logic [FRAMES_W-1:0] frames_now;  // including this cycle
   logic [FRAMES_W-1:0] frames_back;
 
-  assign frames_now  = (slot_i == '0 && frames_q != '1) ? frames_q + 1'b1 : frames_q;
+  assign frames_now = (slot_i == '0 && frames_q != '1) ? frames_q + 1'b1 : frames_q;
   assign frames_back = (slot_i == '0 && walk_rsp_i.frames != '1) ? walk_rsp_i.frames + 1'b1 :
       walk_rsp_i.frames;
 
@@ -103,7 +103,7 @@ module hem_walk_ctrl
   assign frames_o = frames_q;
 
   // REQUEST
-  walk_req_t     request_q;
+  walk_req_t request_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -139,12 +139,12 @@ module hem_walk_ctrl
     walk_o        = request_q;
     walk_o.frames = frames_now;
   end
-  assign busy_o       = offer_q || running_q;
+  assign busy_o = offer_q || running_q;
 
   // OUTCOME
-  logic                        done_q;
-  walk_rsp_t                   rsp_q;
-  logic          [PHASE_W-1:0] phase_q;
+  logic                    done_q;
+  walk_rsp_t               rsp_q;
+  logic      [PHASE_W-1:0] phase_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

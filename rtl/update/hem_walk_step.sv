@@ -7,68 +7,68 @@ module hem_walk_step
     parameter type walk_rsp_t = hem_walk_rsp_t,
     localparam int unsigned SLOT_W = $clog2(CFG.frame_len)
 ) (
-    input  logic                                   clk,
-    input  logic                                   rst_n,
-    input  logic         [  SLOT_W-1:0]            slot_i,
-    input  logic                                   grant_i,            // command granted this cycle
-    input  hem_ctx_t                               grant_ctx_i,
-    input  logic                                   idle_i,             // engine in its idle state
-    input  logic                                   prep_i,             // engine in its prep state
-    input  logic                                   decide_i,           // engine in its decide state
-    input  logic                                   free_i,             // engine in its free state
-    input  logic                                   walk_i,             // engine in its walk state
-    input  logic                                   enter_i,            // the walk state follows
-    input  logic                                   launch_i,           // first cycle of the walk state
-    input  logic                                   tree_i,
-    input  logic                                   remove_i,
-    input  logic                                   root_valid_i,
-    input  logic                                   leaf_shared_i,
-    input  logic                                   inner_touch_i,      // lane 0's path holds an entry in [s, e+1]
-    input  logic                                   inner_match_i,
-    input  logic                                   inner_other_i,
-    input  logic                                   drop_i,             // passes of a split delete
-    input  logic                                   bound_inner_i,
-    input  logic                                   bound_shared_i,
-    input  logic                                   bound_adjacent_i,
-    input  logic                                   bound_valid_i,      // e is not all ones
-    input  logic         [MAX_STAGES-1:0]          path_seen_i,        // lane 0
-    input  logic         [MAX_STAGES-1:0][COUNT_W:0] path_index_i,
-    input  hem_node_t    [MAX_STAGES-1:0]          path_node_i,
-    input  hem_status_e                            decide_status_i,
-    input  logic                                   decide_replace_i,
-    input  logic                                   decide_split_i,
-    input  logic                                   decide_edit_i,
-    input  logic                                   two_leaf_i,
-    input  logic                                   bound_pass_i,
-    input  logic                                   inner_delete_i,
-    input  hem_value_t                             inner_under_i,      // covering route of an inner entry
-    input  hem_value_t                             own_under_i,        // covering route from the leaf edit
-    input  logic         [   VRF_W-1:0]            vrf_i,
-    input  logic                                   family_i,
-    input  logic         [  ADDR_W-1:0]            start_i,
-    input  logic         [  ADDR_W-1:0]            end_i,
-    input  logic         [  CODE_W-1:0]            len_i,
-    input  logic         [    NH_W-1:0]            next_hop_i,
-    input  logic                                   wrote_i,            // the command wrote a word outside a walk
-    output logic                                   walk_valid_o,
-    input  logic                                   walk_ready_i,
-    output walk_req_t                              walk_o,
-    input  logic                                   walk_done_i,
-    input  walk_rsp_t                              walk_rsp_i,
-    output logic                                   need_o,             // the command's range needs a walk
-    output logic                                   first_o,            // decision starts a walk before any write
-    output logic                                   walked_o,           // delete's walk done, entries still to go
-    output logic                                   after_o,            // the insert walks once its waves are done
-    output logic                                   suspend_o,
-    output logic                                   resume_o,           // the granted command resumes a walk
-    output logic                                   delete_o,           // the walk is a delete's, entries follow
-    output logic                                   busy_o,
-    output logic                                   done_o,
-    output logic                                   finished_o,
-    output logic                                   error_o,
-    output logic                                   written_o,
-    output hem_ctx_t                               ctx_o,
-    output logic         [FRAMES_W-1:0]            frames_o            // frames of the step so far
+    input logic clk,
+    input logic rst_n,
+    input logic [SLOT_W-1:0] slot_i,
+    input logic grant_i,  // command granted this cycle
+    input hem_ctx_t grant_ctx_i,
+    input logic idle_i,  // engine in its idle state
+    input logic prep_i,  // engine in its prep state
+    input logic decide_i,  // engine in its decide state
+    input logic free_i,  // engine in its free state
+    input logic walk_i,  // engine in its walk state
+    input logic enter_i,  // the walk state follows
+    input logic launch_i,  // first cycle of the walk state
+    input logic tree_i,
+    input logic remove_i,
+    input logic root_valid_i,
+    input logic leaf_shared_i,
+    input logic inner_touch_i,  // lane 0's path holds an entry in [s, e+1]
+    input logic inner_match_i,
+    input logic inner_other_i,
+    input logic drop_i,  // passes of a split delete
+    input logic bound_inner_i,
+    input logic bound_shared_i,
+    input logic bound_adjacent_i,
+    input logic bound_valid_i,  // e is not all ones
+    input logic [MAX_STAGES-1:0] path_seen_i,  // lane 0
+    input logic [MAX_STAGES-1:0][COUNT_W:0] path_index_i,
+    input hem_node_t [MAX_STAGES-1:0] path_node_i,
+    input hem_status_e decide_status_i,
+    input logic decide_replace_i,
+    input logic decide_split_i,
+    input logic decide_edit_i,
+    input logic two_leaf_i,
+    input logic bound_pass_i,
+    input logic inner_delete_i,
+    input hem_value_t inner_under_i,  // covering route of an inner entry
+    input hem_value_t own_under_i,  // covering route from the leaf edit
+    input logic [VRF_W-1:0] vrf_i,
+    input logic family_i,
+    input logic [ADDR_W-1:0] start_i,
+    input logic [ADDR_W-1:0] end_i,
+    input logic [CODE_W-1:0] len_i,
+    input logic [NH_W-1:0] next_hop_i,
+    input logic wrote_i,  // the command wrote a word outside a walk
+    output logic walk_valid_o,
+    input logic walk_ready_i,
+    output walk_req_t walk_o,
+    input logic walk_done_i,
+    input walk_rsp_t walk_rsp_i,
+    output logic need_o,  // the command's range needs a walk
+    output logic first_o,  // decision starts a walk before any write
+    output logic walked_o,  // delete's walk done, entries still to go
+    output logic after_o,  // the insert walks once its waves are done
+    output logic suspend_o,
+    output logic resume_o,  // the granted command resumes a walk
+    output logic delete_o,  // the walk is a delete's, entries follow
+    output logic busy_o,
+    output logic done_o,
+    output logic finished_o,
+    output logic error_o,
+    output logic written_o,
+    output hem_ctx_t ctx_o,
+    output logic [FRAMES_W-1:0] frames_o  // frames of the step so far
 );
 
   localparam int unsigned LEAF_STAGE = CFG.stages - 1;
@@ -110,7 +110,7 @@ module hem_walk_step
   assign walk_first = decide_status_i == ST_SUCCESS &&
       (decide_replace_i || (remove_i && (walk_need || decide_split_i) && !walked_q));
 
-  assign need_o  = walk_need;
+  assign need_o = walk_need;
   assign first_o = walk_first;
 
   // LAUNCH
