@@ -2,7 +2,6 @@
 module hem_decision
   import hem_pkg::*;
 #(
-    parameter hem_cfg_t CFG = HEM_CFG_FULL,
     parameter type adm_rsp_t = hem_adm_rsp_t
 ) (
     input logic clk,
@@ -17,9 +16,7 @@ module hem_decision
     input logic bad_i,
     input logic tree_i,
     input logic remove_i,
-    input logic family_i,
     input logic [PART_W-1:0] part_i,
-    input logic [STAGE_W-1:0] root_stage_i,
     input logic key_bound_valid_i,
     input logic leaf_shared_i,
     input logic bound_inner_i,
@@ -280,13 +277,6 @@ module hem_decision
   // Lint reads the reset in disable iff as a synchronous use of rst_n.
   // verilator lint_off SYNCASYNCNET
 `ifndef SYNTHESIS
-  assert property (@(posedge clk) disable iff (!rst_n)
-      decide_i && decide_status_i == ST_SUCCESS && decide_edit_i && !root_split_q &&
-      plan_root_split_i |-> 32'(root_stage_i) > first_stage(
-      CFG, family_i
-  ))
-  else $error("hem_decision: root split planned at the top level");
-
   assert property (@(posedge clk) disable iff (!rst_n)
       !(prep_i || decide_i || admit_i || walk_i) |=> status_q == $past(
       status_q

@@ -657,7 +657,6 @@ module hem_tree_engine
 
   // DECISION
   hem_decision #(
-      .CFG      (CFG),
       .adm_rsp_t(hem_adm_rsp_t)
   ) u_decision (
       .clk                (clk),
@@ -672,9 +671,7 @@ module hem_tree_engine
       .bad_i              (cmd_bad),
       .tree_i             (tree_cmd),
       .remove_i           (remove),
-      .family_i           (family),
       .part_i             (part),
-      .root_stage_i       (root_stage),
       .key_bound_valid_i  (key_bound_valid),
       .leaf_shared_i      (leaf_shared),
       .bound_inner_i      (bound_inner),
