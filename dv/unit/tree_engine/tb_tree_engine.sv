@@ -8,11 +8,10 @@
 `pragma diagnostic ignore="-Wwidth-expand"
 `pragma diagnostic ignore="-Wsign-conversion"
 // verilog_format: on
-// The test list names the top tb, and the cycle loop calls the models in a
-// fixed order with blocking updates of their state.
-/* verilator lint_off DECLFILENAME */
+// The cycle loop calls the models in a fixed order with blocking updates of
+// their state.
 /* verilator lint_off BLKSEQ */
-module tb;
+module tb_tree_engine;
   import hem_pkg::*;
   import tb_tree_engine_ref_pkg::*;
   import tb_tree_engine_env_pkg::*;
@@ -1250,19 +1249,20 @@ module tb;
     return wrote;
   endfunction
 
-  function automatic void walk_step();
+  function automatic void walk_step(logic walk_valid_seen, hem_walk_req_t walk_seen,
+                                    hem_vrf_use_t fault_seen);
     hem_entry_t entries[$];
     int words[$];
     logic [ADDR_W-1:0] cuts[$];
     logic [ADDR_W-1:0] high;
     drv_walk_done = 1'b0;
     if (walk_running && slot == 0) walk_frames++;
-    if (walk_valid && walk_running) fail("walk offered while one runs");
-    if (walk_valid && walk_ready) begin
-      walk_request_check(walk_req);
-      walk_held = walk_req;
+    if (walk_valid_seen && walk_running) fail("walk offered while one runs");
+    if (walk_valid_seen && walk_ready) begin
+      walk_request_check(walk_seen);
+      walk_held = walk_seen;
       walk_running = 1'b1;
-      walk_frames = walk_req.frames;
+      walk_frames = walk_seen.frames;
       walk_due = cycle + 10 + random_below(50);
       walk_count++;
       walk_total++;
@@ -1292,7 +1292,7 @@ module tb;
                     $sformatf("after a walk of %s", cmd_text()));
     end
     drv_walk_ready = !walk_running && !drv_walk_done && random_below(100) < 70;
-    if (fault.valid) begin
+    if (fault_seen.valid) begin
       fail($sformatf("%s: faulted-VRF mark with no uncorrectable word", cmd_text()));
     end
   endfunction
@@ -1724,9 +1724,11 @@ module tb;
     $fatal(1, "tree engine testbench: %s", reason);
   endfunction
 
-  function automatic void sched_step();
+  function automatic void sched_step(logic grant_ready_seen, logic step_valid_seen,
+                                     hem_step_t step_seen, logic cpl_valid_seen,
+                                     hem_cpl_req_t cpl_seen);
     // completion sink
-    if (cpl_valid) begin
+    if (cpl_valid_seen) begin
       if (!cmd_active) begin
         fail("completion with no command held");
       end else if (!cmd_cpl_posted) begin
@@ -1734,25 +1736,25 @@ module tb;
         cpl_first_cycle = cycle;
         if (write_waves_in_flight()) fail("completion posted before its write wave is done");
       end
-      if (cpl_waiting && cpl != cpl_held) fail("completion changed while waiting");
+      if (cpl_waiting && cpl_seen != cpl_held) fail("completion changed while waiting");
       if (cpl_ready) begin
         cpl_count++;
-        cpl_taken = cpl;
+        cpl_taken = cpl_seen;
         cpl_taken_cycle = cycle;
       end
     end else if (cpl_waiting) begin
       fail("completion withdrawn before it was accepted");
     end
-    cpl_waiting = cpl_valid && !cpl_ready;
-    cpl_held = cpl;
+    cpl_waiting = cpl_valid_seen && !cpl_ready;
+    cpl_held = cpl_seen;
     drv_cpl_ready = random_below(100) < cpl_ready_pct;
 
     // step
     if (sched_state == SCH_RUN && slot == 0) slot0_count++;
-    if (step_valid) begin
+    if (step_valid_seen) begin
       if (sched_state != SCH_RUN) fail("step without a grant");
-      else if (!step.finished) suspend_command(step);
-      else finish_command(step);
+      else if (!step_seen.finished) suspend_command(step_seen);
+      else finish_command(step_seen);
     end
 
     case (sched_state)
@@ -1761,7 +1763,7 @@ module tb;
         else if (!next_action()) sched_state = SCH_DONE;
       end
       SCH_GRANT: begin
-        if (grant_valid && grant_ready) begin
+        if (grant_valid && grant_ready_seen) begin
           if (!cmd_active) cmd_first_grant_cycle = cycle;
           cmd_active = 1'b1;
           cmd_grant_cycle = cycle;
@@ -1857,11 +1859,15 @@ module tb;
       walk_rsp <= '0;
     end else begin
       cycle++;
+      // Every output of the engine is read here and handed to the models.
+      // A function that reads an output itself can see the value after this
+      // clock edge in Verilator, which builds this testbench with its
+      // functions out of line.
       map_step(part_query, route_delta);
       alloc_step(adm_valid, adm, adm_release, pop_valid, pop_class, free_valid, free_ready, free);
-      sched_step();
+      sched_step(grant_ready, step_valid, step, cpl_valid, cpl);
       lanes_step(slot, wave_ready, wave_id, wave_valid, wave, engine_vrf);
-      walk_step();
+      walk_step(walk_valid, walk_req, fault);
 
       slot <= slot == SLOT_W'(CFG.frame_len - 1) ? '0 : slot + 1'b1;
       grant_valid <= drv_grant_valid;
