@@ -33,7 +33,8 @@ UNIT_TESTS = {
     "ovf_match": "ovf_table", "host_regs": "host", "ring_engine": "host", "ring_fetch": "host",
     "cpl_writer": "host", "rr_arb": "host", "cmd_queue": "host", "fifo": "host",
     "cmd_range": "tree_engine", "path_capture": "tree_engine", "leaf_edit": "tree_engine",
-    "wave_build": "tree_engine",
+    "wave_build": "tree_engine", "cmd_check": "tree_engine", "probe_path": "tree_engine",
+    "sibling_read": "tree_engine", "decision": "tree_engine", "walk_step": "tree_engine",
 }
 
 
