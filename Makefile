@@ -4,6 +4,7 @@ SHELL := /bin/bash
 
 include tools/tools.mk
 include syn/units.mk
+include syn/pnr/pnr.mk
 include formal/formal.mk
 
 BUILD := build
@@ -38,7 +39,7 @@ DEFINE_synth := SYNTHESIS
 VLT_WAIVERS_sim := lint/verilator_sim.vlt
 VLT_WAIVERS_synth :=
 
-.PHONY: all lint test test-long elab synth mutants check-tools clean $(LINT_RUNS)
+.PHONY: all lint test test-long elab synth mutants coverage check-tools clean $(LINT_RUNS)
 
 all: lint test elab
 
@@ -78,7 +79,7 @@ $(filter lint-slang-%,$(LINT_RUNS)): lint-slang-%: | $(BUILD)/lint
 test:
 	python3 dv/run_tests.py --list dv/tests.list --known dv/known_issues.list \
 	  --out $(BUILD)/test --jobs $(JOBS) --results $(BUILD)/test/results.tsv \
-	  $(addprefix --only ,$(TESTS)) $(addprefix --simulator ,$(SIMS)) 2>&1 | tee $(BUILD)/test/summary.log
+	  $(addprefix --build-jobs ,$(BUILD_JOBS)) $(addprefix --only ,$(TESTS)) $(addprefix --simulator ,$(SIMS)) $(COVERAGE_OPTION) 2>&1 | tee $(BUILD)/test/summary.log
 
 $(BUILD)/test:
 	mkdir -p $@
@@ -88,7 +89,7 @@ test: | $(BUILD)/test
 test-long: | $(BUILD)/test-long
 	python3 dv/run_tests.py --list dv/tests_long.list --known dv/known_issues.list \
 	  --out $(BUILD)/test-long --jobs $(JOBS) --results $(BUILD)/test-long/results.tsv \
-	  $(addprefix --only ,$(TESTS)) $(addprefix --simulator ,$(SIMS)) 2>&1 | tee $(BUILD)/test-long/summary.log
+	  $(addprefix --build-jobs ,$(BUILD_JOBS)) $(addprefix --only ,$(TESTS)) $(addprefix --simulator ,$(SIMS)) 2>&1 | tee $(BUILD)/test-long/summary.log
 
 $(BUILD)/test-long:
 	mkdir -p $@
@@ -117,9 +118,30 @@ SYNTH_DONT_USE ?= *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 synth: | $(BUILD)/synth
 
 # MUTANTS
+# Each fault is a deliberate test bug, applied to a copy of the tree. JOBS
+# mutants run at once, each one simulator run.
 mutants:
 	python3 scripts/mutants/run.py --table scripts/mutants/mutants.tsv --out $(BUILD)/mutants \
-	  $(addprefix --only ,$(MUTANTS))
+	  --parallel $(JOBS) --results $(BUILD)/mutants/results.tsv $(addprefix --only ,$(MUTANTS))
+
+# COVERAGE
+# With COVERAGE=1, make test builds Verilator with line, branch and covergroup
+# points and every Verilator run writes its data beside its log. make coverage
+# merges the data of that run and reports it per unit, and fails when a run
+# has no data, a unit is under 90% or a functional bin is unhit without a
+# reason.
+COVERAGE ?=
+COVERAGE_OPTION = $(if $(filter 1,$(COVERAGE)),--coverage)
+COVERAGE_TESTS ?= $(BUILD)/test
+
+coverage: | $(BUILD)/coverage
+	python3 scripts/coverage/report.py $(addprefix --run ,$(COVERAGE_TESTS)) \
+	  --exclusions scripts/coverage/exclusions.tsv --waived-bins scripts/coverage/waived_bins.tsv \
+	  --out $(BUILD)/coverage
+
+$(BUILD)/coverage:
+	mkdir -p $@
 
 clean:
-	rm -rf $(BUILD)/lint $(BUILD)/test $(BUILD)/test-long $(BUILD)/elab $(BUILD)/synth $(BUILD)/mutants
+	rm -rf $(BUILD)/lint $(BUILD)/test $(BUILD)/test-long $(BUILD)/elab $(BUILD)/synth $(BUILD)/mutants \
+	  $(BUILD)/coverage

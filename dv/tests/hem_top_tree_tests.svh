@@ -466,6 +466,7 @@
     void'($value$plusargs("CHECK_EVERY=%d", check_every));
     void'($value$plusargs("MEASURED=%d", measured));
     start_test(8, 8);
+    family_latency_clear();
     map_vrf(RANDOM_VRF, RANDOM_PART, 1'b1);
     for (int f = 0; f < 2; f++) taken_routes[f].delete();
     gen.traffic_vrfs = '{RANDOM_VRF};
@@ -490,6 +491,7 @@
     load_delete = delete_latency;
     load_delete_engine = delete_engine;
     load_left_out = left_out;
+    family_latency($sformatf("while loading %0d prefixes per family", prefixes));
     for (int f = 0; f < 2; f++) begin
       hem_ref_table t = model.get_table(RANDOM_VRF, 1'(f));
       note($sformatf(
@@ -517,6 +519,7 @@
     $display("LATENCY while loading %0d prefixes per family, one command at a time", prefixes);
     latency_figures(load_insert, load_insert_engine, load_delete, load_delete_engine,
                     load_left_out);
+    family_latency("on the loaded table");
     $display("LATENCY on the loaded table, %0d inserts and deletes one at a time", measured);
     latency_figures(insert_latency, insert_engine, delete_latency, delete_engine, left_out);
 
@@ -524,12 +527,14 @@
     for (int f = 0; f < 2; f++) delete_table(RANDOM_PART, RANDOM_VRF, 1'(f), check_every, left[f]);
     checkpoint('{RANDOM_VRF}, "with the table deleted");
     worst = measure_stop("full rate while the table was loaded and deleted");
+    lookup_targets("full rate while the table was loaded and deleted");
     traffic_on = 1'b0;
     wait_lookups();
     if (worst < 899) fail($sformatf("lane accept rate %0d per mille while commands ran", worst));
     note($sformatf(
          "routes left with status 9 after the delete: IPv4 %0d, IPv6 %0d", left[0], left[1]));
     if (left[0] == 0 && left[1] == 0) check_free_lists_full("after the table was deleted");
+    occupancy_report($sformatf("random table of %0d prefixes per family", prefixes));
   endtask
 
   function automatic void latency_figures(int insert_bell[$], int insert_read[$],
@@ -550,13 +555,26 @@
     foreach (skipped[i]) if (i < 10) $display("LATENCY left out: %s", cmd_str(skipped[i]));
   endfunction
 
-  // The update target on the table, reported without failing the test.
+  // The update target: a median of at most 100 cycles and a 99th
+  // percentile of at most 600. A missed target, or no samples, fails.
+  localparam int UPDATE_MEDIAN_TARGET = 100;
+  localparam int UPDATE_TAIL_TARGET = 600;
+
   function automatic void latency_check(string what, int values[$]);
     int median = percentile(values, 50);
     int tail = percentile(values, 99);
-    $display("TARGET %s: median %0d (at most 100, %s), 99th percentile %0d (at most 600, %s)",
-             what, median, target_text(median >= 0 && median <= 100), tail, target_text(
-             tail >= 0 && tail <= 600));
+    bit met = values.size() != 0 && median >= 0 && median <= UPDATE_MEDIAN_TARGET && tail >= 0 &&
+        tail <= UPDATE_TAIL_TARGET;
+    $display("TARGET %s: median %0d (at most %0d, %s), 99th percentile %0d (at most %0d, %s)",
+             what, median, UPDATE_MEDIAN_TARGET, target_text(
+             median >= 0 && median <= UPDATE_MEDIAN_TARGET), tail, UPDATE_TAIL_TARGET, target_text(
+             tail >= 0 && tail <= UPDATE_TAIL_TARGET));
+    if (!met) begin
+      fail($sformatf("%s: %0d samples, median %0d and 99th percentile %0d cycles miss the target",
+                     what, values.size(), median, tail));
+    end else begin
+      pass();
+    end
   endfunction
 
   // MANY VRFS
@@ -695,6 +713,7 @@
     sweep('{vrf[0], vrf[1]}, 8);
     $display("CAPACITY %s: IPv4 %0d routes, IPv6 %0d routes when filled", order, routes[0],
              routes[1]);
+    occupancy_report($sformatf("capacity fill %s", order));
   endtask
 
   task automatic random_checkpoint_pair(int unsigned vrf[2], string when);

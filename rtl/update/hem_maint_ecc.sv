@@ -2,7 +2,8 @@
 module hem_maint_ecc
   import hem_pkg::*;
 #(
-    parameter hem_cfg_t CFG = HEM_CFG_FULL
+    parameter hem_cfg_t CFG = HEM_CFG_FULL,
+    parameter type probe_rsp_t = hem_probe_rsp_t
 ) (
     input logic clk,
     input logic rst_n,
@@ -26,13 +27,13 @@ module hem_maint_ecc
     input hem_tap_root_t [1:0] tap_root_i,
     input hem_tap_default_t [1:0] tap_default_i,
     input hem_tap_node_t [1:0][1:0][MAX_STAGES-1:0] tap_node_i,
-    input hem_probe_rsp_t [1:0] probe_rsp_i,
+    input probe_rsp_t [1:0] probe_rsp_i,
     output logic [1:0] capture_clear_o,  // per path capture
     output logic [1:0] capture_enable_o,
     output hem_tap_root_t [1:0] capture_root_o,
     output hem_tap_default_t [1:0] capture_default_o,
     output hem_tap_node_t [1:0][1:0][MAX_STAGES-1:0] capture_node_o,
-    output hem_probe_rsp_t [1:0] capture_rsp_o,
+    output probe_rsp_t [1:0] capture_rsp_o,
     output logic default_error_o,  // default word uncorrectable in every copy read
     input logic [MAX_STAGES-1:0] read_tap_i,  // lane 0 tap of a sibling read
     output hem_node_t [MAX_STAGES-1:0] read_node_o,
@@ -251,6 +252,10 @@ module hem_maint_ecc
   logic [MAX_STAGES-1:0] probe_fail;
 
   assign table_word = PTR_W'({family_i, vrf_i[VRF_IDX_W-1:0]});
+
+  // A reduced build has fewer VRFs than the field can name.
+  logic unused_vrf;
+  assign unused_vrf = ^vrf_i;
 
   always_comb begin
     event_copy   = '0;
