@@ -504,8 +504,9 @@ frames.
 Uncorrectable words
 ~~~~~~~~~~~~~~~~~~~
 
-The path captures never take an uncorrectable word, and ``hem_maint_ecc``
-chooses what each capture sees. In the first probe of a pass every capture
+The path captures never take an uncorrectable word. ``hem_maint_ecc`` sits
+in ``hem_probe_path`` between the taps and the two captures, and chooses
+what each capture sees. In the first probe of a pass every capture
 takes its own lane. A lane whose root, node or answer was uncorrectable
 makes the engine probe again from ``S_PROBE_WAIT``, with both lanes on that
 lane's key. In that probe the capture of the path takes, stage by stage,
@@ -518,7 +519,8 @@ both lanes, and each capture takes the default word from a clean copy.
 
 A sibling read returns both copies in one cycle, and the word stored in
 lane 1's buffer is copy 0 unless copy 0 is bad. A read bad in both copies
-ends the command in ``S_JUDGE``, before admission.
+ends the command in ``S_JUDGE``, before admission, where ``hem_decision``
+sets its status and clears the writes it had planned.
 
 A probe answer with its error flag set, a default word or sibling read bad
 in both copies, or a walk that stops with ``error``, ends the command. It
@@ -777,6 +779,9 @@ above it. We then fetch that word with a maintenance read, which shows both
 replicas on the taps, and go down the path one read at a time until every
 stage has a good word. The child pointer of each captured word is kept for
 this. A stage read bad in both replicas stops the walk with ``error``.
+``hem_walk_path`` names that word and the replicas that read it bad, and
+the rewriter reports it on ``ecc_event_o``, one event per replica. A root
+entry bad in both replicas is reported with its root-table address.
 
 Answer wait
 ~~~~~~~~~~~
