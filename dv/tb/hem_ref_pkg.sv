@@ -168,6 +168,10 @@ package hem_ref_pkg;
     // probe on a 136-bit key cost most of a lookup's time in Verilator.
     logic [NH_W-1:0] short_routes[V6_TREE_BITS+1][logic [63:0]];
     logic [NH_W-1:0] long_routes[V6_BITS+1][addr_t];
+    // Lengths in use among the routes of 16 bits and over that lie in each
+    // /16, so that a lookup probes only those.
+    logic [V6_BITS:0] block_lens[logic [15:0]];
+    int unsigned block_count[logic [23:0]];  // {block, length}
     route_key_t route_list[$];  // for a random pick
     int unsigned route_pos[route_key_t];
     int unsigned tree_routes;
@@ -183,16 +187,29 @@ package hem_ref_pkg;
       return {LEN_W'(len), prefix & len_mask(len)};
     endfunction
 
-    function automatic void index_put(route_key_t key, logic [NH_W-1:0] next_hop);
+    // Called once for every new route and for every change of next hop.
+    function automatic void index_put(route_key_t key, logic [NH_W-1:0] next_hop, bit fresh);
       int unsigned len = int'(key[LEN_W+127:128]);
+      logic [23:0] block = {key[127:112], 8'(len)};
       if (len <= V6_TREE_BITS) short_routes[len][key[127:64]] = next_hop;
       else long_routes[len][key[127:0]] = next_hop;
+      if (!fresh || len < 16) return;
+      if (block_count.exists(block)) block_count[block]++;
+      else block_count[block] = 1;
+      if (!block_lens.exists(key[127:112])) block_lens[key[127:112]] = '0;
+      block_lens[key[127:112]][len] = 1'b1;
     endfunction
 
     function automatic void index_remove(route_key_t key);
       int unsigned len = int'(key[LEN_W+127:128]);
+      logic [23:0] block = {key[127:112], 8'(len)};
       if (len <= V6_TREE_BITS) short_routes[len].delete(key[127:64]);
       else long_routes[len].delete(key[127:0]);
+      if (len < 16) return;
+      if (--block_count[block] != 0) return;
+      block_count.delete(block);
+      block_lens[key[127:112]][len] = 1'b0;
+      if (block_lens[key[127:112]] == '0) block_lens.delete(key[127:112]);
     endfunction
 
     function automatic void matching(addr_t address, ref logic [NH_W-1:0] found[route_key_t]);
@@ -220,10 +237,12 @@ package hem_ref_pkg;
                                              ref logic [NH_W-1:0] found[route_key_t],
                                              ref bit removable[route_key_t]);
       logic [63:0] top = address[127:64];
+      logic [V6_BITS:0] in_block = block_lens.exists(address[127:112]) ?
+          block_lens[address[127:112]] : '0;
       for (int len = V6_BITS; len > V6_TREE_BITS; len--) begin
         addr_t      masked;
         route_key_t key;
-        if (len_count[len] == 0) continue;
+        if (!in_block[len]) continue;
         masked = address & len_mask(len);
         if (!long_routes[len].exists(masked)) continue;
         key = {LEN_W'(len), masked};
@@ -233,7 +252,7 @@ package hem_ref_pkg;
       for (int len = V6_TREE_BITS; len >= 0; len--) begin
         logic [63:0] masked;
         route_key_t  key;
-        if (len_count[len] == 0) continue;
+        if ((len >= 16) ? !in_block[len] : len_count[len] == 0) continue;
         masked = (len == 0) ? '0 : top & ~({64{1'b1}} >> len);
         if (!short_routes[len].exists(masked)) continue;
         key = {LEN_W'(len), masked, 64'd0};
@@ -270,7 +289,7 @@ package hem_ref_pkg;
     function automatic void put(route_key_t key, logic [NH_W-1:0] next_hop);
       int unsigned len = int'(key[LEN_W+127:128]);
       addr_t boundary;
-      index_put(key, next_hop);
+      index_put(key, next_hop, !routes.exists(key));
       if (routes.exists(key)) begin
         routes[key] = next_hop;
         return;
