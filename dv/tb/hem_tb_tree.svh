@@ -171,7 +171,8 @@
 
   // UPDATE LATENCY PER FAMILY
   // Successful commands, doorbell to completion, with the spread in
-  // buckets of ten cycles to show which groups set the median.
+  // buckets of ten cycles to show which groups set the median. Commands
+  // that waited behind others of their ring are printed against no target.
   function automatic void family_latency_clear();
     for (int f = 0; f < 2; f++) begin
       insert_by_family[f].delete();
@@ -179,13 +180,14 @@
     end
   endfunction
 
-  function automatic void family_latency(string when);
+  function automatic void family_latency(string when, bit queued = 1'b0);
+    int target = queued ? -1 : 100;
     for (int f = 0; f < 2; f++) begin
       string name = (f != 0) ? "IPv6" : "IPv4";
       latency_report($sformatf("%s insert %s, doorbell to completion", name, when),
-                     insert_by_family[f], 100);
+                     insert_by_family[f], target);
       latency_report($sformatf("%s delete %s, doorbell to completion", name, when),
-                     delete_by_family[f], 100);
+                     delete_by_family[f], target);
       $display("LATENCY histogram, %s insert %s:%s", name, when, histogram(insert_by_family[f], 10));
       $display("LATENCY histogram, %s delete %s:%s", name, when, histogram(delete_by_family[f], 10));
     end

@@ -422,6 +422,7 @@
     wait_commands(400000);
     foreach (vrfs[i]) for (int f = 0; f < 2; f++) check_tree(vrfs[i], 1'(f), shape);
     check_words(when);
+    note($sformatf("trees and word accounts checked %s", when));
   endtask
 
   // Deletes every route of the table one at a time, in random order, and
@@ -491,6 +492,7 @@
     load_delete = delete_latency;
     load_delete_engine = delete_engine;
     load_left_out = left_out;
+    family_check($sformatf("while loading %0d prefixes per family", prefixes));
     family_latency($sformatf("while loading %0d prefixes per family", prefixes));
     for (int f = 0; f < 2; f++) begin
       hem_ref_table t = model.get_table(RANDOM_VRF, 1'(f));
@@ -519,6 +521,7 @@
     $display("LATENCY while loading %0d prefixes per family, one command at a time", prefixes);
     latency_figures(load_insert, load_insert_engine, load_delete, load_delete_engine,
                     load_left_out);
+    family_check("on the loaded table");
     family_latency("on the loaded table");
     $display("LATENCY on the loaded table, %0d inserts and deletes one at a time", measured);
     latency_figures(insert_latency, insert_engine, delete_latency, delete_engine, left_out);
@@ -577,6 +580,18 @@
     end
   endfunction
 
+  // Each family meets the target on its own as well, so that the fast
+  // commands of one family cannot hide the slow ones of the other.
+  function automatic void family_check(string when);
+    for (int f = 0; f < 2; f++) begin
+      string name = (f != 0) ? "IPv6" : "IPv4";
+      latency_check($sformatf("%s insert %s, doorbell to completion", name, when),
+                    insert_by_family[f]);
+      latency_check($sformatf("%s delete %s, doorbell to completion", name, when),
+                    delete_by_family[f]);
+    end
+  endfunction
+
   // MANY VRFS
   // Each VRF takes a few dozen routes per family in address order, which
   // leaves every node but the last of each level at minimum fill and puts a
@@ -589,6 +604,7 @@
     void'($value$plusargs("ROUTES_PER_VRF=%d", per_vrf));
     start_test(8, 8);
     tree_test_defaults();
+    family_latency_clear();
     for (int v = 0; v < int'(vrf_count); v++) if (v % PARTS != 0) map_vrf(v, v % PARTS, 1'b1);
     gen.traffic_vrfs.delete();
     for (int v = 0; v < int'(vrf_count); v += 9) gen.traffic_vrfs.push_back(v);
@@ -600,8 +616,10 @@
       end
       for (int p = 0; p < PARTS; p++) doorbell(p);
       keep_below_all(200);
+      note($sformatf("%0d of %0d routes per family submitted to every VRF", i + 1, per_vrf));
     end
     wait_commands(400000);
+    family_latency("while every VRF was loaded", 1'b1);
     traffic_on = 1'b0;
     wait_lookups();
     expect_status_count(ST_SUCCESS, 2 * vrf_count * per_vrf);
@@ -659,6 +677,7 @@
     void'($value$plusargs("CHECK_EVERY=%d", check_every));
     start_test(8, 8);
     tree_test_defaults();
+    family_latency_clear();
     model.refusal_allowed = 1'b1;
     for (int f = 0; f < 2; f++) map_vrf(vrf[f], part[f], 1'b1);
     gen.traffic_vrfs = '{vrf[0], vrf[1]};
@@ -695,11 +714,13 @@
       routes[f] = model.get_table(vrf[f], 1'(f)).size();
     end
     random_checkpoint_pair(vrf, "with both trees full");
+    family_latency($sformatf("filling %s in batches of eight", order), 1'b1);
     model.refusal_allowed = 1'b0;
 
     // Empty, then fill in part again
     for (int f = 0; f < 2; f++) delete_table(part[f], vrf[f], 1'(f), check_every, left[f]);
     random_checkpoint_pair(vrf, "with both trees emptied");
+    family_latency($sformatf("emptying the full trees one at a time, %s", order));
     note($sformatf(
          "routes left with status 9 after the delete: IPv4 %0d, IPv6 %0d", left[0], left[1]));
     if (left[0] == 0 && left[1] == 0) check_free_lists_full("after both full trees were emptied");
@@ -721,6 +742,7 @@
     wait_commands(400000);
     for (int f = 0; f < 2; f++) check_tree(vrf[f], 1'(f), shape);
     check_words(when);
+    note($sformatf("trees and word accounts checked %s", when));
   endtask
 
   task automatic capacity_report(logic family, int unsigned vrf);
