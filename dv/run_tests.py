@@ -228,6 +228,11 @@ class Runner:
             if not built:
                 return BUILD, "see " + os.path.relpath(binary), log, time.monotonic() - start
             command = [binary, f"+verilator+seed+{seed}"] + VERILATOR_RUN + test.plusargs[sim]
+            # A Verilator model buffers what it prints to a file until it
+            # ends, so its output is taken line by line to be readable while
+            # a long run goes on.
+            if shutil.which("stdbuf"):
+                command = ["stdbuf", "-oL"] + command
             if self.coverage:
                 if os.path.exists(coverage_file(log)):
                     os.remove(coverage_file(log))
