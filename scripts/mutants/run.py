@@ -15,6 +15,7 @@ import time
 HEADER = ["id", "file", "line", "old", "new", "test"]
 RUNNER = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "dv", "run_tests.py")
 MAX_WAIVED = 2
+WINDOW = 100
 
 
 def read_table(path):
@@ -36,18 +37,27 @@ def copy_tree(root, dest):
     shutil.copytree(root, dest, ignore=ignore, symlinks=True)
 
 
+def find_line(lines, row):
+    """Index of the row's old text: at its line, else the nearest copy within
+    WINDOW lines of it, since edits above a drawn line move it. None when the
+    text is not there."""
+    drawn = int(row[2]) - 1
+    places = [number for number in range(max(0, drawn - WINDOW), min(len(lines), drawn + WINDOW + 1))
+              if lines[number].strip() == row[3]]
+    if not places:
+        return None
+    return min(places, key=lambda number: abs(number - drawn))
+
+
 def apply(dest, row):
     path = os.path.join(dest, row[1])
     if not os.path.exists(path):
         return "file gone"
     with open(path) as handle:
         lines = handle.read().split("\n")
-    # Edits above a drawn line move it, so the line is found by its text,
-    # nearest to where it was drawn.
-    places = [number for number, line in enumerate(lines) if line.strip() == row[3]]
-    if not places:
-        return "line gone"
-    index = min(places, key=lambda number: abs(number - (int(row[2]) - 1)))
+    index = find_line(lines, row)
+    if index is None:
+        return f"line gone (its text is not within {WINDOW} lines of line {row[2]})"
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row[4]
     with open(path, "w") as handle:
@@ -79,7 +89,36 @@ def line_present(root, row):
     if not os.path.exists(path):
         return False
     with open(path) as handle:
-        return any(line.strip() == row[3] for line in handle.read().split("\n"))
+        return find_line(handle.read().split("\n"), row) is not None
+
+
+def check_lines(root, table, rows, renumber):
+    """Report every row whose text is not at its line. With renumber, move the
+    row's line number to where its text is now."""
+    moved, gone = {}, []
+    for row in rows:
+        path = os.path.join(root, row[1])
+        lines = open(path).read().split("\n") if os.path.exists(path) else []
+        index = find_line(lines, row)
+        if index is None:
+            gone.append(row[0])
+            print(f"{row[0]:<5} line gone: {row[1]}:{row[2]}")
+        elif index + 1 != int(row[2]):
+            moved[row[0]] = str(index + 1)
+            print(f"{row[0]:<5} moved: {row[1]}:{row[2]} is now line {index + 1}")
+    if renumber and moved:
+        with open(table) as handle:
+            text = handle.read().split("\n")
+        for number, line in enumerate(text):
+            fields = line.split("\t")
+            if not line.startswith("#") and fields[0] in moved:
+                fields[2] = moved[fields[0]]
+                text[number] = "\t".join(fields)
+        with open(table, "w") as handle:
+            handle.write("\n".join(text))
+        print(f"{len(moved)} line numbers updated in {table}")
+    print(f"{len(rows)} rows, {len(moved)} moved, {len(gone)} gone")
+    return 1 if gone else 0
 
 
 def run_mutant(root, out, row, jobs):
@@ -148,6 +187,10 @@ def main():
     parser.add_argument("--parallel", type=int, default=os.cpu_count() or 1,
                         help="mutants run at once, one simulator run each")
     parser.add_argument("--results", help="write one line per mutant: id, verdict, seconds, detail")
+    parser.add_argument("--check", action="store_true",
+                        help="only check that every row's text is at its line")
+    parser.add_argument("--renumber", action="store_true",
+                        help="with --check, update the line of every row that moved")
     args = parser.parse_args()
 
     root = os.path.abspath(args.root)
@@ -156,6 +199,8 @@ def main():
     except (OSError, ValueError) as error:
         print(f"error: {error}")
         return 1
+    if args.check:
+        return check_lines(root, os.path.join(root, args.table), rows, args.renumber)
     if args.only:
         rows = [row for row in rows if row[0] in args.only]
     if not rows:
@@ -196,7 +241,9 @@ def main():
         with open(args.results, "w") as handle:
             for ident, verdict, elapsed, detail in sorted(lines):
                 handle.write(f"{ident}\t{verdict}\t{elapsed:.1f}\t{detail}\n")
-    print(", ".join(f"{count} {verdict}" for verdict, count in sorted(counts.items())))
+    shown = ["killed", "survived", "equivalent", "waived"]
+    shown += sorted(verdict for verdict in counts if verdict not in shown)
+    print(", ".join(f"{counts.get(verdict, 0)} {verdict}" for verdict in shown))
     print(f"run time: {sum(times):.0f} s in all, {makespan(times, args.parallel):.0f} s on "
           f"{args.parallel} jobs, an estimated {makespan(times, 8):.0f} s on 8")
     failing = counts.get("survived", 0) + counts.get("not decided", 0) + counts.get("not run", 0)
