@@ -27,6 +27,7 @@ SKIP = re.compile(r"^\s*(//|`|module\b|endmodule|import\b|input\b|output\b|inout
                   r"[A-Z][A-Z0-9_]*\s*(=|:))")
 # Reset branches, generate conditions, constant functions and the sinks of
 # unused bits are not drawn.
+RESET_IF = re.compile(r"^\s*if\s*\(\s*!\s*rst_\w*\s*\)")
 NOT_DRAWN = re.compile(r"^\s*if\s*\(\s*!\s*rst_\w*\s*\)|\breturn\b|:\s*g_\w+|^\s*(assign\s+)?unused\w*\s*=")
 
 
@@ -38,7 +39,7 @@ UNIT_TESTS = {
     "ram_1r1w": "vrf_counters", "level_mem": "level_stage", "secded_word_enc": "level_stage",
     "secded_word_dec": "level_stage", "secded_enc": "secded", "secded_dec": "secded",
     "ovf_match": "ovf_table", "maint_ports": "maint_seq", "top": "top_cmd_basic",
-    "fifo": "host", "port_open": "host",
+    "fifo": "host", "port_open": "host", "walk_step": "tree_engine", "walk_ctrl": "tree_engine",
 }
 UNIT_FOLDER_TESTS = {
     "host": "host", "update": "tree_engine",
@@ -104,13 +105,13 @@ def substitute(code, span, pattern, replacement):
 
 def off_by_one(code, span):
     start, end = span
-    found = re.search(r"(\d+)'([dh])([0-9a-fA-F_]+)\b", code[start:end])
+    found = re.search(r"(\d+)'([bdh])([0-9a-fA-F_]+)\b", code[start:end])
     if not found:
         return None
     width, base, digits = int(found.group(1)), found.group(2), found.group(3).replace("_", "")
-    value = int(digits, 10 if base == "d" else 16)
+    value = int(digits, {"b": 2, "d": 10, "h": 16}[base])
     value = value + 1 if value + 1 < (1 << width) else value - 1
-    text = f"{width}'{base}{value if base == 'd' else format(value, 'x')}"
+    text = f"{width}'{base}{format(value, {'b': 'b', 'd': 'd', 'h': 'x'}[base])}"
     begin = start + found.start()
     return code[:begin] + text + code[start + found.end():]
 
@@ -204,6 +205,7 @@ def candidates(path):
     in_function = False
     in_block_comment = False
     always_depth = None
+    reset_depth = 0
     with open(path) as handle:
         lines = handle.read().split("\n")
     for number, line in enumerate(lines, 1):
@@ -245,9 +247,18 @@ def candidates(path):
             elif starts_always and always_depth == 0 and stripped.endswith(";"):
                 always_depth = None
 
+        # The body of a reset branch is skipped up to the end that closes it.
+        if reset_depth:
+            reset_depth -= len(re.findall(r"\bend\b", stripped))
+            if reset_depth > 0:
+                reset_depth += len(re.findall(r"\bbegin\b", stripped))
+                continue
+            reset_depth = 0
         if not stripped or starts_always or SKIP.match(stripped) and not IF.match(stripped):
             continue
         if NOT_DRAWN.search(stripped):
+            if RESET_IF.match(stripped) and re.search(r"\bbegin\b", stripped):
+                reset_depth = 1
             continue
         span = region(code)
         if span is None:
@@ -321,6 +332,7 @@ def main():
             sys.exit(f"{args.table}: first line is not the header")
         rows = rows[1:]
     taken = {(row[1], row[2]) for row in rows}
+    taken_texts = {(row[1], row[3]) for row in rows}
     held = {path: sum(row[1] == path for row in rows) for path in files}
 
     # Each unit gets the rows it lacks, half control logic and half the rest,
@@ -335,7 +347,7 @@ def main():
             continue
         pools = {True: [], False: [], None: []}
         for number, text, control, fallback in candidates(path):
-            if (path, str(number)) not in taken:
+            if (path, str(number)) not in taken and (path, text.strip()) not in taken_texts:
                 pools[None if fallback else control].append(f"{path}:{number}")
                 texts[f"{path}:{number}"] = text
         source = os.path.join(args.work, "random.bin")
