@@ -5,6 +5,9 @@ SIM_CMD = poppy sim -f {files} --top {top} --seed {seed} --status {status} --sta
 SIM_STARTED = ^ran
 export HEM_SIM_CMD = $(SIM_CMD)
 export HEM_SIM_STARTED = $(SIM_STARTED)
+# A failed assertion or $error, $fatal of a testbench, as the log shows it.
+SIM_FAILED = ^(ERROR|FATAL): [^ ]+\.s?vh?:[0-9]+:
+export HEM_SIM_FAILED = $(SIM_FAILED)
 
 # ELABORATION
 # Arguments: top, parameter overrides (NAME=VALUE), macro modules kept as
