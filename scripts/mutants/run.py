@@ -6,7 +6,9 @@ the tree, never to the tree itself."""
 
 import argparse
 import concurrent.futures
+import glob
 import os
+import re
 import shutil
 import subprocess
 import sys
@@ -14,8 +16,11 @@ import time
 
 HEADER = ["id", "file", "line", "old", "new", "test"]
 RUNNER = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "dv", "run_tests.py")
-MAX_WAIVED = 2
+MAX_WAIVED = 2  # per unit
 WINDOW = 100
+VERDICT = re.compile(r"^\s*\d+ passed, (\d+) failed\s*$")
+# The make include gives the simulator's form of a failed assertion.
+FAILED = re.compile(os.environ.get("HEM_SIM_FAILED") or "(?!)")
 
 
 def read_table(path):
@@ -161,13 +166,28 @@ def decide(root, out, row, jobs):
     with open(results) as handle:
         outcomes = [line.rstrip("\n").split("\t")[3] for line in handle if line.strip()]
     # A failed check, assertion or cycle watchdog kills. A build error, a
-    # wall-clock time-out or a crash decides nothing.
+    # wall-clock time-out or a crash decides nothing, and neither does a failed
+    # run whose log shows no failed check or assertion.
     if "FAIL" in outcomes:
-        return "killed", f"{outcomes.count('FAIL')} of {len(outcomes)} runs failed"
+        shown = [path for path in glob.glob(os.path.join(dest, "build", "test", "*", "sim-seed*.log"))
+                 if failure_shown(path)]
+        if shown:
+            return "killed", f"{outcomes.count('FAIL')} of {len(outcomes)} runs failed"
+        return "not decided", "a run failed with no failed check or assertion in its log"
     if outcomes and all(outcome == "PASS" for outcome in outcomes):
         return "survived", f"{len(outcomes)} runs passed"
     others = sorted(set(outcome for outcome in outcomes if outcome != "PASS"))
     return "not decided", ", ".join(others) or "no run"
+
+
+def failure_shown(log):
+    """A testbench verdict with failed checks, or a failed assertion or stop."""
+    with open(log, errors="replace") as handle:
+        for line in handle:
+            match = VERDICT.match(line)
+            if match and int(match.group(1)) > 0 or FAILED.search(line):
+                return True
+    return False
 
 
 def makespan(times, workers):
@@ -187,6 +207,7 @@ def main():
     parser.add_argument("--parallel", type=int, default=os.cpu_count() or 1,
                         help="mutants run at once, one simulator run each")
     parser.add_argument("--results", help="write one line per mutant: id, verdict, seconds, detail")
+    parser.add_argument("--test", help="run the rows against this run (test/seed) instead of their own")
     parser.add_argument("--check", action="store_true",
                         help="only check that every row's text is at its line")
     parser.add_argument("--renumber", action="store_true",
@@ -194,6 +215,9 @@ def main():
     args = parser.parse_args()
 
     root = os.path.abspath(args.root)
+    if not os.environ.get("HEM_SIM_FAILED"):
+        print("error: HEM_SIM_FAILED is not set (the make include gives it)")
+        return 1
     try:
         rows = read_table(os.path.join(root, args.table))
     except (OSError, ValueError) as error:
@@ -201,11 +225,14 @@ def main():
         return 1
     if args.check:
         return check_lines(root, os.path.join(root, args.table), rows, args.renumber)
+    table_rows = rows
     if args.only:
         rows = [row for row in rows if row[0] in args.only]
     if not rows:
         print("error: no mutant to run")
         return 1
+    if args.test:
+        rows = [row[:5] + [args.test] + row[6:] for row in rows]
 
     out = os.path.abspath(args.out)
     os.makedirs(out, exist_ok=True)
@@ -218,10 +245,23 @@ def main():
     if bad:
         print(f"error: a note starts with neither equivalent: nor waived: ({', '.join(bad)})")
         return 1
-    waived = sum(note.startswith("waived:") for note in notes.values())
+    waived = {}
+    for row in table_rows:
+        if len(row) > 6 and row[6].startswith("waived:"):
+            waived[row[1]] = waived.get(row[1], 0) + 1
     counts = {}
     times = []
     lines = []
+    # Rows start longest first, by their times in the last results file, and
+    # rows not timed there first of all.
+    last = {}
+    if args.results and os.path.exists(args.results):
+        with open(args.results) as handle:
+            for line in handle:
+                fields = line.rstrip("\n").split("\t")
+                if len(fields) >= 3:
+                    last[fields[0]] = float(fields[2])
+    rows.sort(key=lambda row: -last.get(row[0], float("inf")))
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.parallel) as pool:
         futures = [pool.submit(run_mutant, root, out, row, 1) for row in rows]
         for future in concurrent.futures.as_completed(futures):
@@ -237,6 +277,21 @@ def main():
             lines.append((ident, verdict, elapsed, detail))
             print(f"{ident:<5} {verdict:<12} ({elapsed:.1f} s) {detail}", flush=True)
 
+    # Verdicts per unit, for the results table of the README.
+    units = {}
+    files = {row[0]: row[1] for row in rows}
+    for ident, verdict, _, _ in lines:
+        unit = os.path.basename(files[ident]).removesuffix(".sv")
+        units.setdefault(unit, {})
+        units[unit][verdict] = units[unit].get(verdict, 0) + 1
+    columns = ["killed", "survived", "equivalent", "waived"]
+    print(f"{'unit':<22} {'rows':>4} " + " ".join(f"{name:>10}" for name in columns) + " other")
+    for unit in sorted(units):
+        tally = units[unit]
+        other = sum(count for verdict, count in tally.items() if verdict not in columns)
+        print(f"{unit:<22} {sum(tally.values()):>4} "
+              + " ".join(f"{tally.get(name, 0):>10}" for name in columns) + f" {other:>5}")
+
     if args.results:
         with open(args.results, "w") as handle:
             for ident, verdict, elapsed, detail in sorted(lines):
@@ -247,9 +302,10 @@ def main():
     print(f"run time: {sum(times):.0f} s in all, {makespan(times, args.parallel):.0f} s on "
           f"{args.parallel} jobs, an estimated {makespan(times, 8):.0f} s on 8")
     failing = counts.get("survived", 0) + counts.get("not decided", 0) + counts.get("not run", 0)
-    if waived > MAX_WAIVED:
-        print(f"error: {waived} rows are waived, at most {MAX_WAIVED} may be")
-        failing += 1
+    for path, count in sorted(waived.items()):
+        if count > MAX_WAIVED:
+            print(f"error: {count} rows of {path} are waived, at most {MAX_WAIVED} may be")
+            failing += 1
     return 1 if failing else 0
 
 
