@@ -178,8 +178,8 @@ module hem_tb_cov_engine
     endcase
   endfunction
 
-  function automatic string opcode_name(logic delete);
-    return delete ? "delete" : "insert";
+  function automatic string opcode_name(logic deletion);
+    return deletion ? "delete" : "insert";
   endfunction
 
   function automatic string family_name(logic family);
