@@ -88,6 +88,28 @@ def read_exclusions(path):
     return entries
 
 
+def simulation_only(path):
+    """Lines between `ifndef SYNTHESIS and its `endif, or after `else of an
+    `ifdef SYNTHESIS: assertions, their check functions and the testbench's
+    views, which synthesis drops."""
+    lines, stack = set(), []
+    with open(path, errors="replace") as handle:
+        for number, line in enumerate(handle, 1):
+            word = line.strip().split()
+            directive = word[0] if word else ""
+            if directive in ("`ifdef", "`ifndef"):
+                stack.append(directive == "`ifndef" and word[1:2] == ["SYNTHESIS"])
+                if directive == "`ifdef" and word[1:2] == ["SYNTHESIS"]:
+                    stack[-1] = "synthesis"
+            elif directive == "`else" and stack:
+                stack[-1] = True if stack[-1] == "synthesis" else False
+            elif directive == "`endif" and stack:
+                stack.pop()
+            elif any(level is True for level in stack):
+                lines.add(number)
+    return lines
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--run", action="append", required=True,
@@ -145,6 +167,16 @@ def main():
         elif kind == "branch":
             branches[(source, int(fields["l"]), fields.get("n", ""), fields.get("o", ""))] += count
 
+    # Simulation-only code is not part of the design and stays out of the table
+    simulation = {}
+    for source in {key[0] for key in lines} | {key[0] for key in branches}:
+        simulation[source] = simulation_only(source) if os.path.exists(source) else set()
+    dropped = collections.Counter()
+    for table in (lines, branches):
+        for key in [key for key in table if key[1] in simulation[key[0]]]:
+            dropped[key[0]] += 1
+            del table[key]
+
     # Exclusions
     excluded_lines, excluded_branches = set(), set()
     texts = {}
@@ -185,31 +217,31 @@ def main():
         low = line_pct < TARGET or branch_pct < TARGET
         rows.append((os.path.basename(unit)[:-3] if unit.endswith(".sv") else unit, hit_lines,
                      len(unit_lines), line_pct, hit_branches, len(unit_branches), branch_pct,
-                     excluded, "below 90%" if low else ""))
+                     excluded, dropped[unit], "below 90%" if low else ""))
         if low:
             failures.append(f"{unit}: lines {line_pct:.1f}%, branches {branch_pct:.1f}%")
-        for values, index in ((total, 0),):
-            values[0] += hit_lines
-            values[1] += len(unit_lines)
-            values[2] += hit_branches
-            values[3] += len(unit_branches)
-            values[4] += excluded
+        total[0] += hit_lines
+        total[1] += len(unit_lines)
+        total[2] += hit_branches
+        total[3] += len(unit_branches)
+        total[4] += excluded
+        total[5] += dropped[unit]
         uncovered += [f"{key[0]}:{key[1]} line" for key in sorted(unit_lines) if not lines[key]]
         uncovered += [f"{key[0]}:{key[1]} branch {key[3]} (column {key[2]})"
                       for key in sorted(unit_branches) if not branches[key]]
 
-    header = ("unit", "lines", "of", "%", "branches", "of", "%", "excluded", "")
+    header = ("unit", "lines", "of", "%", "branches", "of", "%", "excluded", "sim only", "")
     table = [f"{header[0]:<24} {header[1]:>6} {header[2]:>6} {header[3]:>6} {header[4]:>8} "
-             f"{header[5]:>6} {header[6]:>6} {header[7]:>8}"]
+             f"{header[5]:>6} {header[6]:>6} {header[7]:>8} {header[8]:>8}"]
     for row in rows:
         line_pct = f"{row[3]:.1f}" if row[2] else "-"
         branch_pct = f"{row[6]:.1f}" if row[5] else "-"
         table.append(f"{row[0]:<24} {row[1]:>6} {row[2]:>6} {line_pct:>6} {row[4]:>8} "
-                     f"{row[5]:>6} {branch_pct:>6} {row[7]:>8}  {row[8]}".rstrip())
+                     f"{row[5]:>6} {branch_pct:>6} {row[7]:>8} {row[8]:>8}  {row[9]}".rstrip())
     line_all = 100.0 * total[0] / total[1] if total[1] else 0.0
     branch_all = 100.0 * total[2] / total[3] if total[3] else 0.0
     table.append(f"{'all':<24} {total[0]:>6} {total[1]:>6} {line_all:>6.1f} {total[2]:>8} "
-                 f"{total[3]:>6} {branch_all:>6.1f} {total[4]:>8}")
+                 f"{total[3]:>6} {branch_all:>6.1f} {total[4]:>8} {total[5]:>8}")
 
     # FUNCTIONAL BINS
     waived = {}
