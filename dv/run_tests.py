@@ -367,7 +367,10 @@ def main():
             key = (test.files, test.top, tuple(test.compile["verilator"]), runner.coverage)
             builds.setdefault(key, [test, 0])[1] += 1
     order = sorted(builds.values(), key=lambda entry: -entry[1])
-    runs.sort(key=lambda run: -lengths.get((run[0].name, run[1], run[2]), run[0].timeout))
+    # At equal lengths the first seed of every test comes before any second
+    # seed, so that a run cut short has still run each test once.
+    runs.sort(key=lambda run: (-lengths.get((run[0].name, run[1], run[2]), run[0].timeout),
+                               run[0].seeds.index(run[2])))
     queue = Queue(runs, runner)
 
     counts = {"passed": 0, "failed": 0, "known": 0}
