@@ -329,7 +329,10 @@ module hem_tb_cov_engine
       cmd = '0;
     end else begin
       if (grant_valid_i && grant_ready_o) begin
+        // Other partitions' commands run between the chunks of a walk, so
+        // a resumed step takes its command from the grant again.
         if (grant_i.ctx.valid) begin
+          cmd = grant_i.cmd;
           sample_outcome(OUT_RESUMED_WALK);
           probe_seen = 1'b0;
         end else begin
