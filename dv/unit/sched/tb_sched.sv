@@ -734,6 +734,52 @@ module tb;
     end
   endtask
 
+  // Weights outside the usual range: a weight of 0, taken as 1, and weights
+  // above the largest weight register. Every partition keeps being served
+  // within the grant bound and nothing is lost.
+  task automatic phase_weight_limits();
+    start_phase("weight 0 and weights above the largest weight");
+    multi_step = 1;
+    max_weight = 8'd1;
+    cmax = 4;
+    for (int p = 0; p < P; p++) begin
+      weight[p] = (p == 0) ? 8'd0 : (p % 2 == 1) ? 8'd255 : 8'd200;
+      push_budget[p] = 100000;
+    end
+    release_reset();
+    repeat (40000) @(posedge clk);
+    for (int p = 0; p < P; p++) begin
+      $display("   partition %0d weight %0d steps %0d worst wait %0d steps", p, weight[p], grants[p],
+               worst_wait_steps[p]);
+      check(grants[p] > 100, $sformatf("partition %0d of weight %0d served", p, weight[p]));
+      push_budget[p] = 0;
+    end
+    run_until_done(100000);
+    for (int p = 0; p < P; p++) begin
+      check(completed[p] == total_pushed(p), $sformatf(
+            "partition %0d completed %0d of %0d", p, completed[p], total_pushed(p)));
+    end
+  endtask
+
+  // A partition of weight 1 alone, charged eight frames at a largest weight
+  // of 255, needs over 2,000 rounds of credit after each step, which the
+  // fast-forward gives at once while the idle partitions weigh 255.
+  task automatic phase_credit_limit();
+    start_phase("fast-forward past the deficit limit");
+    max_weight = 8'd255;
+    fixed_frames = 8;
+    ready_percent = 100;
+    cmax = 8;
+    for (int p = 0; p < P; p++) weight[p] = 8'd255;
+    weight[0] = 8'd1;
+    push_budget[0] = 30;
+    release_reset();
+    run_until_done(40000);
+    check(grants[0] == 30, $sformatf("lone partition granted %0d of 30 commands", grants[0]));
+    check(completed[0] == total_pushed(0), $sformatf(
+          "lone partition completed %0d of %0d", completed[0], total_pushed(0)));
+  endtask
+
   initial begin
     start_phase("reset");
     phase_idle_engine();
@@ -746,6 +792,8 @@ module tb;
     phase_walk_pair();
     phase_random();
     phase_shares();
+    phase_weight_limits();
+    phase_credit_limit();
     $display("others waiting flag compared in %0d cycles set and %0d clear, %0d wrong",
              others_seen[1], others_seen[0], others_wrong);
     check(others_wrong == 0, "others waiting flag follows the model");
