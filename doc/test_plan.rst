@@ -274,6 +274,19 @@ node, so none of these commands may complete with status 9.
      - taken or refused as specified, ``MAP_STATUS.REFUSED``,
        ``IRQ_STATUS.MAP_REFUSED`` and ``irq_o`` set and cleared, a command
        from the old partition is a bad command afterwards (design review R4)
+   * - ``map_range``
+     - map writes naming VRF 256, VRF 300 and VRF 4095, and map writes of
+       empty VRFs to partition 4 and partition 15, then commands on those
+       VRFs and a map write in range
+     - every write out of range refused with ``MAP_STATUS.REFUSED`` and
+       ``IRQ_STATUS.MAP_REFUSED``, nothing moved, a VRF out of range reads
+       partition 0, and the write in range is taken
+   * - ``map_walk``
+     - 150 routes per family in one VRF of partition 1, covering inserts
+       and deletes walking in chunks of one frame while partition 2 runs a
+       timed stream, and map writes of the VRF for the whole batch
+     - every map write refused, at least 10 of them meeting the batch, and
+       the walks end as the model has them
    * - ``ring_wrap``
      - 40 commands through an 8-entry command ring and a 4-entry completion
        ring, 40 through 2-entry rings
@@ -1070,3 +1083,56 @@ Not covered yet
 - A write-back dropped after an engine write, at the top level. The unit
   testbench covers it, because the top level cannot see when the scrubber
   reads a given word.
+
+Coverage
+--------
+
+``make test COVERAGE=1`` builds every Verilator model with line, branch and
+covergroup points, and each Verilator run writes its own data file.
+``make coverage`` merges the data of such a run and reports the lines and
+branches of every RTL file, each counted once over all its instances. The
+target is 90% of the lines and 90% of the branches of every file.
+
+- Code between ```ifndef SYNTHESIS`` and its ```endif`` (assertions, their
+  check functions and the testbench views of the memories) is not part of
+  the design. It is counted apart and left out of the percentages.
+- A point that no test can reach is listed in
+  ``scripts/coverage/exclusions.tsv`` with its line range, a text that the
+  first line must hold, and the reason. An entry whose text has moved, or
+  whose points are all covered, fails the report.
+- Every uncovered point that is not excluded is written to
+  ``uncovered.txt`` beside the report.
+
+The functional bins are sampled at the ports of the update units and the
+ECC log. The testbench also counts them itself and prints the counts at
+the end of every run, so the simulator's runs add to them as well.
+
+.. list-table:: Functional bins
+   :header-rows: 1
+
+   * - Group
+     - Bins
+   * - ``cg_outcome``
+     - opcode by family by tree outcome: single pass, leaf split, split
+       cascade, root split, tree full, borrow left and right, merge, root
+       shrink, internal delete, two passes, walk, suspended and resumed walk
+   * - ``cg_status``
+     - every completion status
+   * - ``cg_ecc``
+     - memory kind (level, root, default, overflow) by replica by corrected
+       or uncorrectable
+   * - ``cg_scrub``
+     - repairs of a node, root or default word, uncorrectable and lost
+       words, dropped write-backs
+   * - ``cg_sched``
+     - fast-forward, chunk ended by the bound or by a waiting partition,
+       completion ring full
+   * - ``cg_refusal``
+     - cap exceeded, no space, refused reservation and cap writes
+   * - ``cg_map``
+     - map writes taken, and refused for routes, a queued, suspended or
+       running command, or a VRF or partition out of range
+
+A bin that no test of ``make test`` can hit is listed in
+``scripts/coverage/waived_bins.tsv`` with its reason, and a waived bin that
+is hit fails the report.
