@@ -1,11 +1,19 @@
 # FORMAL
 # SymbiYosys proofs at the proof size. Each run stops after FORMAL_TIMEOUT
-# seconds, and a run that is cut off, undecided or failed fails the target.
+# seconds, or the longer limit given for it below, and every process of a run
+# is held to FORMAL_MEMORY kilobytes of virtual memory. A run that is cut off,
+# undecided or failed fails the target.
 BUILD ?= build
 FORMAL_OUT := $(BUILD)/formal
 FORMAL_TIMEOUT ?= 300
+FORMAL_MEMORY ?= 4000000
 FORMAL_RUNS := vrf_map-refusal vrf_map-cover alloc-bmc alloc-cover sched-bound sched-gap \
-  lane-order lane-cover defer-return defer-cover
+  lane-order lane-cover defer-return defer-cover wave-induct wave-cover
+
+# The wave harness holds two lanes and the sequencer, and its induction
+# needs 28 steps.
+FORMAL_TIMEOUT_wave-induct ?= 1800
+FORMAL_TIMEOUT_wave-cover ?= 1200
 
 .PHONY: formal $(addprefix formal-,$(FORMAL_RUNS))
 
@@ -13,10 +21,11 @@ formal: $(addprefix formal-,$(FORMAL_RUNS))
 	@echo "== formal: $(words $(FORMAL_RUNS)) proofs passed"
 
 # Target names: formal-FILE-TASK
-$(addprefix formal-,$(FORMAL_RUNS)): formal-%:
+formal-%:
 	@mkdir -p $(FORMAL_OUT)
 	@echo "== $@"
-	@timeout $(FORMAL_TIMEOUT) sby -f -d $(FORMAL_OUT)/$* formal/$(word 1,$(subst -, ,$*)).sby \
+	@ulimit -v $(FORMAL_MEMORY); TMPDIR=/tmp timeout $(or $(FORMAL_TIMEOUT_$*),$(FORMAL_TIMEOUT)) \
+	  sby -f -d $(FORMAL_OUT)/$* formal/$(word 1,$(subst -, ,$*)).sby \
 	  $(word 2,$(subst -, ,$*)) > $(FORMAL_OUT)/$*.log 2>&1; \
 	  status=$$?; grep -h "summary:\|DONE" $(FORMAL_OUT)/$*.log; \
 	  if [ $$status -ne 0 ]; then echo "error: $@ did not pass (exit $$status)"; exit 1; fi

@@ -18,4 +18,18 @@ package hem_proof_pkg;
     return cfg;
   endfunction
 
+  // WAVE CONTROL
+  // The fields of a wave operation that decide where and when it is applied.
+  typedef struct packed {
+    logic        valid;
+    hem_mnt_op_e op;
+    hem_target_e target;
+    logic        family;
+    logic [STAGE_W-1:0] stage;
+    logic [3:0]  addr;
+    hem_root_t   root;
+  } wave_op_ctl_t;
+
+  typedef wave_op_ctl_t [WAVE_WRITES-1:0] wave_ctl_t;
+
 endpackage
