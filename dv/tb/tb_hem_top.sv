@@ -327,7 +327,7 @@ module tb_hem_top;
   `include "hem_top_tests.svh"
   `include "hem_top_ecc_tests.svh"
   `include "hem_top_ecc_maint_tests.svh"
-  `include "hem_top_map_tests.svh"
+  `include "hem_top_refusal_tests.svh"
 
   // WATCHDOG
   // Progress is a lookup response or a completion written; waits that

@@ -1,11 +1,11 @@
-  // MAP WRITES OUT OF RANGE AND DURING WALKS
-  localparam int unsigned MAP_TEST_BASE = 5000;
+  // REFUSED MAP AND ACCOUNT WRITES
+  localparam int unsigned REFUSAL_TEST_BASE = 5000;
 
-  string map_tests[$] = '{"map_range", "map_walk"};
+  string refusal_tests[$] = '{"map_range", "map_walk", "acct_refused"};
 
   // Dispatch number of a test of this list, 0 when it is not one
-  function automatic int unsigned map_number(string name);
-    foreach (map_tests[i]) if (map_tests[i] == name) return MAP_TEST_BASE + i + 1;
+  function automatic int unsigned refusal_number(string name);
+    foreach (refusal_tests[i]) if (refusal_tests[i] == name) return REFUSAL_TEST_BASE + i + 1;
     return 0;
   endfunction
 
@@ -111,17 +111,52 @@
     walk_sweep('{vrf}, 16);
   endtask
 
+  // Cap writes below the reservation, and cap and reservation writes naming
+  // a partition or a class outside the configuration, are refused and keep
+  // the old value. Commands of the partition then run on the accounts left.
+  task automatic test_acct_refused();
+    int unsigned leaf_depth = depth(CFG, FAM_V4, CFG.stages - 1);
+    start_test();
+    map_vrf(44, 1, 1'b1);
+    acct_write(1, LEAF4, REG_ACCOUNT_RESERVATION, 8, 1'b0);
+    acct_write(1, LEAF4, REG_ACCOUNT_CAP, 4, 1'b1);
+    acct_write(1, LEAF4, REG_ACCOUNT_CAP, 7, 1'b1);
+    acct_write(1, LEAF4, REG_ACCOUNT_CAP, 8, 1'b0);
+    acct_write(PARTS, LEAF4, REG_ACCOUNT_CAP, 10, 1'b1);
+    acct_write(15, LEAF4, REG_ACCOUNT_RESERVATION, 1, 1'b1);
+    acct_write(1, NUM_CLASSES, REG_ACCOUNT_CAP, 10, 1'b1);
+    acct_write(1, 31, REG_ACCOUNT_RESERVATION, 1, 1'b1);
+    expect_used(1, LEAF4, 0, "after the refused writes");
+
+    ins(1, 44, FAM_V4, ip4(10, 44, 0, 0), 16, 20'h44016);
+    wait_commands();
+    expect_used(1, LEAF4, 1, "after an insert into a new VRF");
+    del(1, 44, FAM_V4, ip4(10, 44, 0, 0), 16);
+    wait_commands();
+    drain_deferred(LEAF4);
+    acct_write(1, LEAF4, REG_ACCOUNT_CAP, leaf_depth, 1'b0);
+    acct_write(1, LEAF4, REG_ACCOUNT_RESERVATION, 0, 1'b0);
+    sweep('{44}, 4);
+  endtask
+
   // DISPATCH
   initial
     forever begin
-      wait (test_go == MAP_TEST_BASE + 1);
+      wait (test_go == REFUSAL_TEST_BASE + 1);
       test_map_range();
       test_go = 0;
     end
 
   initial
     forever begin
-      wait (test_go == MAP_TEST_BASE + 2);
+      wait (test_go == REFUSAL_TEST_BASE + 2);
       test_map_walk();
+      test_go = 0;
+    end
+
+  initial
+    forever begin
+      wait (test_go == REFUSAL_TEST_BASE + 3);
+      test_acct_refused();
       test_go = 0;
     end
