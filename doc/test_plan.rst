@@ -1055,6 +1055,13 @@ success nothing is faulted.
      - refusals set ``ACCT_STATUS`` bit 0 and ``IRQ_STATUS.RESV_REFUSED``
        and keep the old value; partition 2 gets exactly the pool and then
        no space; partition 1 gets its whole reservation
+   * - ``acct_refused``
+     - a reservation of 8 IPv4 leaf words, then caps of 4, 7 and 8, and cap
+       and reservation writes naming partition 4, partition 15, class 17 and
+       class 31
+     - the caps below the reservation and every write outside the
+       configuration refused, keeping the old value; the partition's insert
+       and delete then charge and return one leaf word
 
 
 .. list-table:: Scrubbing
