@@ -392,13 +392,19 @@ A tree command runs through these steps:
    read waves, one per level that can underflow (a level can only if its
    parent holds exactly the minimum), up to three reads to a wave. The
    siblings land in lane 1's buffer, which a delete does not need once its
-   two probes share a leaf. The first read wave is offered in the last
-   cycle of the plan, a cycle ahead of the decision, which would be one
-   cycle late for the slot 30 cycles after the probe. That slot is the
-   first that can carry the read, because the probe reads the leaf's parent
-   word 21 cycles after its own slot. This wave is built from the plan alone,
-   and the decision only withdraws its offer when the command does not go on
-   to reads, so the decision logic does not reach the wave register.
+   two probes share a leaf. The levels to read and their sibling pointers
+   are registered in the last cycle of the plan, and the first read wave is
+   built from those registers in the decision cycle and offered in the
+   cycle after it. The decision only withdraws the offer when the command
+   does not go on to reads, so neither the plan nor the decision logic
+   reaches the wave register. A wave built from the plan's outputs put the
+   path captures in front of every operation of the wave, the engine's
+   worst path in synthesis. The offer comes a cycle later
+   than the plan allows, so it misses the slot 30 cycles after the probe
+   (the first that can carry the read, because the probe reads the leaf's
+   parent word 21 cycles after its own slot) and takes the next one.
+   A delete that repairs its leaf therefore takes one frame more. Lookups
+   are not affected, and the reads write nothing.
 4. Admission asks for every word of the command at once. A split pops two
    words per node, one of which is shadow. A borrow pops two shadow words,
    a merge one, and a new root one that is not shadow.

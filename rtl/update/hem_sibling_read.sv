@@ -23,9 +23,7 @@ module hem_sibling_read
     input hem_tap_node_t [1:0][MAX_STAGES-1:0] tap_node_i,  // lane 0
     output logic [MAX_STAGES-1:0] sibling_tap_o,
     output logic [MAX_STAGES-1:0] read_pending_o,
-    output logic [MAX_STAGES-1:0][PTR_W-1:0] read_ptr_o,
-    output logic [MAX_STAGES-1:0] offer_pending_o,  // reads for the wave issue
-    output logic [MAX_STAGES-1:0][PTR_W-1:0] offer_ptr_o
+    output logic [MAX_STAGES-1:0][PTR_W-1:0] read_ptr_o
 );
 
   // SIBLING POINTERS
@@ -49,32 +47,35 @@ module hem_sibling_read
 
   // READ WAVES
   // Siblings land in lane 1's path buffer, which a delete no longer needs
-  // once its leaf is known to be shared. The first read wave is offered from
-  // the plan's last cycle, so that it takes the slot right after the probe,
-  // and may be taken while the decision is made.
+  // once its leaf is known to be shared. The reads are loaded in the plan's
+  // last cycle, so the first read wave is built in the decision from
+  // registers alone, and the decision only keeps or clears them.
+  logic                             plan_last;
   logic [MAX_STAGES-1:0]            read_pending_q;
   logic [MAX_STAGES-1:0][PTR_W-1:0] read_ptr_q;
+
+  assign plan_last = decide_view_i && !decide_i;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       read_pending_q <= '0;
+    end else if (plan_last) begin
+      read_pending_q <= merge_read_i;
     end else if (decide_i) begin
-      read_pending_q <= read_next_i ? merge_read_i & ~(wave_accept_i ? read_pick_i : '0) : '0;
+      read_pending_q <= read_next_i ? read_pending_q : '0;
     end else if (wave_accept_i && read_i) begin
       read_pending_q <= read_pending_q & ~read_pick_i;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (decide_i) begin
+    if (plan_last) begin
       read_ptr_q <= sibling_ptr;
     end
   end
 
-  assign read_pending_o  = read_pending_q;
-  assign read_ptr_o      = read_ptr_q;
-  assign offer_pending_o = decide_view_i ? merge_read_i : read_pending_q;
-  assign offer_ptr_o     = decide_view_i ? sibling_ptr : read_ptr_q;
+  assign read_pending_o = read_pending_q;
+  assign read_ptr_o     = read_ptr_q;
 
   // SIBLING TAPS
   logic [MAX_STAGES-1:0] sibling_tap;
@@ -104,11 +105,19 @@ module hem_sibling_read
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(sibling_tap))
   else $error("hem_sibling_read: two sibling taps in a cycle");
 
-  // Reads are only ever taken off the set the decision leaves.
-  assert property (@(posedge clk) disable iff (!rst_n) !decide_i |=> (read_pending_q & ~$past(
+  // Reads are only ever taken off the set the plan leaves.
+  assert property (@(posedge clk) disable iff (!rst_n) !plan_last |=> (read_pending_q & ~$past(
       read_pending_q
   )) == '0)
-  else $error("hem_sibling_read: sibling read added outside the decision");
+  else $error("hem_sibling_read: sibling read added outside the plan's last cycle");
+
+  // The decision sees the same reads and pointers as the plan's last cycle.
+  assert property (@(posedge clk) disable iff (!rst_n)
+      decide_i |-> read_pending_q == merge_read_i && read_ptr_q == sibling_ptr)
+  else $error("hem_sibling_read: sibling reads changed between the plan and the decision");
+
+  assert property (@(posedge clk) disable iff (!rst_n) decide_i |-> !wave_accept_i)
+  else $error("hem_sibling_read: wave taken in the decision");
 
   assert property (@(posedge clk) disable iff (!rst_n)
       read_i && wave_accept_i |-> (read_pick_i & ~read_pending_q) == '0)

@@ -321,7 +321,7 @@ module hem_tree_engine
   assign plan_start  = state_q == S_PLAN && plan_ready;
 
   // The plan's last cycle already sees what the decision will see, so the
-  // sibling reads can be offered a cycle ahead of it.
+  // sibling reads are loaded a cycle ahead of it.
   assign decide_view = state_q == S_DECIDE || plan_start;
 
   hem_split_plan #(
@@ -537,34 +537,30 @@ module hem_tree_engine
   logic [MAX_STAGES-1:0]            read_pending;
   logic [MAX_STAGES-1:0]            read_pick;
   logic [MAX_STAGES-1:0][PTR_W-1:0] read_ptr;
-  logic [MAX_STAGES-1:0]            offer_read_pending;
-  logic [MAX_STAGES-1:0][PTR_W-1:0] offer_read_ptr;
 
   hem_sibling_read #(
       .MAX_WAVES(MAX_WAVES),
       .FLIGHT_W (FLIGHT_W)
   ) u_sibling_read (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .decide_i       (state_q == S_DECIDE),
-      .decide_view_i  (decide_view),
-      .read_i         (state_q == S_READ),
-      .reading_i      (state_q == S_READ || state_q == S_READ_WAIT),
-      .read_next_i    (read_next),
-      .wave_accept_i  (wave_accept),
-      .read_pick_i    (read_pick),
-      .merge_read_i   (merge_read),
-      .family_i       (family),
-      .path_index_i   (path_index[0]),
-      .path_node_i    (path_node[0]),
-      .flight_i       (flight),
-      .flight_id_i    (flight_id),
-      .tap_node_i     (tap_node_i[0]),
-      .sibling_tap_o  (sibling_tap),
-      .read_pending_o (read_pending),
-      .read_ptr_o     (read_ptr),
-      .offer_pending_o(offer_read_pending),
-      .offer_ptr_o    (offer_read_ptr)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .decide_i      (state_q == S_DECIDE),
+      .decide_view_i (decide_view),
+      .read_i        (state_q == S_READ),
+      .reading_i     (state_q == S_READ || state_q == S_READ_WAIT),
+      .read_next_i   (read_next),
+      .wave_accept_i (wave_accept),
+      .read_pick_i   (read_pick),
+      .merge_read_i  (merge_read),
+      .family_i      (family),
+      .path_index_i  (path_index[0]),
+      .path_node_i   (path_node[0]),
+      .flight_i      (flight),
+      .flight_id_i   (flight_id),
+      .tap_node_i    (tap_node_i[0]),
+      .sibling_tap_o (sibling_tap),
+      .read_pending_o(read_pending),
+      .read_ptr_o    (read_ptr)
   );
 
   // RANGE WALK
@@ -1075,12 +1071,12 @@ module hem_tree_engine
       .want_offer_o      (want_offer),
       .tree_pending_o    (tree_pending),
       .probe_i           (state_q == S_PROBE),
-      .read_i            (state_q == S_READ || decide_view),
-      .read_cancel_i     (decide_view && !read_next),
+      .read_i            (state_q == S_READ || state_q == S_DECIDE),
+      .read_cancel_i     (state_q == S_DECIDE && !read_next),
       .write_i           (state_q == S_WRITE),
       .edit_tree_i       (edit_tree),
       .simple_pending_i  (simple_pending),
-      .read_pending_i    (offer_read_pending),
+      .read_pending_i    (read_pending),
       .left_pending_i    (left_pending),
       .right_pending_i   (right_pending),
       .new_root_pending_i(new_root_pending),
@@ -1104,7 +1100,7 @@ module hem_tree_engine
       .node_ptr_i        (node_ptr),
       .node_i            (node),
       .ovf_index_i       (ovf_write_index),
-      .read_ptr_i        (offer_read_ptr),
+      .read_ptr_i        (read_ptr),
       .link_root_i       (link_root),
       .inner_pending_i   (inner_pending),
       .inner_alone_i     (inner_far),
@@ -1393,12 +1389,6 @@ module hem_tree_engine
       state_q == S_DECIDE && map_ok |->
       (!cmd_default || default_seen) && (cmd_default || !cmd_overflow || ovf_seen))
   else $error("hem_tree_engine: probe wave ended without its answer");
-
-  // A read wave offered in the plan's last cycle stays offered, so the
-  // decision must go on to the reads.
-  assert property (@(posedge clk) disable iff (!rst_n)
-      plan_start && read_next |=> state_q == S_DECIDE && read_next)
-  else $error("hem_tree_engine: sibling reads offered ahead of a decision without them");
 `endif
   // verilator lint_on SYNCASYNCNET
 

@@ -21,7 +21,7 @@ module hem_wave_issue
     output logic want_offer_o,
     output logic tree_pending_o,
     input logic probe_i,  // engine in its probe state
-    input logic read_i,  // engine in its sibling read state, or deciding
+    input logic read_i,  // engine in its sibling read or decide state
     input logic read_cancel_i,  // decision goes on without reads
     input logic write_i,  // engine in its write state
     input logic edit_tree_i,
@@ -190,9 +190,9 @@ module hem_wave_issue
 
   // The wave is registered, so it is offered from the cycle after the
   // state it was built from, and never in the cycle after an accept.
-  // The first read wave is built while the command is still being decided,
-  // and the decision only cancels its offer. This keeps the decision logic
-  // off the wave register.
+  // The first read wave is built in the decision from the registered reads,
+  // and a decision without reads only cancels its offer. This keeps the
+  // decision logic and the plan off the wave register.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       offer_q <= 1'b0;
