@@ -3,7 +3,11 @@
 # not build apart from a run that failed, because both exit with 1.
 SIM_CMD = poppy sim -f {files} --top {top} --seed {seed} --status {status} --status-ended
 SIM_STARTED = ^ran
+# With a cache folder, a run whose sources and compile options match an earlier
+# run's takes its compiled design from there (make test gives build/test/sim-cache).
+SIM_CACHE = --cache {cache}
 export HEM_SIM_CMD = $(SIM_CMD)
+export HEM_SIM_CACHE = $(SIM_CACHE)
 export HEM_SIM_STARTED = $(SIM_STARTED)
 
 # ELABORATION
