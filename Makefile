@@ -79,7 +79,7 @@ $(filter lint-slang-%,$(LINT_RUNS)): lint-slang-%: | $(BUILD)/lint
 test:
 	python3 dv/run_tests.py --list dv/tests.list --known dv/known_issues.list \
 	  --out $(BUILD)/test --jobs $(JOBS) --results $(BUILD)/test/results.tsv \
-	  $(addprefix --build-jobs ,$(BUILD_JOBS)) $(addprefix --only ,$(TESTS)) $(addprefix --simulator ,$(SIMS)) $(COVERAGE_OPTION) 2>&1 | tee $(BUILD)/test/summary.log
+	  --sim-cache $(BUILD)/test/sim-cache $(addprefix --build-jobs ,$(BUILD_JOBS)) $(addprefix --only ,$(TESTS)) $(addprefix --simulator ,$(SIMS)) $(COVERAGE_OPTION) 2>&1 | tee $(BUILD)/test/summary.log
 
 $(BUILD)/test:
 	mkdir -p $@

@@ -164,6 +164,11 @@ class Runner:
         self.jobs = args.jobs
         self.sim_command = shlex.split(os.environ.get("HEM_SIM_CMD", ""))
         self.sim_started = os.environ.get("HEM_SIM_STARTED", "")
+        # Options that let the simulator keep its compiled design in a folder
+        # between runs, with {cache} for the folder. Used only when the run
+        # names a folder, so that copies of the tree do not each fill one.
+        self.sim_cache = shlex.split(os.environ.get("HEM_SIM_CACHE", "")) if args.sim_cache else []
+        self.sim_cache_dir = os.path.abspath(args.sim_cache) if args.sim_cache else ""
         self.builds = {}
         self.lock = threading.Lock()
         self.build_jobs = str(args.build_jobs or max(1, min(4, self.jobs)))
@@ -240,6 +245,9 @@ class Runner:
         else:
             fill = {"files": test.files, "top": test.top, "seed": str(seed), "status": status}
             command = [word.format(**fill) for word in self.sim_command]
+            if self.sim_cache:
+                os.makedirs(self.sim_cache_dir, exist_ok=True)
+                command += [word.format(cache=self.sim_cache_dir) for word in self.sim_cache]
             command += test.compile[sim] + test.plusargs[sim]
             if os.path.exists(status):
                 os.remove(status)
@@ -335,6 +343,8 @@ def main():
     parser.add_argument("--results", help="write one line per run: test, simulator, seed, outcome")
     parser.add_argument("--simulator", action="append", choices=SIMULATORS,
                         help="run only in these simulators")
+    parser.add_argument("--sim-cache", metavar="DIR",
+                        help="let the simulator keep its compiled designs in DIR between runs")
     parser.add_argument("--coverage", action="store_true",
                         help="build Verilator with coverage and write a data file per run")
     args = parser.parse_args()
