@@ -371,12 +371,14 @@ node, so none of these commands may complete with status 9.
        ``+CHECK_EVERY`` commands (4,096) and at the end, both lanes
        accepting in 9 cycles of 10 with one lookup latency, latency of the
        load and of the loaded table against the update target as ``TARGET``
-       lines, with the status 9 commands left out and counted
+       lines, for both families together and for each on its own, with the
+       status 9 commands left out and counted
    * - ``tree_many_vrfs``
      - 40 spaced routes per family in each of the 256 VRFs, in address
        order, over all four partitions
      - every insert succeeds, every tree checked, word accounts, class use
-       printed (design review S2)
+       printed, update latency per family printed without a target because
+       commands wait behind others of their ring (design review S2)
    * - ``tree_capacity``
      - one VRF per family filled with spaced routes in ascending order
        (``+ORDER=descending`` for the other direction) until an insert is
@@ -384,8 +386,9 @@ node, so none of these commands may complete with status 9.
      - the first refusal is no space with a class of the family at four
        free words or fewer, or tree full at no fewer entries than the
        specification's per-VRF figure; the count is printed against that
-       figure; free lists at their init counts once emptied (design review
-       R9)
+       figure; free lists at their init counts once emptied; update latency
+       per family printed for the fill, in batches and without a target, and
+       for the emptying, one command at a time (design review R9)
 
 The tree tests need splits, merges and borrows, and the registers
 ``CLASS_FREE`` and ``CLASS_DEFERRED``.
