@@ -389,8 +389,9 @@ module hem_vrf_map
   else $error("hem_vrf_map: query of VRF %0d out of range", part_query_i.vrf);
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      map_wr_i.valid |-> int'(map_wr_i.vrf) < V && int'(map_wr_i.partition) < P)
-  else $error("hem_vrf_map: map write out of range");
+      map_wr_i.valid && !(int'(map_wr_i.vrf) < V && int'(map_wr_i.partition) < P)
+      |-> ##[1:$] map_wr_o.valid && !map_wr_o.ok)
+  else $error("hem_vrf_map: map write out of range not refused");
 
   assert property (@(posedge clk) disable iff (!rst_n)
       delta_pop && delta_head.decrement |-> ram_rdata.routes != '0)
