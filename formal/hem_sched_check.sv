@@ -6,6 +6,7 @@ module hem_sched_check
     parameter bit CHECK_RULES = 1'b1,  // input and grant rules
     parameter bit CHECK_BOUND = 1'b1,  // grant bound
     parameter int unsigned GAP_LIMIT = 0,  // cycles from a free engine to the next grant, 0 when unchecked
+    parameter int unsigned WAIT_W = 17,  // grant and credit counts of a waiting partition
     localparam int unsigned P = CFG.partitions,
     localparam int unsigned IDX_W = (P > 1) ? $clog2(P) : 1,
     localparam int unsigned DEFICIT_W = FRAMES_W + WEIGHT_W + 2
@@ -47,7 +48,6 @@ module hem_sched_check
     input logic       [DEFICIT_W-3:0]                dut_charge_amount_i
 );
 
-  localparam int unsigned WAIT_W = 8;
   localparam int unsigned CHARGE_W = FRAMES_W + WEIGHT_W;
 
   typedef logic [IDX_W-1:0] idx_t;
@@ -198,7 +198,7 @@ module hem_sched_check
     assign groups[p]  = groups_q;
     assign credits[p] = credits_q;
     assign product = (WAIT_W + WEIGHT_W)'(groups_q - count_t'(2)) * (WAIT_W + WEIGHT_W)'(weight_i[p]);
-    assign bound_ok[p] = groups_q <= count_t'(1) || product < charge_max;
+    assign bound_ok[p] = groups_q <= count_t'(1) || product < (WAIT_W + WEIGHT_W)'(charge_max);
   end
 
   // ENGINE IDLE GAP

@@ -8,7 +8,8 @@ module tb_formal_sched
     parameter bit CHECK_RULES = 1'b1,
     parameter bit CHECK_BOUND = 1'b1,
     parameter bit CHECK_GAP = 1'b0,
-    localparam int unsigned P = CFG.partitions
+    localparam int unsigned P = CFG.partitions,
+    localparam int unsigned WAIT_W = $clog2(MAX_WEIGHT * MAX_FRAMES + 3) + 2
 ) (
     input logic                                   clk,
     input logic                                   rst_n,
@@ -62,7 +63,8 @@ module tb_formal_sched
       .CFG        (CFG),
       .CHECK_RULES(CHECK_RULES),
       .CHECK_BOUND(CHECK_BOUND),
-      .GAP_LIMIT  (CHECK_GAP ? CFG.frame_len : 0)
+      .GAP_LIMIT  (CHECK_GAP ? CFG.frame_len : 0),
+      .WAIT_W     (WAIT_W < 8 ? 8 : WAIT_W)
   ) u_check (
       .clk            (clk),
       .rst_n          (rst_n),
