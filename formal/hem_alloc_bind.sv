@@ -10,5 +10,6 @@ bind hem_alloc hem_alloc_check #(
     .deferred_count_i(32'(stored_q) + 32'(head_valid_q) + 32'(read_inflight_q) + 32'(rel_valid_q)),
     .borrowed_i      (borrowed_q),
     .promised_i      (promised_q),
+    .used_i          (u_accounts.used_q),
     .*
 );
