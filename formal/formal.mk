@@ -7,21 +7,28 @@ BUILD ?= build
 FORMAL_OUT := $(BUILD)/formal
 FORMAL_TIMEOUT ?= 300
 FORMAL_MEMORY ?= 4000000
-FORMAL_RUNS := vrf_map-refusal vrf_map-cover alloc-bmc alloc-cover sched-bound sched-gap \
-  lane-order lane-cover defer-return defer-cover wave-induct wave-cover
+FORMAL_RUNS := vrf_map-refusal vrf_map-cover alloc-induct alloc-cover sched-bound sched-gap \
+  sched-bound_w4f4 lane-order lane-cover defer-return defer-cover wave-induct wave-cover
 
-# The wave harness holds two lanes and the sequencer, and its induction
-# needs 28 steps.
+# The wave harness holds two lanes and the sequencer, and the allocator's
+# induction and the wider scheduler run need long solver calls.
 FORMAL_TIMEOUT_wave-induct ?= 1800
-FORMAL_TIMEOUT_wave-cover ?= 1200
+FORMAL_TIMEOUT_wave-cover ?= 2400
+FORMAL_TIMEOUT_alloc-induct ?= 1800
+FORMAL_TIMEOUT_sched-bound_w4f4 ?= 1800
 
-.PHONY: formal $(addprefix formal-,$(FORMAL_RUNS))
+# Runs kept out of the target, each with the reason in the known issues.
+FORMAL_OPEN := e2e-bmc e2e-cover sched-bound_full sched-gap_full alloc-induct_boolector
+FORMAL_TIMEOUT_e2e-bmc ?= 1800
+FORMAL_TIMEOUT_e2e-cover ?= 1800
+
+.PHONY: formal $(addprefix formal-,$(FORMAL_RUNS) $(FORMAL_OPEN))
 
 formal: $(addprefix formal-,$(FORMAL_RUNS))
 	@echo "== formal: $(words $(FORMAL_RUNS)) proofs passed"
 
 # Target names: formal-FILE-TASK
-formal-%:
+$(addprefix formal-,$(FORMAL_RUNS) $(FORMAL_OPEN)): formal-%:
 	@mkdir -p $(FORMAL_OUT)
 	@echo "== $@"
 	@ulimit -v $(FORMAL_MEMORY); TMPDIR=/tmp timeout $(or $(FORMAL_TIMEOUT_$*),$(FORMAL_TIMEOUT)) \

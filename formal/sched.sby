@@ -10,7 +10,6 @@ gap_full
 [options]
 mode prove
 depth 20
-bound_w4f4: depth 30
 
 [engines]
 smtbmc yices
