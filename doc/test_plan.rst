@@ -1070,3 +1070,231 @@ Not covered yet
 - A write-back dropped after an engine write, at the top level. The unit
   testbench covers it, because the top level cannot see when the scrubber
   reads a given word.
+
+Formal proofs
+-------------
+
+``make formal`` runs the SymbiYosys proofs of ``formal/`` at the proof size
+(``HEM_CFG_PROOF``: 8-bit keys, fan-out 3, two levels, four VRFs, a frame of
+ten cycles). Every property is written once, as a clocked ``assert
+property`` of one expression in a checker module (``hem_*_check.sv``). The
+proof harness (``tb_formal_*.sv``) places the checker next to the unit and
+constrains the inputs to what the neighbouring units can present. For
+simulation the same checker is bound into the unit, or the harness itself is
+driven by a random testbench, and the line of ``dv/tests.list`` named in the
+table runs it in both simulators.
+
+Each run stops after 300 s, or after the longer limit that
+``formal/formal.mk`` gives it, and each of its processes is held to 4 GB of
+virtual memory. A run that fails, is undecided or is cut off fails the
+target, so ``make formal`` passes only when every run has passed.
+
+A proof by k-induction passes its base case from reset to the depth given
+and then its induction step at that depth, so it holds at every depth.
+Where the properties alone are not inductive, the harness or the checker
+asserts extra invariants on the unit's state. They are proved with the
+properties and are never assumed.
+
+.. list-table:: Proofs
+   :header-rows: 1
+
+   * - Run
+     - Property
+     - Engine and depth
+     - Simulation
+   * - ``vrf_map-refusal``
+     - A map write is taken only when its VRF holds no route and no command
+       of it is queued, suspended or running, and such a write to an empty
+       idle VRF is taken.
+     - smtbmc bitwuzla, k-induction, depth 12
+     - ``vrf_map_check``
+   * - ``lane-order``
+     - Every accepted request of a lane is answered exactly once,
+       ``lookup_latency`` cycles after its accept, with its own tag, so
+       answers keep request order. Ready is low only in the reserved slot
+       and before init is done.
+     - smtbmc yices, k-induction, depth 16 (the lane latency is 12)
+     - ``lane_check``
+   * - ``defer-return``
+     - A word handed to deferred free returns to its free list only after
+       every lookup accepted in or before the cycle of its handover has
+       left its lane (answer cycle included), with a lookup possible in
+       every cycle.
+     - smtbmc bitwuzla, k-induction, depth 3
+     - ``defer_check``
+   * - ``alloc-induct``
+     - Every word of a class is in exactly one of its free list, deferred
+       free and the tree. A pop gives out only a free word, a release
+       returns only a deferred word, and the list lengths and the deferred
+       queue hold exactly the words the checker places there, so no word is
+       given out twice and none is lost. The free list stays above the
+       admitted words plus the maintenance reserve, less the reserve words
+       lent to shadow words. The usage of every partition and class equals
+       the words the partition holds.
+     - smtbmc yices, k-induction, depth 10, undecided (see below)
+     - ``alloc_check``
+   * - ``sched-bound``, ``sched-bound_w4f4``
+     - A partition that waits with a queued or suspended command is granted
+       before the other partitions have had more than ``ceil(C * M / w) +
+       1`` rounds of grants, with ``C`` the longest step seen in frames,
+       ``M`` the largest weight and ``w`` the partition's weight. The
+       scheduler's grant and completion rules hold too.
+     - smtbmc yices, k-induction, depth 20
+     - ``sched_check``
+   * - ``sched-gap``
+     - While a partition is eligible and the weights are unchanged, the
+       engine is never left without a step or a grant offer for more than
+       one frame.
+     - smtbmc yices, k-induction, depth 20
+     - ``sched_check``
+   * - ``wave-induct``
+     - With a lookup offered on both lanes in every cycle, a tracked lookup
+       reads the root table, both node levels of its family and the default
+       table each before or after the write of a tracked wave at that
+       level, on the same side at every level, never in the cycle of a
+       write, and only within its latency. The tracked wave is any wave the
+       sequencer takes, from the engine or the scrubber.
+     - smtbmc yices, k-induction, depth 28
+     - ``wave_check``
+
+Each proof but the scheduler's has a cover run (``-cover``) that shows its
+cases are reached: a map write taken and one refused, back-to-back answers
+of a lane, a deferred word released, a freed word back on its free list,
+and a wave met on each level from either side.
+
+Lane order
+~~~~~~~~~~
+
+The lane runs alone with the real frame counter and free requests, probes,
+maintenance operations and memory contents. Init done rises once and stays
+high. Depth 16 covers the 12 cycles of the lane latency plus the slot of
+the accept, so the induction step sees every request in flight.
+
+Deferred free
+~~~~~~~~~~~~~
+
+The queue of the allocator runs alone with a tracked word chosen by the
+solver. A lookup can be accepted in every cycle, handovers respect the
+queue's ready and the release is taken when offered. The harness asserts
+where the tracked word sits (queue memory, read, head or release stage),
+its stamp and its age, which makes the return rule inductive at depth 3.
+That the free list then gives out only returned words is part of the
+allocator proof.
+
+Allocator ownership
+~~~~~~~~~~~~~~~~~~~
+
+The allocator runs with words in two classes only, the first IPv6 class (6
+words, with a maintenance reserve of 2) and the overflow class (4 words,
+without one), and a frame of four cycles. Every class has its own copy of
+the list logic, so the others add state and no new behaviour. The account
+registers keep their reset values, which admit every partition to the whole
+class.
+
+We assume what the tree engine presents:
+
+- One admission at a time, after init. An admission of another partition
+  comes only once the words admitted before have been popped or given back.
+- A pop only of a word admitted and not yet popped, outside an admission.
+- A free only of a word in the tree, naming the partition that holds it.
+
+The checker keeps the owner and the partition of every word. The harness
+asserts that the words listed on each free list, in a pop on its way out
+and in every place of the deferred queue are in range, owned as listed and
+all different, that the lent reserve words stay within the reserve, and
+that the checker's view of the admission in progress matches the
+allocator's. With these the base case passes to depth 10, so every
+property holds for the first 10 cycles from reset, which take the lists
+through init and an admission through to its pops. The induction step
+still finds states that break a property within 7 cycles, and the solver
+did not decide the step of 8 cycles within the 30 minutes of the run, so
+``alloc-induct`` fails ``make formal`` and is listed as a known issue. The
+same run with boolector (``make formal-alloc-induct_boolector``) had
+reached an induction step of 4 cycles after 9 minutes when it was
+stopped. An invariant on the admission pipeline (the registered room and
+verdict against the list lengths they were taken from) may be what is
+still missing.
+
+Scheduler grant bound
+~~~~~~~~~~~~~~~~~~~~~
+
+The scheduler runs with two partitions, free commands, a completion ring of
+two places per partition drained by the host at will, and an engine that
+takes a grant within one cycle and returns the step within two. Weights and
+the largest weight are fixed after reset. The checker asserts invariants
+that tie the deficits, credits and round of a waiting partition to the
+grants seen, so every run is inductive at depth 20. The induction step of
+the bound closes after 10 cycles.
+
+``sched-bound`` and ``sched-gap`` take weights and step lengths of 1 to 2,
+and ``sched-bound_w4f4`` takes weights and step lengths of 1 to 4. The
+counters of a waiting partition are sized from the largest weight and step,
+so the tasks ``bound_full`` and ``gap_full`` of ``formal/sched.sby`` take
+the whole range of the registers (weights of 1 to 255, steps of 1 to 255
+frames). They are not decided within the time limit and are not part of
+``make formal`` (see the known issues). The engine's frame count saturates
+at 255, so a longer step is charged as 255 frames.
+
+What remains unproved is the bound at weights or steps above 4, with more
+than two partitions, and the round length in cycles (the weight term plus
+``C`` frames per round). The top-level tests ``walk_grant``,
+``walk_weights`` and ``isolation`` check grants against the bound at
+weights of 1 to 255.
+
+Wave atomicity
+~~~~~~~~~~~~~~
+
+The sequencer and both lanes run under full lookup traffic, with the
+frame counter and the sequencer's init. The node memories are replaced by a
+stand-in (``formal/hem_level_mem_free.sv``) that returns a free word and
+outcome on every read, because their contents steer where a later lookup
+reads, never whether or when. The root and default tables are real. The
+harness assumes:
+
+- Both lanes are offered a request in every cycle.
+- The engine and the scrubber hold a wave until it is taken, and every
+  operation of a wave names a distinct memory that exists.
+- The tracked lookup of a lane is the one request with the tracked family
+  and tree key, and the only one with the tracked tag.
+
+At the proof size a wave lasts nine cycles, so it ends before the next
+frame's wave starts, and every write seen while the tracked wave is live is
+its own. The proof tracks the lookup of lane 0, because the lanes are
+copies fed by the same maintenance ports, and the simulation twin tracks
+both. The harness asserts only that the frame counter stays within its
+frame and that the checker holds a lookup only once the lane has taken it.
+A stale record or a half-taken wave leaves the lanes and the checker
+within the 12 cycles of a lookup and the 9 of a wave, so the induction
+closes after 18 steps, and the depth of 28 leaves room for the frame
+between a lookup and a wave.
+
+The simulation twin drives the harness with random legal waves and
+lookups, and the tracked lookups of both lanes straddle one engine wave
+that writes the root table, a node level and the default table.
+
+End-to-end answers
+~~~~~~~~~~~~~~~~~~
+
+The harness ``formal/tb_formal_e2e.sv`` holds the sequencer, both lanes
+with their real memories, the allocator, the tree engine and the range
+walk at the proof size, with the scrubber idle. The route is IPv4, so the
+overflow table is left out (it never matches and is never probed), and the
+VRF map is replaced by its reset answer (every VRF in partition 0), given
+in the cycle after a query. Once init is done the harness grants an insert
+of one IPv4 route (prefix, length 1 to 8 and next hop chosen by the solver
+and fixed from reset) into the empty VRF 0, and after its completion the
+delete of the same route.
+Lane 0 looks up a free key of VRF 0 in every cycle it accepts. Every answer
+must be the brute-force answer (hit with the route's length and next hop
+when the key is covered, else miss) of a table the lookup may see: the
+table at its accept or at its exit, or the table after a command that ran
+at either time. Both commands must succeed.
+
+In simulation (``e2e_check``) the insert completes in cycle 63 and the
+delete in cycle 104, so a bounded proof needs a depth of about 116 to see
+every answer of both commands, and ``formal/e2e.sby`` asks for 120. No
+depth has been reached. In both attempts (first with the overflow table and
+the VRF map in the harness, then with the stand-ins above) the proof front
+end ran out of its 4 GB while building the model, before the first solver
+step. The run (``make formal-e2e-bmc``) is therefore not part of ``make
+formal`` and is listed as a known issue.
