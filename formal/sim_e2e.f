@@ -18,8 +18,6 @@ rtl/lookup/hem_lane_ingress.sv
 rtl/lookup/hem_lane_result.sv
 rtl/lookup/hem_vrf_counters.sv
 rtl/lookup/hem_lane.sv
-rtl/lookup/hem_ovf_match.sv
-rtl/lookup/hem_ovf_table.sv
 rtl/update/hem_maint_ports.sv
 rtl/update/hem_maint_seq.sv
 rtl/update/hem_alloc_pkg.sv
@@ -28,7 +26,6 @@ rtl/update/hem_alloc_admit.sv
 rtl/update/hem_alloc_deferred.sv
 rtl/update/hem_alloc_lists.sv
 rtl/update/hem_alloc.sv
-rtl/update/hem_vrf_map.sv
 rtl/update/hem_cmd_range.sv
 rtl/update/hem_cmd_check.sv
 rtl/update/hem_path_capture.sv
