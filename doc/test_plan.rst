@@ -1206,8 +1206,8 @@ that the checker's view of the admission in progress matches the
 allocator's. With these the base case passes to depth 10, so every
 property holds for the first 10 cycles from reset, which take the lists
 through init and an admission through to its pops. The induction step
-still finds states that break a property within 7 cycles, and the solver
-did not decide the step of 8 cycles within the 30 minutes of the run, so
+still finds states that break a property within 7 cycles, and in two runs
+the solver did not decide the step of 8 cycles within about 30 minutes, so
 ``alloc-induct`` fails ``make formal`` and is listed as a known issue. The
 same run with boolector (``make formal-alloc-induct_boolector``) had
 reached an induction step of 4 cycles after 9 minutes when it was
