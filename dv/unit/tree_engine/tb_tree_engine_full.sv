@@ -35,6 +35,7 @@ module tb_tree_engine_full;
   logic                                                walk_valid;
   hem_walk_req_t                                       walk_req;
   hem_vrf_use_t                                        fault;
+  hem_ecc_event_t   [        1:0]                      ecc_event;
   int unsigned                                         passed;
   int unsigned                                         failed;
 
@@ -84,7 +85,8 @@ module tb_tree_engine_full;
       .walk_o         (walk_req),
       .walk_done_i    (1'b0),
       .walk_rsp_i     ('0),
-      .fault_o        (fault)
+      .fault_o        (fault),
+      .ecc_event_o    (ecc_event)
   );
 
   // The tap array is too wide for one fill literal.
@@ -118,7 +120,8 @@ module tb_tree_engine_full;
       @(posedge clk);
       if (step_valid !== 1'b0 || cpl_valid !== 1'b0 || wave_valid !== 1'b0 || adm_valid !== 1'b0 ||
           pop_valid !== 1'b0 || free_valid !== 1'b0 || route_delta.valid !== 1'b0 ||
-          part_query.valid !== 1'b0 || walk_valid !== 1'b0 || fault.valid !== 1'b0) begin
+          part_query.valid !== 1'b0 || walk_valid !== 1'b0 || fault.valid !== 1'b0 ||
+          ecc_event[0].valid !== 1'b0 || ecc_event[1].valid !== 1'b0) begin
         failed++;
         $display("ERROR: output active without a grant at %0t", $time);
       end else begin
