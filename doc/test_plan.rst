@@ -446,7 +446,10 @@ group of cases.
        repaired by a merge (one leaf fewer after it) and by a borrow (as
        many leaves after it); a delete with both entries
        internal, and one of a lone internal boundary whose predecessor sits
-       in another leaf, are counted when met and must succeed. A delete that must
+       in another leaf, are counted when met and must succeed, and so is an
+       insert, in the second round only, of a route one bit shorter at the
+       start of a route whose start entry is internal, after which every
+       entry's value and covering route are checked against the model. A delete that must
        move a leaf entry into an internal node from an empty leaf needs a
        leaf minimum of one entry, so it is left to the update-engine test at
        the proof size

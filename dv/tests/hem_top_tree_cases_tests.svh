@@ -429,6 +429,7 @@
     IC_DEL_BOUNDARY_KEPT, // delete, internal boundary shared with another route
     IC_DEL_BOTH,          // delete, start entry and boundary both internal
     IC_DEL_TWO_LEAF,      // delete, start and boundary in two leaves at their minimum
+    IC_INSERT_UNDER,      // insert of a shorter route at the start of an internal start entry
     IC_COUNT
   } internal_case_e;
 
@@ -448,6 +449,7 @@
       IC_DEL_BOUNDARY_KEPT: return "delete lowering the count of an internal boundary";
       IC_DEL_BOTH: return "delete with both entries internal";
       IC_DEL_TWO_LEAF: return "delete from two leaves at their minimum";
+      IC_INSERT_UNDER: return "insert under a longer route with an internal start entry";
       default: return "none";
     endcase
   endfunction
@@ -657,6 +659,24 @@
       hem_cmd_t   cmd;
       if (!is_tree_route(family, int'(routes[i][LEN_W+127:128]))) continue;
       place(vrf, family, routes[i], where);
+      if (c == IC_INSERT_UNDER) begin
+        // The shorter route starts at s and is not in the table yet, so its
+        // start entry goes into a leaf beside the internal one.
+        int unsigned shorter = where.len - 1;
+        if (!where.start_internal || where.len < 2) continue;
+        if ((where.start & (block_size(family, shorter) - 1)) != 0) continue;
+        if (route_known(vrf, family, where.start, shorter)) continue;
+        note($sformatf("%s: %s, route %h/%0d under %h/%0d, start in stage %0d", name,
+                       internal_case_name(c), where.start, shorter, where.start, where.len,
+                       where.start_search.found_stage));
+        strict_command(route_cmd(OP_INSERT, family, vrf, where.start, shorter, 20'h3C3C3),
+                       shape);
+        if (last_ok()) internal_cases[family][c]++;
+        // The new start entry takes its value from the internal entry, which
+        // no lookup returns while the longer route stands.
+        check_table(vrf, family);
+        return;
+      end
       if (!fits_case(where, c, minimum)) continue;
       if (c == IC_REPLACE) begin
         cmd = route_cmd(OP_INSERT, family, vrf, where.start, where.len,
@@ -806,6 +826,10 @@
     quiet_sweep('{vrf, spaced_vrf}, 8);
     for (int round = 0; round < 2; round++) begin
       for (int c = 0; c < IC_COUNT; c++) begin
+        // The shorter route goes in only in the second round, after every
+        // other case, so that no earlier case picks its route from a
+        // changed table.
+        if (c == IC_INSERT_UNDER && round == 0) continue;
         if (c == IC_DEL_TWO_LEAF) two_leaf_built(family, spaced_vrf, round == 1, spaced_shape);
         else internal_case(family, vrf, internal_case_e'(c), shape);
       end
@@ -831,7 +855,7 @@
         $display("CASES %s %s: %0d", name, internal_case_name(internal_case_e'(c)),
                  internal_cases[f][c]);
         // Refused deletes are left to chance by the grouped table
-        if (c != IC_DEL_BOTH && c != IC_DEL_BOUNDARY_FAR) begin
+        if (c != IC_DEL_BOTH && c != IC_DEL_BOUNDARY_FAR && c != IC_INSERT_UNDER) begin
           expect_cover($sformatf("%s %s", name, internal_case_name(internal_case_e'(c))),
                        internal_cases[f][c]);
         end
