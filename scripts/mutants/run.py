@@ -215,7 +215,7 @@ def main():
     args = parser.parse_args()
 
     root = os.path.abspath(args.root)
-    if not os.environ.get("HEM_SIM_FAILED"):
+    if not args.check and not os.environ.get("HEM_SIM_FAILED"):
         print("error: HEM_SIM_FAILED is not set (the make include gives it)")
         return 1
     try:
