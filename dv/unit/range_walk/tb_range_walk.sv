@@ -393,6 +393,38 @@ module tb;
     end
   end
 
+  // SECOND PROBE
+  // A lane 0 probe of a separator in a parent of the leaves takes lane 1 to
+  // the parent's next separator in the same wave. Only separators up to the
+  // walk's end are checked.
+  int second_checked = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && slot == '0 && wave_valid && wave_ready && !engine_phase
+        && wave.probe[0].valid && !(wave.ops[0].valid && wave.ops[0].op == MNT_READ)
+        && !(wave.probe[1].valid && wave.probe[1].key == wave.probe[0].key)) begin
+      logic [ADDR_W-1:0] key;
+      key = tree_key(walk_req.family, wave.probe[0].key);
+      foreach (target_nodes[index]) begin
+        hem_node_t parent;
+        if ((index / NODE_SPACE) % MAX_STAGES != LEAF - 1) continue;
+        if ((index / NODE_SPACE) / MAX_STAGES != int'(walk_req.family)) continue;
+        parent = read_node(index);
+        for (int i = 0; i + 1 < int'(parent.count); i++) begin
+          hem_entry_t following;
+          if (parent.entries[i].addr != key || parent.entries[i].code != wave.probe[0].code) continue;
+          following = parent.entries[i+1];
+          if (following.addr > walk_req.to) continue;
+          second_checked++;
+          check(wave.probe[1].valid && tree_key(walk_req.family, wave.probe[1].key) == following.addr
+                && wave.probe[1].code == following.code, $sformatf(
+                "probe of separator %0h/%0d without lane 1 at the next separator %0h/%0d",
+                key, wave.probe[0].code, following.addr, following.code));
+        end
+      end
+    end
+  end
+
   // FRAME COUNT
   // Once the count reaches B, a chunk may take at most one more path: the one
   // it had already chosen. The retry of a path does not count. Its frames may
@@ -1239,6 +1271,7 @@ module tb;
     $display("largest chunk overrun %0d frames, %0d with the resume table full", max_over,
              max_over_full);
     $display("chunks with another partition waiting %0d", waiting_chunks);
+    $display("separator probes checked for a second probe %0d", second_checked);
     $display("chunks kept in the resume table %0d, resumed from it %0d, %0d %s", table_stops,
              table_resumes, table_full, "went on past their start address with the table full");
     $display("%0d passed, %0d failed", passed, failed);
