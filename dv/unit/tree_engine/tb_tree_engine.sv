@@ -575,6 +575,21 @@ module tb_tree_engine;
     add_action(ACT_UNLOAD, 60, "internal boundary off the start path");
 
     split_delete_cases();
+    root_boundary_cases();
+  endfunction
+
+  // A lone boundary in the root of three levels, whose predecessor is the
+  // deleted start entry, the last entry of the first middle node's last leaf.
+  // Lane 0's leaf serves it, so it runs in one pass with no walk.
+  function automatic void root_boundary_cases();
+    for (int family = 0; family < 2; family++) begin
+      add_action(ACT_PRELOAD, 46 + family, "lone boundary in the root");
+      add_cmd("lone boundary in the root", DEL, 1'(family), 84 + family,
+              addr_key(1'(family), split_base(1'(family)) + 64), tree_width(1'(family)) - 6, 0,
+              ST_SUCCESS, FLAG_NO_WALK);
+      add_action(ACT_UNLOAD, family == FAM_V6 ? 1000 + 84 + family : 84 + family,
+                 "lone boundary in the root");
+    end
   endfunction
 
   // Deletes that run as a boundary pass and a start pass, each shape in
@@ -915,6 +930,21 @@ module tb_tree_engine;
         push_route(1'(id - 42), id - 42, 16, tree_width(1'(id - 42)) - 4, added);
         sizes = '{2, 1};
         preload_table(1'(id - 42), id - 42, added, sizes);
+      end
+      // the start entry ends the first middle node, its lone boundary is
+      // the root's entry
+      46, 47: begin
+        int inner[$];
+        int unsigned m;
+        m = min_entries(CFG, 1'(id - 46));
+        pad_routes(1'(id - 46), 84 + id - 46, split_base(1'(id - 46)), m * m + 2 * m - 1, added);
+        push_route(1'(id - 46), 84 + id - 46, split_base(1'(id - 46)) + 64,
+                   tree_width(1'(id - 46)) - 6, added);
+        pad_routes(1'(id - 46), 84 + id - 46, split_base(1'(id - 46)) + 130, m * m + 2 * m,
+                   added);
+        inner = '{m, m};
+        for (int i = 0; i < 2 * (m + 1); i++) sizes.push_back(m);
+        preload_levels(1'(id - 46), 84 + id - 46, added, inner, sizes);
       end
       default: fail($sformatf("no preload %0d", id));
     endcase
