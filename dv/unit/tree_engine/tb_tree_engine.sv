@@ -576,6 +576,21 @@ module tb_tree_engine;
 
     split_delete_cases();
     root_boundary_cases();
+    far_boundary_split_cases();
+  endfunction
+
+  // An insert whose boundary is already held in the second middle node, off
+  // lane 0's path, while lane 0's full leaf and full middle node split. The
+  // split's right half lands in lane 1's buffer at the boundary's level.
+  function automatic void far_boundary_split_cases();
+    for (int family = 0; family < 2; family++) begin
+      add_action(ACT_PRELOAD, 48 + family, "boundary off the path of a split");
+      add_cmd("boundary off the path of a split", INS, 1'(family), 86 + family,
+              addr_key(1'(family), split_base(1'(family)) + 4096 - 128),
+              tree_width(1'(family)) - 7, 'h860 + family, ST_SUCCESS);
+      add_action(ACT_UNLOAD, family == FAM_V6 ? 1000 + 86 + family : 86 + family,
+                 "boundary off the path of a split");
+    end
   endfunction
 
   // A lone boundary in the root of three levels, whose predecessor is the
@@ -945,6 +960,29 @@ module tb_tree_engine;
         inner = '{m, m};
         for (int i = 0; i < 2 * (m + 1); i++) sizes.push_back(m);
         preload_levels(1'(id - 46), 84 + id - 46, added, inner, sizes);
+      end
+      // full leaves under a full first middle node, then the boundary X of
+      // [X-2, X-1] as the first entry of the second middle node
+      48, 49: begin
+        logic family;
+        int unsigned vrf;
+        int inner[$];
+        int unsigned m;
+        int unsigned full;
+        logic [ADDR_W-1:0] boundary;
+        family = 1'(id - 48);
+        vrf = 86 + id - 48;
+        m = min_entries(CFG, family);
+        full = max_entries(CFG, family);
+        boundary = split_base(family) + 4096;
+        pad_routes(family, vrf, split_base(family), full * full + 2 * full, added);
+        pad_routes(family, vrf, boundary - 120, m, added);
+        push_route(family, vrf, boundary - 2, tree_width(family) - 1, added);
+        pad_routes(family, vrf, boundary + 2, m * m + m - 1, added);
+        inner = '{full, m};
+        for (int i = 0; i <= full; i++) sizes.push_back(full);
+        for (int i = 0; i <= m; i++) sizes.push_back(m);
+        preload_levels(family, vrf, added, inner, sizes);
       end
       default: fail($sformatf("no preload %0d", id));
     endcase
