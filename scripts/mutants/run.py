@@ -16,7 +16,7 @@ import time
 
 HEADER = ["id", "file", "line", "old", "new", "test"]
 RUNNER = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "dv", "run_tests.py")
-MAX_WAIVED = 2  # per unit
+MAX_WAIVED = 2  # in the whole table
 WINDOW = 100
 VERDICT = re.compile(r"^\s*\d+ passed, (\d+) failed\s*$")
 # The make include gives the simulator's form of a failed assertion.
@@ -245,10 +245,7 @@ def main():
     if bad:
         print(f"error: a note starts with neither equivalent: nor waived: ({', '.join(bad)})")
         return 1
-    waived = {}
-    for row in table_rows:
-        if len(row) > 6 and row[6].startswith("waived:"):
-            waived[row[1]] = waived.get(row[1], 0) + 1
+    waived = [row[0] for row in table_rows if len(row) > 6 and row[6].startswith("waived:")]
     counts = {}
     times = []
     lines = []
@@ -302,10 +299,9 @@ def main():
     print(f"run time: {sum(times):.0f} s in all, {makespan(times, args.parallel):.0f} s on "
           f"{args.parallel} jobs, an estimated {makespan(times, 8):.0f} s on 8")
     failing = counts.get("survived", 0) + counts.get("not decided", 0) + counts.get("not run", 0)
-    for path, count in sorted(waived.items()):
-        if count > MAX_WAIVED:
-            print(f"error: {count} rows of {path} are waived, at most {MAX_WAIVED} may be")
-            failing += 1
+    if len(waived) > MAX_WAIVED:
+        print(f"error: {len(waived)} rows are waived ({', '.join(waived)}), at most {MAX_WAIVED} may be")
+        failing += 1
     return 1 if failing else 0
 
 
