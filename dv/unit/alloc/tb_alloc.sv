@@ -482,6 +482,87 @@ module tb;
     check_usage("after deferred free");
   endtask
 
+  // Cycle of the last rise of CLASS_FREE for the class in acct_class.
+  int free_rise = -1;
+  logic [16:0] free_seen = '0;
+
+  always @(negedge clk) begin
+    if (rst_n && class_free == free_seen + 1'b1) free_rise = cycle;
+    free_seen <= class_free;
+  end
+
+  // Every freed word is counted on its free list a fixed time after its
+  // handover, DELAY cycles plus the release register and the list count.
+  localparam int RETURN_LAG = 2;
+
+  task automatic test_release_time();
+    int c;
+    int w;
+    $display("-- deferred free return cycle");
+    reset_all();
+    while (!init_done) @(negedge clk);
+    c = CLASS_OVF;
+    acct_class = CLASS_W'(c);
+    take(0, c, 4);
+    settle_model();
+    for (int n = 0; n < 4; n++) begin
+      int start;
+      w = tree[c].pop_front();
+      free_rise = -1;
+      free_word(c, w);
+      start = freed_at[c][w];
+      while (free_rise < 0 && cycle < start + DELAY + 50) @(negedge clk);
+      $display("   word %0d handed over at %0d, counted free at %0d", w, start, free_rise);
+      check(free_rise == start + DELAY + RETURN_LAG, $sformatf(
+            "word %0d counted free %0d cycles after its handover, expected %0d", w,
+            free_rise - start, DELAY + RETURN_LAG));
+      repeat (n) @(negedge clk);
+    end
+    settle_model();
+    check_usage("after the return cycle test");
+  endtask
+
+  // A waiting admission tries again once a word returns, also when the word
+  // returns while a try is being judged. The answer then comes within the
+  // three judge stages of the try under way and one admission of at most six
+  // cycles.
+  localparam int RETRY_ANSWER = 3 + 6;
+
+  task automatic test_wait_retry();
+    int counts[C];
+    bit ok;
+    int c;
+    int w;
+    int worst;
+    $display("-- waiting admission and a returning word");
+    c = CLASS_OVF;
+    worst = 0;
+    for (int offset = 0; offset < 12; offset++) begin
+      int start;
+      reset_all();
+      while (!init_done) @(negedge clk);
+      acct_class = CLASS_W'(c);
+      take(0, c, depth_of(c) - reserve_of(c));
+      w = tree[c].pop_front();
+      free_rise = -1;
+      free_word(c, w);
+      start = freed_at[c][w];
+      while (cycle < start + DELAY + RETURN_LAG - 14 + offset) @(negedge clk);
+      zero(counts);
+      counts[c] = 1;
+      admit(0, counts, ok);
+      check(ok, "admission waits for the returning word");
+      $display("   admission from %0d: word counted free at %0d, answer at %0d",
+               start + DELAY + RETURN_LAG - 14 + offset, free_rise, last_answer);
+      check(free_rise > 0 && last_answer - free_rise <= RETRY_ANSWER, $sformatf(
+            "answer %0d cycles after the word returned, at most %0d expected",
+            last_answer - free_rise, RETRY_ANSWER));
+      if (last_answer - free_rise > worst) worst = last_answer - free_rise;
+      release_admission();
+    end
+    $display("   latest answer %0d cycles after the return", worst);
+  endtask
+
   // Random admissions, pops and frees by both partitions, then a drain.
   task automatic test_random();
     int counts [C];
@@ -933,6 +1014,8 @@ module tb;
     test_init();
     test_admission();
     test_deferred();
+    test_release_time();
+    test_wait_retry();
     test_random();
     test_shadow();
     test_accounts();
