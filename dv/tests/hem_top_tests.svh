@@ -693,6 +693,7 @@
     start_test();
     for (int v = 0; v < 16; v++) gen.traffic_vrfs.push_back(120 + v);
     traffic_on = 1'b1;
+    repeat (50) @(posedge clk);
     measure_start();
     for (int i = 0; i < 48; i++) begin
       int unsigned vrf = 120 + i % 16;
