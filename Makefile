@@ -119,9 +119,9 @@ synth: | $(BUILD)/synth
 
 # MUTANTS
 # Each fault is a deliberate test bug, applied to a copy of the tree. JOBS
-# mutants run at once, each one simulator run on one thread.
+# mutants run at once, each one simulator run.
 mutants:
-	HEM_SIM_THREADS=1 python3 scripts/mutants/run.py --table scripts/mutants/mutants.tsv --out $(BUILD)/mutants \
+	python3 scripts/mutants/run.py --table scripts/mutants/mutants.tsv --out $(BUILD)/mutants \
 	  --parallel $(JOBS) --results $(BUILD)/mutants/results.tsv $(addprefix --only ,$(MUTANTS))
 
 # COVERAGE

@@ -172,9 +172,6 @@ class Runner:
         self.builds = {}
         self.lock = threading.Lock()
         self.build_jobs = str(args.build_jobs or max(1, min(4, self.jobs)))
-        # Runs share the processors rather than each taking all of them.
-        self.sim_threads = os.environ.get("HEM_SIM_THREADS") or str(
-            max(1, (os.cpu_count() or 1) // max(1, self.jobs)))
         self.coverage = args.coverage
 
     def tool_missing(self, sim):
@@ -246,8 +243,7 @@ class Runner:
                     os.remove(coverage_file(log))
                 command.append("+verilator+coverage+file+" + coverage_file(log))
         else:
-            fill = {"files": test.files, "top": test.top, "seed": str(seed), "status": status,
-                    "threads": self.sim_threads}
+            fill = {"files": test.files, "top": test.top, "seed": str(seed), "status": status}
             command = [word.format(**fill) for word in self.sim_command]
             if self.sim_cache:
                 os.makedirs(self.sim_cache_dir, exist_ok=True)
