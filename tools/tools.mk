@@ -1,8 +1,7 @@
 # SIMULATION
 # The test runner fills in the braces. The status file tells a design that did
 # not build apart from a run that failed, because both exit with 1.
-SIM_CMD = poppy sim -f {files} --top {top} --seed {seed} --status {status} --status-ended \
-  --threads {threads}
+SIM_CMD = poppy sim -f {files} --top {top} --seed {seed} --status {status} --status-ended
 SIM_STARTED = ^ran
 # With a cache folder, a run whose sources and compile options match an earlier
 # run's takes its compiled design from there (make test gives build/test/sim-cache).
