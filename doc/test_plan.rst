@@ -1210,7 +1210,7 @@ properties and are never assumed.
        admitted words plus the maintenance reserve, less the reserve words
        lent to shadow words. The usage of every partition and class equals
        the words the partition holds.
-     - smtbmc yices, k-induction, depth 10, undecided (see below)
+     - smtbmc bitwuzla, k-induction, depth 2
      - ``alloc_check``
    * - ``sched-bound``, ``sched-bound_w4f4``
      - A partition that waits with a queued or suspended command is granted
@@ -1282,17 +1282,25 @@ asserts that the words listed on each free list, in a pop on its way out
 and in every place of the deferred queue are in range, owned as listed and
 all different, that the lent reserve words stay within the reserve, and
 that the checker's view of the admission in progress matches the
-allocator's. With these the base case passes to depth 10, so every
-property holds for the first 10 cycles from reset, which take the lists
-through init and an admission through to its pops. The induction step
-still finds states that break a property within 7 cycles, and in two runs
-the solver did not decide the step of 8 cycles within about 30 minutes, so
-``alloc-induct`` fails ``make formal`` and is listed as a known issue. The
-same run with boolector (``make formal-alloc-induct_boolector``) had
-reached an induction step of 4 cycles after 9 minutes when it was
-stopped. An invariant on the admission pipeline (the registered room and
-verdict against the list lengths they were taken from) may be what is
-still missing.
+allocator's. Three more groups of invariants close the induction:
+
+- The check registers of an admission. From the snapshot to the answer no
+  word is popped, freed or given back, and a word returning from deferred
+  free either adds to the free list or repays a borrowed reserve word. The
+  registered room is therefore a lower bound of the slack above the floor
+  that the admitted words will leave, and a verdict that passes a class
+  implies that this slack is not negative.
+- The account tables. The harness writes no account register, so every
+  reservation and the sums of unused reservations stay zero.
+- Init and the queue head. While the lists fill, word ``i`` of a list
+  holds pointer ``i``, and nothing is admitted, promised, lent or charged.
+  A read of the deferred queue is in flight only while its head is empty.
+
+The checker's properties are sampled at the clock, so the harness also
+asserts them in the same cycle, which lets the induction step use them.
+With these the proof closes by k-induction at depth 2 with bitwuzla
+in about 80 s (``make formal-alloc-induct``). With yices the step was not decided
+within 15 minutes at depth 1 or within 20 minutes at depth 2.
 
 Scheduler grant bound
 ~~~~~~~~~~~~~~~~~~~~~

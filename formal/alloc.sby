@@ -1,30 +1,25 @@
 [tasks]
 bmc
 induct
-induct_boolector
 cover
 
 [options]
 bmc: mode bmc
 induct: mode prove
-induct: depth 10
-induct_boolector: mode prove
-induct_boolector: depth 10
+induct: depth 2
 cover: mode cover
 bmc: depth 36
 cover: depth 36
 
 [engines]
 bmc: abc bmc3
-induct: smtbmc yices
-induct_boolector: smtbmc boolector
+induct: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]
 bmc: read_slang -D SYNTHESIS hem_pkg.sv hem_ram_pkg.sv hem_ram_rows.sv hem_ram_sp.sv hem_ram_1r1w.sv hem_alloc_pkg.sv hem_alloc_accounts.sv hem_alloc_admit.sv hem_alloc_deferred.sv hem_alloc_lists.sv hem_alloc.sv hem_alloc_check.sv hem_proof_pkg.sv tb_formal_alloc.sv --top tb_formal_alloc
 cover: read_slang -D SYNTHESIS hem_pkg.sv hem_ram_pkg.sv hem_ram_rows.sv hem_ram_sp.sv hem_ram_1r1w.sv hem_alloc_pkg.sv hem_alloc_accounts.sv hem_alloc_admit.sv hem_alloc_deferred.sv hem_alloc_lists.sv hem_alloc.sv hem_alloc_check.sv hem_proof_pkg.sv tb_formal_alloc.sv --top tb_formal_alloc
 induct: read_slang -D SYNTHESIS -G INVARIANTS=1 hem_pkg.sv hem_ram_pkg.sv hem_ram_rows.sv hem_ram_sp.sv hem_ram_1r1w.sv hem_alloc_pkg.sv hem_alloc_accounts.sv hem_alloc_admit.sv hem_alloc_deferred.sv hem_alloc_lists.sv hem_alloc.sv hem_alloc_check.sv hem_proof_pkg.sv tb_formal_alloc.sv --top tb_formal_alloc
-induct_boolector: read_slang -D SYNTHESIS -G INVARIANTS=1 hem_pkg.sv hem_ram_pkg.sv hem_ram_rows.sv hem_ram_sp.sv hem_ram_1r1w.sv hem_alloc_pkg.sv hem_alloc_accounts.sv hem_alloc_admit.sv hem_alloc_deferred.sv hem_alloc_lists.sv hem_alloc.sv hem_alloc_check.sv hem_proof_pkg.sv tb_formal_alloc.sv --top tb_formal_alloc
 prep -top tb_formal_alloc
 memory_map
 opt -fast

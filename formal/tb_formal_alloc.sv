@@ -144,7 +144,8 @@ module tb_formal_alloc
   // INVARIANTS
   // The words listed on each free list, in a pop on its way out and in the
   // deferred queue are in range, owned as listed and all different. The
-  // checker's admission state matches the allocator's. With the counts of
+  // checker's admission state matches the allocator's, and the margins of an
+  // admission being checked bound the words it leaves. With the counts of
   // the checker they make the ownership rules inductive.
   localparam int unsigned NODE_PTR_W = CFG.ptr_w;
   localparam int unsigned DEFERRED_DEPTH = 32;
@@ -190,7 +191,8 @@ module tb_formal_alloc
             && (!u_dut.init_q || 32'(u_dut.u_lists.g_class[CLASS_ID].g_list.free_count_q)
             == ((32'(u_dut.init_idx_q) < DEPTH) ? 32'(u_dut.init_idx_q) : DEPTH));
         for (int unsigned w = 0; w < DEPTH; w++) begin
-          if (u_dut.init_q && u_check.owner_q[CLASS_ID][w] != 2'd0) begin
+          if (u_dut.init_q && (u_check.owner_q[CLASS_ID][w] != 2'd0
+              || (live[w] && 32'(word[w]) != w))) begin
             list_ok[list] = 1'b0;
           end
         end
@@ -226,7 +228,8 @@ module tb_formal_alloc
 
       queue_ok = u_dut.u_deferred.wr_ptr_q - u_dut.u_deferred.rd_ptr_q
           == QUEUE_IDX_W'(u_dut.u_deferred.stored_q)
-          && 32'(u_dut.u_deferred.stored_q) < DEFERRED_DEPTH;
+          && 32'(u_dut.u_deferred.stored_q) < DEFERRED_DEPTH
+          && !(u_dut.u_deferred.read_inflight_q && u_dut.u_deferred.head_valid_q);
       for (int unsigned i = 0; i < QUEUE_SPOTS; i++) begin
         logic [CLASS_W-1:0] class_id;
         logic [NODE_PTR_W-1:0] ptr;
@@ -257,7 +260,8 @@ module tb_formal_alloc
           && u_check.adm_busy_q == (u_dut.u_admit.adm_pending_q || adm_done_o)
           && (u_dut.u_admit.admission_state_q inside {4'd0, 4'd6, 4'd7, 4'd8}
           || u_dut.u_admit.adm_pending_q)
-          && (!adm_done_o || u_dut.u_admit.admission_state_q == 4'd0)
+          && (!adm_done_o || (u_dut.u_admit.admission_state_q == 4'd0
+          && !u_dut.u_admit.adm_pending_q))
           && (!u_check.adm_busy_q || !u_check.promise_open
           || u_check.adm_i_q.partition == PART_W'(u_check.window_q))
           && (!u_check.adm_busy_q || int'(u_check.adm_i_q.partition) < CFG.partitions)
@@ -276,23 +280,106 @@ module tb_formal_alloc
           admission_ok = 1'b0;
         end
       end
+      for (int unsigned d = 0; d < 2; d++) begin
+        if (u_check.pop_q[d] && !(u_check.pop_class_q[d] inside {CLASS_W'(0),
+            CLASS_W'(CLASS_OVF)})) begin
+          admission_ok = 1'b0;
+        end
+      end
+    end
+
+    // Between the snapshot and the answer nothing is popped, freed or given
+    // back, and a returning word either adds to the free list or repays a
+    // borrowed one. The registered margin is therefore a lower bound of the
+    // slack above the floor that the admitted words will leave, and a class
+    // that passes the verdict cannot leave it negative.
+    logic [C-1:0] margin_ok;
+    logic accounts_ok;
+
+    always_comb begin
+      logic judged;
+      logic decided;
+      judged  = u_dut.u_admit.admission_state_q inside {4'd3, 4'd4};
+      decided = u_dut.u_admit.admission_state_q == 4'd4;
+      for (int unsigned c = 0; c < C; c++) begin
+        int signed words;
+        int signed take;
+        int signed slack;
+        logic shadow_only;
+        words = int'(u_dut.u_admit.admission_q.count[c]);
+        take = int'(u_dut.u_admit.take_reserve_q[c]);
+        shadow_only = u_dut.u_admit.admission_q.count[c] == u_dut.u_admit.admission_q.shadow[c];
+        slack = int'(u_dut.free_q[c]) + int'(u_dut.borrowed_q[c]) + take
+            - int'(u_dut.promised_q[c]) - words - int'(alloc_class_reserve(CFG, c));
+        margin_ok[c] = !judged || (u_dut.u_admit.counted_q[c] == (words != 0)
+            && u_dut.u_admit.shadow_only_q[c] == shadow_only
+            && int'(u_dut.borrowed_q[c]) + take <= int'(alloc_class_reserve(CFG, c)) &&
+            (shadow_only ? (int'(u_dut.u_admit.any_left_q[c]) < 0 || slack >= 0) :
+             int'(u_dut.u_admit.room_left_q[c]) <= slack));
+        if (decided && words != 0 && !u_dut.u_admit.verdict_q[c].delay
+            && !u_dut.u_admit.verdict_q[c].no_space
+            && (shadow_only ? int'(u_dut.u_admit.any_left_q[c]) < 0
+            : int'(u_dut.u_admit.room_left_q[c]) < 0)) begin
+          margin_ok[c] = 1'b0;
+        end
+      end
+    end
+
+    // The harness writes no account register, so no partition holds a
+    // reservation and the other partitions keep no room back.
+    always_comb begin
+      accounts_ok = !(u_dut.u_admit.admission_state_q inside {4'd6, 4'd7, 4'd8});
+      for (int unsigned c = 0; c < C; c++) begin
+        if (u_dut.u_accounts.unused_total_o[c] != '0) begin
+          accounts_ok = 1'b0;
+        end
+        for (int unsigned p = 0; p < CFG.partitions; p++) begin
+          if (u_dut.u_accounts.reservation_q[p][c] != '0) begin
+            accounts_ok = 1'b0;
+          end
+        end
+      end
+      for (int unsigned g = 0; g < (CFG.partitions + 3) / 4; g++) begin
+        if (u_dut.u_accounts.unused_group_q[g] != '0) begin
+          accounts_ok = 1'b0;
+        end
+      end
     end
 
     // Nothing is admitted, popped or deferred while the lists fill.
     always_comb begin
       init_ok = u_dut.init_q != u_dut.init_done_q;
       if (u_dut.init_q && (u_check.promise_open || u_check.pop_q != '0 || u_check.adm_busy_q
-          || 32'(u_dut.init_idx_q) >= 32'(u_dut.INIT_LEN) || spot_live != '0)) begin
+          || 32'(u_dut.init_idx_q) >= 32'(u_dut.INIT_LEN) || spot_live != '0
+          || u_dut.promised_q != '0 || u_dut.borrowed_q != '0)) begin
         init_ok = 1'b0;
+      end
+      for (int unsigned p = 0; p < CFG.partitions; p++) begin
+        for (int unsigned c = 0; c < C; c++) begin
+          if (u_dut.init_q && u_dut.u_accounts.used_q[p][c] != '0) begin
+            init_ok = 1'b0;
+          end
+        end
       end
     end
 
+    // The checker's properties are sampled at the clock, so they are
+    // asserted here in the same cycle as well, for the step to see them.
+    logic checks_ok;
+
+    assign checks_ok = u_check.pop_ok && u_check.release_ok && u_check.count_ok == '1
+        && u_check.floor_ok == '1 && u_check.usage_ok == '1
+        && (!init_done_o || deferred_count == 32'(u_check.deferred_words));
+
     always_comb begin
       if (rst_n) begin
+        assert (checks_ok);
         assert (init_ok);
         assert (list_ok == '1);
         assert (queue_ok);
         assert (admission_ok);
+        assert (margin_ok == '1);
+        assert (accounts_ok);
       end
     end
   end
