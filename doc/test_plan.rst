@@ -1319,7 +1319,10 @@ counters of a waiting partition are sized from the largest weight and step,
 so the tasks ``bound_full`` and ``gap_full`` of ``formal/sched.sby`` take
 the whole range of the registers (weights of 1 to 255, steps of 1 to 255
 frames). They are not decided within the time limit and are not part of
-``make formal`` (see the known issues). The engine's frame count saturates
+``make formal`` (see the known issues). Runs with bitwuzla, which closed
+the allocator proof, did no better. For the bound, the base case passed 12
+of its 20 steps in 30 minutes and the induction stayed at a step of 10
+cycles. The engine's frame count saturates
 at 255, so a longer step is charged as 255 frames.
 
 What remains unproved is the bound at weights or steps above 4, with more
