@@ -29,6 +29,7 @@ rtl/update/hem_alloc.sv
 rtl/update/hem_cmd_range.sv
 rtl/update/hem_cmd_check.sv
 rtl/update/hem_path_capture.sv
+rtl/update/hem_maint_ecc.sv
 rtl/update/hem_probe_path.sv
 rtl/update/hem_leaf_edit.sv
 rtl/update/hem_wave_build.sv

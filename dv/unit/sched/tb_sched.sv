@@ -792,7 +792,11 @@ module tb;
     phase_walk_pair();
     phase_random();
     phase_shares();
+    // The proof's checker states weights of 1 to the largest weight as an
+    // input rule, which this phase breaks on purpose, so its twin skips it.
+`ifndef TB_SCHED_CHECK
     phase_weight_limits();
+`endif
     phase_credit_limit();
     $display("others waiting flag compared in %0d cycles set and %0d clear, %0d wrong",
              others_seen[1], others_seen[0], others_wrong);
