@@ -46,7 +46,7 @@ all: lint test elab
 # TOOLS
 check-tools:
 	@missing=""; \
-	for tool in verilator slang python3 g++ shuf $(TOOLS); do \
+	for tool in verilator slang python3 g++ shuf sby yosys yosys-abc yices-smt2 bitwuzla $(TOOLS); do \
 	  command -v $$tool >/dev/null || missing="$$missing $$tool"; \
 	done; \
 	if [ -n "$$missing" ]; then echo "error: not found:$$missing (see tools/README.rst)"; exit 1; fi; \

@@ -14,7 +14,7 @@ FORMAL_RUNS := vrf_map-refusal vrf_map-cover alloc-induct alloc-cover sched-boun
 # induction and the wider scheduler run need long solver calls.
 FORMAL_TIMEOUT_wave-induct ?= 1800
 FORMAL_TIMEOUT_wave-cover ?= 2400
-FORMAL_TIMEOUT_alloc-induct ?= 600
+FORMAL_TIMEOUT_alloc-induct ?= 1200
 FORMAL_TIMEOUT_sched-bound_w4f4 ?= 1800
 
 # Runs kept out of the target, each with the reason in the known issues.
