@@ -172,6 +172,7 @@ class Runner:
         self.builds = {}
         self.lock = threading.Lock()
         self.build_jobs = str(args.build_jobs or max(1, min(4, self.jobs)))
+        self.sim_threads = str(args.sim_threads)
         self.coverage = args.coverage
 
     def tool_missing(self, sim):
@@ -243,7 +244,8 @@ class Runner:
                     os.remove(coverage_file(log))
                 command.append("+verilator+coverage+file+" + coverage_file(log))
         else:
-            fill = {"files": test.files, "top": test.top, "seed": str(seed), "status": status}
+            fill = {"files": test.files, "top": test.top, "seed": str(seed), "status": status,
+                    "threads": self.sim_threads}
             command = [word.format(**fill) for word in self.sim_command]
             if self.sim_cache:
                 os.makedirs(self.sim_cache_dir, exist_ok=True)
@@ -343,6 +345,8 @@ def main():
     parser.add_argument("--results", help="write one line per run: test, simulator, seed, outcome")
     parser.add_argument("--simulator", action="append", choices=SIMULATORS,
                         help="run only in these simulators")
+    parser.add_argument("--sim-threads", type=int, default=1,
+                        help="threads of each simulator run (1); the runs at once share the processors")
     parser.add_argument("--sim-cache", metavar="DIR",
                         help="let the simulator keep its compiled designs in DIR between runs")
     parser.add_argument("--coverage", action="store_true",
