@@ -1,7 +1,12 @@
 # SIMULATION
 # The test runner fills in the braces. The status file tells a design that did
 # not build apart from a run that failed, because both exit with 1.
-SIM_CMD = poppy sim -f {files} --top {top} --seed {seed} --status {status} --status-ended
+# The simulator takes every processor by default. Runs that start together
+# then share them badly, so the runner gives each run its own thread count
+# ({threads}, one unless set), which also caps the threads that load or
+# compile its design.
+SIM_CMD = poppy sim -f {files} --top {top} --seed {seed} --status {status} --status-ended \
+  --threads {threads} --build-threads {threads}
 SIM_STARTED = ^ran
 # With a cache folder, a run whose sources and compile options match an earlier
 # run's takes its compiled design from there (make test gives build/test/sim-cache).
