@@ -394,7 +394,11 @@ def main():
 
     counts = {"passed": 0, "failed": 0, "known": 0}
     results = []
-    with concurrent.futures.ThreadPoolExecutor(max_workers=2) as build_pool, \
+    # Half the jobs build at once. A unit build spends most of its time in
+    # Verilator itself and one or two compiles, so two at a time left the
+    # last of some thirty builds waiting long after the top-level one.
+    build_workers = max(2, args.jobs // 2)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=build_workers) as build_pool, \
             concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         for test, _ in order:
             build_pool.submit(queue.build, test)
