@@ -91,7 +91,7 @@ test-long: | $(BUILD)/test-long
 	python3 dv/run_tests.py --list dv/tests_long.list --known dv/known_issues.list \
 	  --out $(BUILD)/test-long --jobs $(JOBS) --results $(BUILD)/test-long/results.tsv \
 	  $(addprefix --build-jobs ,$(BUILD_JOBS)) $(addprefix --sim-threads ,$(SIM_THREADS)) \
-	  $(addprefix --only ,$(TESTS)) $(addprefix --simulator ,$(SIMS)) 2>  $(addprefix --only ,$(TESTS)) $(addprefix --simulator ,$(SIMS)) 2>&11 | tee $(BUILD)/test-long/summary.log
+	  $(addprefix --only ,$(TESTS)) $(addprefix --simulator ,$(SIMS)) 2>&1 | tee $(BUILD)/test-long/summary.log
 
 $(BUILD)/test-long:
 	mkdir -p $@
