@@ -161,9 +161,10 @@ and runs under ``make test`` unless the row says otherwise.
      - The reserve is a floor on the free list. A word counts as tree from
        allocation to unlink.
      - Allocator unit test checks free plus deferred plus allocated equals
-       the class depth. A bounded proof of depth 36 (``make formal``)
-       covers admission and pops but not a return from deferred free, and
-       has not been decided within its time limit (README, Known issues). The
+       the class depth. The allocator proof of ``make formal`` shows by
+       k-induction that no word is given out twice or lost and that each
+       partition's usage equals the words it holds, at the proof size with
+       two classes and the account registers at their reset values. The
        top-level tree tests (``tree_grow_shrink``, ``tree_random``,
        ``tree_two_leaf``, ``tree_shared_parent``, ``tree_internal``) check
        that the words of all trees plus ``CLASS_FREE`` plus
