@@ -412,16 +412,31 @@ module tb;
     end
   end
 
+  // State codes of the DUT, by value because Verilator faults on a
+  // hierarchical reference to an enum constant.
+  localparam int DUT_S_NEXT = 6;
+  localparam int DUT_S_RESUME = 11;
+
   // SECOND PROBE
   // A lane 0 probe of a separator in a parent of the leaves takes lane 1 to
   // the parent's next separator in the same wave. Only separators up to the
-  // walk's end are checked.
+  // walk's end are checked. The first probe of a chunk is checked only when
+  // its cursor came from the resume table, because a chunk that starts at
+  // {from, 0} has read no parent yet and cannot know the next separator.
   int second_checked = 0;
+  bit chunk_first = 0;  // no probe of this chunk offered yet
+  bit chunk_resumed = 0;  // cursor taken from the resume table
 
   always @(posedge clk) begin
+    if (walk_valid && walk_ready) begin
+      chunk_first   = 1;
+      chunk_resumed = 0;
+    end
+    if (rst_n && int'(dut.state_q) == DUT_S_RESUME) chunk_resumed = dut.hint_resume;
     if (rst_n && slot == '0 && wave_valid && wave_ready && !engine_phase
         && wave.probe[0].valid && !(wave.ops[0].valid && wave.ops[0].op == MNT_READ)
-        && !(wave.probe[1].valid && wave.probe[1].key == wave.probe[0].key)) begin
+        && !(wave.probe[1].valid && wave.probe[1].key == wave.probe[0].key)
+        && (!chunk_first || chunk_resumed)) begin
       logic [ADDR_W-1:0] key;
       key = tree_key(walk_req.family, wave.probe[0].key);
       foreach (target_nodes[index]) begin
@@ -441,6 +456,10 @@ module tb;
                 key, wave.probe[0].code, following.addr, following.code));
         end
       end
+    end
+    if (rst_n && slot == '0 && wave_valid && wave_ready && !engine_phase
+        && wave.probe[0].valid) begin
+      chunk_first = 0;
     end
   end
 
@@ -464,10 +483,6 @@ module tb;
   int max_over = 0;
   int max_over_full = 0;  // with the resume table full
   logic [ADDR_W-1:0] last_probe_key = '0;
-  // State codes of the DUT, by value because Verilator faults on a
-  // hierarchical reference to an enum constant.
-  localparam int DUT_S_NEXT = 6;
-  localparam int DUT_S_RESUME = 11;
 
   int waiting_chunks = 0;  // chunks with another partition waiting throughout
   int table_stops = 0;  // chunks that kept their cursor in the resume table
@@ -903,6 +918,7 @@ module tb;
         hem_walk_rsp_t rsp;
         if (done[w]) continue;
         req[w].frames = '0;
+        target_nodes  = nodes[w];
         run_chunk(req[w], rsp);
         chunks++;
         if (rsp.finished || rsp.error) begin
@@ -1187,6 +1203,7 @@ module tb;
       @(negedge clk);
       others_waiting = !done[other] && credit[other] + 1 > 0;
       req[turn].frames = '0;
+      target_nodes = nodes[turn];
       run_chunk(req[turn], rsp);
       chunks[turn]++;
       credit[turn] -= int'(rsp.frames);
