@@ -424,6 +424,7 @@ module tb;
   // its cursor came from the resume table, because a chunk that starts at
   // {from, 0} has read no parent yet and cannot know the next separator.
   int second_checked = 0;
+  int resumed_checked = 0;  // of them the first probe of a resumed chunk
   bit chunk_first = 0;  // no probe of this chunk offered yet
   bit chunk_resumed = 0;  // cursor taken from the resume table
 
@@ -450,6 +451,7 @@ module tb;
           following = parent.entries[i+1];
           if (following.addr > walk_req.to) continue;
           second_checked++;
+          if (chunk_first) resumed_checked++;
           check(wave.probe[1].valid && tree_key(walk_req.family, wave.probe[1].key) == following.addr
                 && wave.probe[1].code == following.code, $sformatf(
                 "probe of separator %0h/%0d without lane 1 at the next separator %0h/%0d",
@@ -1325,7 +1327,9 @@ module tb;
     $display("largest chunk overrun %0d frames, %0d with the resume table full", max_over,
              max_over_full);
     $display("chunks with another partition waiting %0d", waiting_chunks);
-    $display("separator probes checked for a second probe %0d", second_checked);
+    $display("separator probes checked for a second probe %0d, %0d of them resumed",
+             second_checked, resumed_checked);
+    check(second_checked > 0 && resumed_checked > 0, "no resumed separator probe checked");
     $display("chunks kept in the resume table %0d, resumed from it %0d, %0d %s", table_stops,
              table_resumes, table_full, "went on past their start address with the table full");
     $display("%0d passed, %0d failed", passed, failed);
