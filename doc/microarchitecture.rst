@@ -675,10 +675,12 @@ Walk
 The walk goes through ``[from, to]`` in key order, one *batch* at a time.
 A batch is one probe wave and the write waves it needs:
 
-1. Lane 0 probes the cursor ``{addr, code}``. When the cursor is a separator
-   of the parent of the leaves, lane 1 probes the parent's next separator in
+1. Lane 0 probes the cursor ``{addr, code}``. When the cursor was taken
+   from a separator of the parent of the leaves, or restored from a resume
+   row that kept lane 1's key, lane 1 probes the parent's next separator in
    the same wave, which reaches the next leaf, so a batch usually covers two
-   leaves.
+   leaves. The first probe of a fresh chunk has read no parent yet, so lane 1
+   stays idle even when ``{from, 0}`` happens to be a separator.
 2. Each lane captures its path by wave id in ``hem_walk_rewrite``. A node is
    rewritten as its tap arrives: the tap is registered, the range, length
    and key compares of all entries run in parallel in the next cycle, and
