@@ -35,7 +35,10 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # FLOORPLAN AND PLACEMENT
+# The units carry thousands of ports, so pins may take every track of the
+# pin layers, where the stock flow leaves every second one free.
 export CORE_UTILIZATION ?= 40
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 export PLACE_DENSITY ?= 0.60
 export TNS_END_PERCENT = 100
 
