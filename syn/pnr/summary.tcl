@@ -14,6 +14,28 @@ puts $summary "== setup WC"
 puts $summary "worst_slack [summary_ps [sta::worst_slack_scene $slow max]]"
 puts $summary "tns [summary_ps [sta::total_negative_slack_scene_cmd $slow max]]"
 
+# A unit alone fails its budget on every path from an input straight to an
+# output, so the worst path between its own registers and macros is given
+# apart. The slack of a path is in library units (ps).
+set storage [all_registers]
+foreach inst [[ord::get_db_block] getInsts] {
+  if {[[$inst getMaster] isBlock]} {
+    lappend storage [get_cells [$inst getName]]
+  }
+}
+set internal [find_timing_paths -from $storage -to $storage -path_delay max \
+  -scenes $slow -sort_by_slack -group_path_count 1]
+if {[llength $internal] == 0} {
+  puts $summary "internal_worst_slack none"
+  puts $summary "internal_start none"
+  puts $summary "internal_end none"
+} else {
+  set path [lindex $internal 0]
+  puts $summary "internal_worst_slack [format %.1f [get_property $path slack]]"
+  puts $summary "internal_start [get_full_name [get_property $path startpoint]]"
+  puts $summary "internal_end [get_full_name [get_property $path endpoint]]"
+}
+
 puts $summary "== hold BC"
 puts $summary "worst_slack [summary_ps [sta::worst_slack_scene $fast min]]"
 puts $summary "tns [summary_ps [sta::total_negative_slack_scene_cmd $fast min]]"

@@ -7,7 +7,7 @@ import re
 import sys
 
 SECTIONS = {
-    "setup WC": ["worst_slack", "tns"],
+    "setup WC": ["worst_slack", "tns", "internal_worst_slack", "internal_start", "internal_end"],
     "hold BC": ["worst_slack", "tns"],
     "area": ["core_area", "cell_area", "macro_area", "utilization"],
     "counts": ["cells", "macros"],
@@ -16,14 +16,18 @@ COLUMNS = [
     ("target", "Target"),
     ("setup WC worst_slack", "Setup WNS WC (ps)"),
     ("setup WC tns", "Setup TNS WC (ps)"),
+    ("setup WC internal_worst_slack", "Setup WNS WC inside (ps)"),
     ("hold BC worst_slack", "Hold WNS BC (ps)"),
     ("area cell_area", "Cell area (um2)"),
     ("area utilization", "Utilization (%)"),
     ("counts cells", "Cells"),
     ("counts macros", "Macros"),
     ("route violations", "Route DRC"),
+    ("run minutes", "Run time (min)"),
+    ("peak memory", "Peak memory (GB)"),
 ]
 VIOLATIONS = re.compile(r"Number of violations\s*=\s*(\d+)")
+ELAPSED = re.compile(r"Elapsed time: ([0-9:.]+)\[h:\]min:sec\..*Peak memory: (\d+)KB")
 
 
 def read_summary(path):
@@ -64,6 +68,31 @@ def read_violations(path):
     return counts[-1]
 
 
+def read_run_time(folder):
+    # Every step of the flow ends its log with its wall-clock time and peak
+    # memory. A step whose log lacks the line did not finish.
+    seconds = 0.0
+    peak = 0
+    logs = sorted(name for name in os.listdir(folder) if name.endswith(".log"))
+    if "6_report.log" not in logs:
+        raise ValueError(f"{folder}: no log of the final report")
+    for name in logs:
+        path = os.path.join(folder, name)
+        match = None
+        with open(path) as handle:
+            for line in handle:
+                match = ELAPSED.search(line) or match
+        if match is None:
+            raise ValueError(f"{path}: no elapsed time")
+        fields = [float(field) for field in match.group(1).split(":")]
+        step_seconds = 0.0
+        for field in fields:
+            step_seconds = step_seconds * 60 + field
+        seconds += step_seconds
+        peak = max(peak, int(match.group(2)))
+    return f"{seconds / 60:.1f}", f"{peak / 1024 / 1024:.1f}"
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--work", required=True, help="folder with one flow folder per target")
@@ -80,6 +109,7 @@ def main():
         try:
             row = read_summary(summary)
             row["route violations"] = read_violations(route_log)
+            row["run minutes"], row["peak memory"] = read_run_time(os.path.dirname(route_log))
         except (OSError, ValueError) as error:
             print(f"error: {target}: {error}", file=sys.stderr)
             failed = True
