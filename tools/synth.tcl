@@ -66,7 +66,13 @@ set_design_rules -same_polarity
 set_layout_estimate -figures {pin_trees 4 hand_over 0}
 link_design $top
 read_sdc [setting SYNTH_SDC]
-synthesize -effort [setting SYNTH_EFFORT medium] -goal speed
+# The inner stages guide the equivalence checker and leave the netlist as it is.
+set extra {}
+set stages [setting SYNTH_STAGES " "]
+if {[string trim $stages] ne ""} {
+  lappend extra -stages $stages
+}
+synthesize -effort [setting SYNTH_EFFORT medium] -goal speed {*}$extra
 
 write_verilog $out/netlist.v
 

@@ -66,5 +66,5 @@ pnr_cmd = env -u MAKEFLAGS -u MAKELEVEL -u MFLAGS make -f $(FLOW_HOME)/Makefile 
   OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(4) -o $(3)/1_2_yosys.v -o $(3)/1_2_yosys.sdc finish
 
 # TOOLS
-TOOLS = poppy gatesyn laypnr
-TOOL_VERSIONS = poppy --version; gatesyn --version; laypnr -version
+TOOLS = poppy gatesyn laypnr eqcheck
+TOOL_VERSIONS = poppy --version; gatesyn --version; laypnr -version; eqcheck --version
