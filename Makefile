@@ -117,6 +117,11 @@ SYNTH_DONT_USE ?= *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 # The units, the top and the timing of the whole are in syn/units.mk.
 synth: | $(BUILD)/synth
 
+# EQUIVALENCE
+# Each unit and the glue of the top, synthesized again with the stages that
+# guide the equivalence checker. Not part of CI.
+include tools/eqcheck.mk
+
 # MUTANTS
 # Each fault is a deliberate test bug, applied to a copy of the tree. JOBS
 # mutants run at once, each one simulator run.
