@@ -13,6 +13,13 @@ export HEM_SIM_STARTED = $(SIM_STARTED)
 SIM_FAILED = ^(ERROR|FATAL): [^ ]+\.s?vh?:[0-9]+:
 export HEM_SIM_FAILED = $(SIM_FAILED)
 
+# GATE-LEVEL SIMULATION
+# A netlist with the kit's cell models, without their delays and timing
+# checks. The cell models set a time scale of their own, so the testbench gets
+# the same one. Arguments: file list, top, seed, status file.
+gate_sim_cmd = poppy sim -f $(1) --top $(2) --seed $(3) -nospecify --timescale 1ns/10ps \
+  --threads 1 --build-threads 1 --status $(4) --status-ended
+
 # ELABORATION
 # Arguments: top, parameter overrides (NAME=VALUE), macro modules kept as
 # black boxes, sources. The chip rules refuse loops, several drivers and
