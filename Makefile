@@ -122,6 +122,30 @@ synth: | $(BUILD)/synth
 # guide the equivalence checker. Not part of CI.
 include tools/eqcheck.mk
 
+# GATE-LEVEL SIMULATION
+# The reduced block's netlist from synthesis (the rule of syn/pnr/pnr.mk) with
+# the kit's cell models and the macro models, running the short test of
+# dv/gate. The run passes on exit 0 and a verdict line with no failed check.
+# GATE_RTL=1 runs the same test on the RTL, to check the testbench. Not part
+# of CI.
+GATE_RTL ?=
+GATE_DIR = $(BUILD)/gate$(if $(GATE_RTL),-rtl)
+GATE_NETLIST ?= $(SYNTH_DIR)/reduced/netlist.v
+GATE_CELLS ?= $(wildcard $(PLATFORM_DIR)/verilog/stdcell/*RVT*.v) $(PLATFORM_DIR)/verilog/stdcell/empty.v
+GATE_DESIGN = $(if $(GATE_RTL),+define+TB_GATE_RTL $(shell grep -v '^[[:space:]]*\(//\|\#\|$$\)' $(RTL_LIST)),\
+  $(filter %/hem_pkg.sv,$(shell cat $(RTL_LIST))) $(GATE_CELLS) $(GATE_NETLIST))
+GATE_SEED ?= 1
+
+.PHONY: gate-sim
+gate-sim: $(if $(GATE_RTL),,$(GATE_NETLIST))
+	mkdir -p $(GATE_DIR)
+	printf '%s\n' $(GATE_DESIGN) $(MODELS) -f dv/gate/tb.f > $(GATE_DIR)/files.f
+	$(call gate_sim_cmd,$(GATE_DIR)/files.f,tb_gate,$(GATE_SEED),$(GATE_DIR)/status.txt) \
+	  > $(GATE_DIR)/sim.log 2>&1 || { tail -20 $(GATE_DIR)/sim.log; exit 1; }
+	tail -5 $(GATE_DIR)/sim.log
+	grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(GATE_DIR)/sim.log | tail -1 | \
+	  awk '{ exit !($$1 > 0 && $$3 == 0) }' || { echo "error: no passing verdict in $(GATE_DIR)/sim.log"; exit 1; }
+
 # MUTANTS
 # Each fault is a deliberate test bug, applied to a copy of the tree. JOBS
 # mutants run at once, each one simulator run.
