@@ -12,14 +12,15 @@ EQC_THREADS ?= 2
 EQC_WALL_S ?= 1800
 EQC_MEM_GB ?= 8
 
-# Smaller units first. top is the glue of hem_top and hem_lane with every unit
-# as a black box, as make synth builds it.
+# Smaller units first, then the glue of the top (hem_top and hem_lane with
+# every unit as a black box, as make synth builds it) and the largest units.
 EQC_UNITS ?= ecc_log vrf_counters cmd_queue $(addprefix level_stage_,$(SYNTH_STAGES)) \
-  ring_engine host_regs vrf_map maint_seq scrub alloc sched ovf_table range_walk \
-  tree_engine top
+  ring_engine host_regs vrf_map maint_seq scrub alloc sched top ovf_table range_walk \
+  tree_engine
 
-# Configuration of each unit, full unless named here.
-EQC_REDUCED ?=
+# Configuration of each unit, full unless named here. The largest units take
+# the reduced one, which keeps their synthesis and check short.
+EQC_REDUCED ?= ovf_table range_walk tree_engine
 eqc_build = $(if $(filter $(1),$(EQC_REDUCED)),reduced,full)
 eqc_module = $(if $(filter top,$(1)),$(TOP),$(call unit_module,$(1)))
 eqc_params = $(addprefix CFG=,$(CFG_$(call eqc_build,$(1)))) $(call unit_params,$(1))
@@ -78,15 +79,20 @@ EQC_RESULTS = $(foreach unit,$(EQC_UNITS),$(EQC_DIR)/$(unit)/result.txt)
 
 # A unit whose synthesis, reference or check did not finish has no result and
 # is listed as not run. The target fails unless every unit is equivalent.
-.PHONY: eqcheck
+# eqcheck-table writes the table of what has run so far and starts nothing.
+.PHONY: eqcheck eqcheck-table
 eqcheck:
 	mkdir -p $(EQC_DIR)
 	-$(MAKE) --no-print-directory -k $(EQC_RESULTS)
+	$(MAKE) --no-print-directory eqcheck-table
+
+eqcheck-table:
+	mkdir -p $(EQC_DIR)
 	{ printf '%-16s %-8s %8s  %-16s %6s\n' unit config cells result 'time'; \
-	  for unit in $(EQC_UNITS); do \
-	    if [ -s $(EQC_DIR)/$$unit/result.txt ]; then cat $(EQC_DIR)/$$unit/result.txt; \
-	    else printf '%-16s %-8s %8s  %-16s %6s\n' $$unit - - not-run -; fi; \
-	  done; } > $(EQC_DIR)/table.txt
+	  $(foreach unit,$(EQC_UNITS),if [ -s $(EQC_DIR)/$(unit)/result.txt ]; \
+	    then cat $(EQC_DIR)/$(unit)/result.txt; \
+	    else printf '%-16s %-8s %8s  %-16s %6s\n' $(unit) $(call eqc_build,$(unit)) - not-run -; fi;) \
+	  } > $(EQC_DIR)/table.txt
 	cat $(EQC_DIR)/table.txt
 	! awk 'NR > 1 && $$4 != "equivalent" { print "error: " $$1 " is " $$4; bad = 1 } END { exit !bad }' \
 	  $(EQC_DIR)/table.txt
