@@ -721,8 +721,8 @@ module tb;
     end
     rsp = walk_rsp;
     walk_frames += int'(rsp.frames) - int'(req.frames);
-    check(rsp.frames == req.frames + FRAMES_W'(frame_count),
-          $sformatf("frames %0d, expected %0d", rsp.frames, req.frames + frame_count));
+    check(int'(rsp.frames) == int'(req.frames) + frame_count,
+          $sformatf("frames %0d, expected %0d", rsp.frames, int'(req.frames) + frame_count));
     begin
       int over;
       over = int'(rsp.frames) - (int'(chunk_frames) > int'(req.frames) ? int'(chunk_frames)
@@ -1083,6 +1083,49 @@ module tb;
              walk_frames - frames_before, per_leaf);
   endtask
 
+  int chunks_unused;
+  bit wrote_unused;
+
+  // A chunk of B = 255 that starts after a long structural part, with most
+  // of its frames given to another source, holds the engine past 255 frames
+  // and must return every one of them.
+  task automatic long_step_walk(logic family);
+    logic [ADDR_W-1:0] addrs[$];
+    hem_walk_req_t req;
+    hem_walk_req_t first;
+    hem_walk_rsp_t rsp;
+    clear_tables();
+    near_len = 2;
+    target_nodes.delete();
+    tree_nodes.delete();
+    build_tree(family, 1, CFG.stages < 2 ? 1 : 2, max_entries(CFG, family), 0, near_len, addrs);
+    foreach (tree_nodes[i]) target_nodes[tree_nodes[i]] = 1;
+    expect_mem = node_mem;
+    req = '0;
+    req.vrf = VRF_W'(1);
+    req.family = family;
+    req.from = addrs[0];
+    req.to = addrs[addrs.size()-1];
+    req.below = 1'b1;
+    req.len = CODE_W'(width_of(family));
+    req.value = '{len: req.len, next_hop: NH_W'($urandom)};
+    req.frames = FRAMES_W'(254);
+    first = req;
+    chunk_frames = FRAMES_W'(255);
+    deny_percent = 60;
+    run_chunk(req, rsp);
+    deny_percent = 0;
+    check(int'(req.frames) + frame_count > 255, $sformatf(
+          "long step held %0d frames, not past 255", int'(req.frames) + frame_count));
+    if (!rsp.finished && !rsp.error) begin
+      req.from = rsp.next_key;
+      run_walk(req, rsp, chunks_unused, wrote_unused);
+    end
+    check(rsp.finished && !rsp.error, "long step walk did not finish");
+    expect_walk(first);
+    check_tables("long step walk");
+  endtask
+
   // A wide tree walked whole, first with another partition waiting, where
   // every chunk takes one path, then with none waiting, where every chunk
   // runs to B. A third pass toggles the waiting input at random.
@@ -1267,6 +1310,10 @@ module tb;
       rate_walk(family[0], 1, per_leaf);
       rate_walk(family[0], 0, per_leaf);
     end
+
+    case_label = "step past 255 frames";
+    long_step_walk(FAM_V4);
+    long_step_walk(FAM_V6);
 
     case_label = "empty VRF";
     empty_walk(FAM_V4);

@@ -597,6 +597,40 @@ module tb;
     run_until_done(100000);
   endtask
 
+  // One partition's steps run up to 1,500 frames, past what eight bits can
+  // count, and the others' up to four. Shares in frames must still follow the
+  // weights, which holds only if every step is charged its real frames.
+  task automatic phase_long_steps();
+    real norm[P];
+    real lo;
+    real hi;
+    real lag;
+    start_phase("shares with steps past 255 frames");
+    max_weight = 8'd16;
+    cmax = 1500;
+    for (int p = 0; p < P; p++) begin
+      weight[p] = 8'd16;
+      max_frames[p] = p == 0 ? 1500 : 4;
+      push_budget[p] = 100000;
+    end
+    release_reset();
+    repeat (P * 60000) @(posedge clk);
+    lo = 1.0e30;
+    hi = 0.0;
+    for (int p = 0; p < P; p++) begin
+      norm[p] = real'(frames_served[p]) * real'(max_weight) / real'(weight[p]);
+      if (norm[p] < lo) lo = norm[p];
+      if (norm[p] > hi) hi = norm[p];
+      $display("   partition %0d frames %0d steps %0d", p, frames_served[p], grants[p]);
+    end
+    lag = 2.0 * (2.0 * real'(cmax) + 3.0);
+    $display("   service from %0.1f to %0.1f frames, allowed lag %0.1f", lo, hi, lag);
+    check(lo > 2.0 * lag, "enough frames for a share check");
+    check(hi - lo <= lag, "shares follow the weights with long steps");
+    for (int p = 0; p < P; p++) push_budget[p] = 0;
+    run_until_done(400000);
+  endtask
+
   // Random weights, step costs, readiness, queue gaps and ring sizes, with
   // multi-step commands, checked by the model on every grant.
   task automatic phase_random();
@@ -792,6 +826,7 @@ module tb;
     phase_walk_pair();
     phase_random();
     phase_shares();
+    phase_long_steps();
     phase_weight_limits();
     phase_credit_limit();
     $display("others waiting flag compared in %0d cycles set and %0d clear, %0d wrong",

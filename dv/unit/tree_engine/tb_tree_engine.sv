@@ -17,6 +17,8 @@ module tb_tree_engine;
   import tb_tree_engine_env_pkg::*;
 
   localparam int unsigned WATCHDOG_CYCLES = 3000;
+  localparam int unsigned SCRUB_DEFAULT = 6;  // percent of frames kept by the scrubber
+  localparam int unsigned SCRUB_LONG = 98;
   localparam int unsigned MAX_FAILS = 40;
   localparam int unsigned LATENCY_LIMIT = 100;
   localparam int unsigned RANDOM_COMMANDS = 500;
@@ -152,7 +154,8 @@ module tb_tree_engine;
     ACT_CAP,
     ACT_UNCAP,
     ACT_UNLOAD,
-    ACT_ECC
+    ACT_ECC,
+    ACT_LONG_STEPS
   } action_e;
 
   typedef struct {
@@ -1217,6 +1220,8 @@ module tb_tree_engine;
   longint walk_due;
   int unsigned walk_frames;
   int unsigned walk_stop_pct;
+  int unsigned walk_hold_frames;  // nonzero: every walk holds the engine this long
+  int unsigned watchdog_cycles;
   int unsigned walk_count;  // walks of the command
   int unsigned walk_total;
   int unsigned walk_stops;
@@ -1337,7 +1342,7 @@ module tb_tree_engine;
       walk_held = walk_seen;
       walk_running = 1'b1;
       walk_frames = walk_seen.frames;
-      walk_due = cycle + 10 + random_below(50);
+      walk_due = walk_hold_frames != 0 ? cycle + 10 * walk_hold_frames : cycle + 10 + random_below(50);
       walk_count++;
       walk_total++;
     end else if (walk_running && cycle >= walk_due) begin
@@ -1536,12 +1541,15 @@ module tb_tree_engine;
     if (ok) pass();
   endfunction
 
+  int unsigned long_steps;  // steps past 255 frames
+
   // Frames of a step against the slot-0 cycles from its grant. Whether the
   // grant and step cycles count is left open, and a step that saw no slot 0
   // may be charged one frame.
   function automatic void frames_check(hem_step_t step_seen);
     int unsigned frames_low;
     frames_low = slot0_count - (grant_in_slot0 ? 1 : 0) - (slot == 0 ? 1 : 0);
+    if (frames_low > 255) long_steps++;
     if (step_seen.frames < frames_low || step_seen.frames > (slot0_count > 0 ? slot0_count : 1)) begin
       fail($sformatf(
            "step charged %0d frames, slot 0 came %0d times from grant to step",
@@ -1821,6 +1829,23 @@ module tb_tree_engine;
 
   // Each word is read through its clean copy when the other is marked, and a
   // word marked in both copies stops the command before any write.
+  // Steps past 255 frames: over a tree of several leaves, a long walk after
+  // the structural part of an insert and before the removal passes of a
+  // delete, then steps with most frames given to the scrubber.
+  function automatic void long_step_cases();
+    for (int i = 0; i < 40; i++) begin
+      add_cmd("long steps", INS, FAM_V4, 110, v4(110, 2 * i, 0, 0), 16, 'hd00 + i, ST_SUCCESS);
+    end
+    add_action(ACT_LONG_STEPS, SCRUB_DEFAULT * 1000 + 280, "long walk");
+    add_cmd("long walk", INS, FAM_V4, 110, v4(110, 0, 0, 0), 8, 'hd80, ST_SUCCESS);
+    add_cmd("long walk", DEL, FAM_V4, 110, v4(110, 0, 0, 0), 8, 0, ST_SUCCESS);
+    add_action(ACT_LONG_STEPS, SCRUB_LONG * 1000, "scrubber first");
+    add_cmd("scrubber first", INS, FAM_V4, 110, v4(110, 0, 0, 0), 8, 'hd81, ST_SUCCESS);
+    add_cmd("scrubber first", INS, FAM_V4, 110, v4(110, 41, 0, 0), 16, 'hd82, ST_SUCCESS);
+    add_cmd("scrubber first", DEL, FAM_V4, 110, v4(110, 0, 0, 0), 8, 0, ST_SUCCESS);
+    add_action(ACT_LONG_STEPS, SCRUB_DEFAULT * 1000, "long steps done");
+  endfunction
+
   function automatic void ecc_cases();
     // root entry and leaf of the probe path
     add_cmd("ecc", INS, FAM_V4, 100, v4(100, 0, 0, 0), 8, 'hc00, ST_SUCCESS);
@@ -1929,6 +1954,16 @@ module tb_tree_engine;
           cpl_ready_pct  = action.value % 1000;
           adm_refuse_pct = action.value / 1000;
         end
+        ACT_LONG_STEPS: begin
+          walk_hold_frames = action.value % 1000;
+          scrub_pct = action.value / 1000;
+          walk_stop_pct = walk_hold_frames != 0 ? 0 : 30;
+          watchdog_cycles = action.value == SCRUB_DEFAULT * 1000 ? WATCHDOG_CYCLES
+              : 20 * WATCHDOG_CYCLES;
+          // The grant watchdog counts from the last grant, which a long step
+          // leaves far behind.
+          cmd_grant_cycle = cycle;
+        end
         default: ;
       endcase
     end
@@ -1991,14 +2026,14 @@ module tb_tree_engine;
         end
       end
       SCH_RUN: begin
-        if (cycle - cmd_grant_cycle > WATCHDOG_CYCLES) begin
-          fail($sformatf("%s: no step %0d cycles after the grant", cmd_text(), WATCHDOG_CYCLES));
+        if (cycle - cmd_grant_cycle > watchdog_cycles) begin
+          fail($sformatf("%s: no step %0d cycles after the grant", cmd_text(), watchdog_cycles));
           verdict_and_stop("watchdog");
         end
       end
       default: all_done = 1'b1;
     endcase
-    if (sched_state == SCH_GRANT && cycle - cmd_grant_cycle > WATCHDOG_CYCLES) begin
+    if (sched_state == SCH_GRANT && cycle - cmd_grant_cycle > watchdog_cycles) begin
       verdict_and_stop("watchdog: grant not taken");
     end
     if (checks_failed >= MAX_FAILS) verdict_and_stop("too many failures");
@@ -2122,9 +2157,12 @@ module tb_tree_engine;
     all_done = 1'b0;
     cpl_ready_pct = 70;
     adm_refuse_pct = 0;
-    scrub_pct = 6;
+    scrub_pct = SCRUB_DEFAULT;
     scrub_idle_pct = 30;
     walk_stop_pct = 30;
+    walk_hold_frames = 0;
+    watchdog_cycles = WATCHDOG_CYCLES;
+    long_steps = 0;
     walk_total = 0;
     walk_stops = 0;
     free_ready_pct = 60;
@@ -2147,6 +2185,7 @@ module tb_tree_engine;
       else begin
         directed_cases();
         ecc_cases();
+        long_step_cases();
       end
       add_action(ACT_SETTINGS, 12 * 1000 + 50, "random");
       add_action(ACT_RANDOM, RANDOM_COMMANDS, "random");
@@ -2174,6 +2213,13 @@ module tb_tree_engine;
     end
     // Four commands stop on a word bad in both copies, each counted twice.
     if (!DEEP && !PROOF_SIZE) begin
+      $display("steps past 255 frames %0d", long_steps);
+      if (long_steps < 2) begin
+        fail($sformatf("%0d steps held the engine past 255 frames, expected 2 at least",
+                       long_steps));
+      end else begin
+        pass();
+      end
       if (ecc_faults != 4 || ecc_events_seen != 8) begin
         fail($sformatf("%0d faulted-VRF marks and %0d ECC events, expected 4 and 8", ecc_faults,
                        ecc_events_seen));
