@@ -466,7 +466,8 @@ steps when it rewrites a long range. A step that held the update engine for
 ``f`` frames costs ``f`` times ``MAX_WEIGHT``, and every visit of the
 arbiter adds the partition's weight to its credit. A partition with a queued
 or suspended command is served at most ``ceil(C / w)`` rounds after it
-becomes eligible, where ``C`` is the cost of the longest step in frames and
+becomes eligible, where ``C`` is the cost of the longest step in frames (see
+the Longest step table below) and
 ``w`` its weight, and a round lasts at most the sum over the other
 partitions of their weight plus ``C`` frames.
 
@@ -534,6 +535,22 @@ uncorrectable word, and 4 frames for each probe that the engine makes again
 around one (see Command reads), of which a pass makes at most two. A resumed
 step starts its walk within the frames of its grant, so it is bounded by the
 same rows.
+
+The frames of a step are counted in 12 bits and charged in full up to
+4,095. We bound the longest step as follows:
+
+- The rows above give 339 frames at B = 255.
+- Probes and reads made again around uncorrectable words add at most 88
+  frames (two probes in each of three passes and 16 probes or reads in the
+  last path of a walk).
+- With ``SCRUB_PERIOD`` of 2 or more the scrubber is served first in at most
+  two of every three frames, and every frame that the engine leaves idle can
+  bring one more write-back, so the step stays below 4 * 427 = 1,708 frames.
+
+With ``SCRUB_PERIOD`` = 1 the scrubber is served first in every frame and
+can hold the engine off for as long as it reads one node memory. Such a step
+can pass 4,095 frames. Its count then stops at 4,095, the partition is
+charged less than it held, and the grant bound above is not kept.
 
 While a partition is eligible and the weights are unchanged, the arbiter
 never leaves the update engine for more than one frame without a step

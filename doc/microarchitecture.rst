@@ -255,7 +255,8 @@ credits every eligible partition with its weight and then grants one step
 to each partition whose deficit became positive, in rotating order. A
 partition that turns eligible during a round joins the next one. A step's
 charge (frames times ``MAX_WEIGHT``) is multiplied in a register stage and
-applied three cycles after the step ends. A partition with no command left
+applied three cycles after the step ends. A charge takes 20 bits (12 for
+the frames, 8 for the weight) and a deficit 22 bits. A partition with no command left
 has its deficit cleared once its charge is in.
 
 When one round would leave no eligible partition positive, we skip rounds.
@@ -505,7 +506,10 @@ grant to the step. It is one count: the walk control hands it to the
 rewriter with the walk, including the cycle in which the walk is taken,
 holds it while the walk runs and goes on from the rewriter's count at the
 done. The chunk bound and the charge of the step therefore count the same
-frames.
+frames. The count is ``FRAMES_W`` = 12 bits wide in the walk control, the
+rewriter and the engine ports, and saturates at 4,095, while
+``WALK_CHUNK.FRAMES`` stays 8 bits (``CHUNK_W``). The derivation of the
+width is in the Hematite-LPM interface specification, Partitions.
 
 Uncorrectable words
 ~~~~~~~~~~~~~~~~~~~

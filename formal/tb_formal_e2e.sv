@@ -279,7 +279,7 @@ module tb_formal_e2e
       .clk                (clk),
       .rst_n              (rst_n),
       .slot_i             (slot),
-      .chunk_frames_i     (FRAMES_W'(8)),
+      .chunk_frames_i     (CHUNK_W'(8)),
       .others_wait_i      (1'b0),
       .walk_valid_i       (walk_valid),
       .walk_ready_o       (walk_ready),

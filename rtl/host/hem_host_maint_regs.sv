@@ -32,7 +32,7 @@ module hem_host_maint_regs
     input  logic [             1:0][CTR_W-1:0] ctr_hit_i,
     input  logic [             1:0][CTR_W-1:0] ctr_miss_i,
     input  logic [             1:0][CTR_W-1:0] ctr_error_i,
-    output logic [    FRAMES_W-1:0]            walk_chunk_o
+    output logic [     CHUNK_W-1:0]            walk_chunk_o
 );
 
   // SCRUBBER REGISTERS
@@ -147,11 +147,11 @@ module hem_host_maint_regs
 
   // WALK CHUNK REGISTER
   // A chunk of zero frames would never end, so a stored zero acts as one.
-  localparam logic [FRAMES_W-1:0] WALK_CHUNK_RESET = FRAMES_W'(16);
+  localparam logic [CHUNK_W-1:0] WALK_CHUNK_RESET = CHUNK_W'(16);
 
-  logic [FRAMES_W-1:0] walk_chunk_q;
-  logic [  WORD_W-1:0] walk_chunk_new;
-  logic [  WORD_W-1:0] walk_read_value;
+  logic [CHUNK_W-1:0] walk_chunk_q;
+  logic [ WORD_W-1:0] walk_chunk_new;
+  logic [ WORD_W-1:0] walk_read_value;
 
   assign walk_chunk_new = merge_bytes(WORD_W'(walk_chunk_q), wdata_i, wstrb_i);
 
@@ -159,17 +159,17 @@ module hem_host_maint_regs
     if (!rst_n) begin
       walk_chunk_q <= WALK_CHUNK_RESET;
     end else if (write_i && write_offset_i == REG_WALK_CHUNK) begin
-      walk_chunk_q <= walk_chunk_new[FRAMES_W-1:0];
+      walk_chunk_q <= walk_chunk_new[CHUNK_W-1:0];
     end
   end
 
-  assign walk_chunk_o = (walk_chunk_q == '0) ? FRAMES_W'(1) : walk_chunk_q;
+  assign walk_chunk_o = (walk_chunk_q == '0) ? CHUNK_W'(1) : walk_chunk_q;
   assign walk_read_value = (read_offset_i == REG_WALK_CHUNK) ? WORD_W'(walk_chunk_q) : '0;
 
   assign read_value_o = scrub_read_value | ctr_read_value | walk_read_value;
 
   logic unused_ok;
-  assign unused_ok = ^{ctr_vrf_new[WORD_W-1:VRF_W], walk_chunk_new[WORD_W-1:FRAMES_W]};
+  assign unused_ok = ^{ctr_vrf_new[WORD_W-1:VRF_W], walk_chunk_new[WORD_W-1:CHUNK_W]};
 
   // ASSERTIONS
   // The reset in disable iff looks like a synchronous use of rst_n to lint.

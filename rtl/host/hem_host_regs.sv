@@ -75,7 +75,7 @@ module hem_host_regs
     input  hem_vrf_use_t                                     fault_event_i,
     output hem_vrf_use_t                                     fault_clear_o,
     output logic             [            7:0]               scrub_period_o,
-    output logic             [   FRAMES_W-1:0]               walk_chunk_o,
+    output logic             [    CHUNK_W-1:0]               walk_chunk_o,
     output logic             [     PART_W-1:0]               acct_partition_o,
     output logic             [    CLASS_W-1:0]               acct_class_o,
     output logic                                             acct_write_valid_o,

@@ -116,7 +116,7 @@ module hem_top
   logic                                             scrub_ready;
   hem_wave_t                                        scrub_wave;
   logic             [          7:0]                 scrub_period;
-  logic             [ FRAMES_W-1:0]                 walk_chunk;
+  logic             [  CHUNK_W-1:0]                 walk_chunk;
   logic                                             engine_wave_valid;
   logic                                             engine_wave_ready;
   hem_wave_t                                        engine_wave;

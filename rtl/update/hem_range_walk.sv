@@ -8,7 +8,7 @@ module hem_range_walk
     input  logic                                                clk,
     input  logic                                                rst_n,
     input  logic           [   SLOT_W-1:0]                      slot_i,
-    input  logic           [ FRAMES_W-1:0]                      chunk_frames_i,
+    input  logic           [  CHUNK_W-1:0]                      chunk_frames_i,
     input  logic                                                others_wait_i,
     input  logic                                                walk_valid_i,
     output logic                                                walk_ready_o,
@@ -88,7 +88,7 @@ module hem_range_walk
     end
   end
 
-  assign chunk_over = frames_q >= chunk_frames_i;
+  assign chunk_over = frames_q >= FRAMES_W'(chunk_frames_i);
   assign chunk_end  = chunk_over || others_wait_i;
 
   // WAVES IN FLIGHT

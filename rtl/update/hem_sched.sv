@@ -26,10 +26,10 @@ module hem_sched
 
   // WIDTHS AND BOUNDS
   // Deficits stay within [DEFICIT_MIN, DEFICIT_MAX]. A grant needs a positive
-  // deficit and a step costs at most 255 frames times a weight of 255, so a
-  // deficit never drops below -65024. A fast-forward of 2^k rounds stays
+  // deficit and a step costs at most 4,095 frames times a weight of 255, so a
+  // deficit never drops below -1,044,224. A fast-forward of 2^k rounds stays
   // below twice the rounds that the neediest eligible partition lacked,
-  // which keeps every advanced deficit below 65536. Both limits also
+  // which keeps every advanced deficit below 2^20. Both limits also
   // saturate, so a largest weight set below a weight cannot wrap them.
   localparam int unsigned IDX_W = (P > 1) ? $clog2(P) : 1;
   localparam int unsigned CHARGE_W = FRAMES_W + WEIGHT_W;
@@ -318,7 +318,10 @@ module hem_sched
   // ceil((1 - d_p) / w_p) <= ceil(C * M / w_p) round starts, where d_p is its
   // deficit when it turned eligible. A round gives every other partition at
   // most one step, so it lasts at most (P - 1) * C engine frames, which is
-  // below the sum over the others of (w_q + C) in frames of quantum. Rounds
+  // below the sum over the others of (w_q + C) in frames of quantum. The
+  // bound needs every step charged its real frames, which holds up to the
+  // 1,708 frames derived at FRAMES_W. With SCRUB_PERIOD = 1 a step can run
+  // past 4,095 frames and is charged 4,095, so the bound is not kept. Rounds
   // in which no eligible partition would turn positive are skipped by the
   // fast-forward, which costs FAST_FORWARD_STAGES + 1 cycles. A fast-forward
   // that would leave no eligible partition positive is held back, because

@@ -215,7 +215,7 @@ module tb;
   logic              [1:0][CTR_W-1:0] ctr_hit = '0;
   logic              [1:0][CTR_W-1:0] ctr_miss = '0;
   logic              [1:0][CTR_W-1:0] ctr_error = '0;
-  logic              [FRAMES_W-1:0]  walk_chunk;
+  logic              [ CHUNK_W-1:0]  walk_chunk;
   logic              [  PART_W-1:0]  acct_partition;
   logic              [ CLASS_W-1:0]  acct_class;
   logic                              acct_write_valid;
@@ -1338,12 +1338,12 @@ module tb;
     check(scrub_clears == 1, "no clear pulse without CLEAR");
 
     expect_reg(16'h0C0, 32'h10, "WALK_CHUNK");
-    check(walk_chunk == FRAMES_W'(16), "walk chunk output 16");
+    check(walk_chunk == CHUNK_W'(16), "walk chunk output 16");
     axil_write(16'h0C0, 32'h0);
     expect_reg(16'h0C0, 32'h0, "WALK_CHUNK of 0 reads back 0");
-    check(walk_chunk == FRAMES_W'(1), "WALK_CHUNK of 0 acts as 1");
+    check(walk_chunk == CHUNK_W'(1), "WALK_CHUNK of 0 acts as 1");
     axil_write(16'h0C0, 32'h5);
-    check(walk_chunk == FRAMES_W'(5), "walk chunk output 5");
+    check(walk_chunk == CHUNK_W'(5), "walk chunk output 5");
     axil_write(16'h0C0, 32'h10);
 
     // Snapshots: the request is held until both lanes answer, and the
