@@ -467,9 +467,8 @@ steps when it rewrites a long range. A step that held the update engine for
 arbiter adds the partition's weight to its credit. A partition with a queued
 or suspended command is served at most ``ceil(C / w)`` rounds after it
 becomes eligible, where ``C`` is the cost of the longest step in frames (see
-the Longest step table below) and
-``w`` its weight, and a round lasts at most the sum over the other
-partitions of their weight plus ``C`` frames.
+the Longest step table below) and ``w`` its weight, and a round lasts at
+most the sum over the other partitions of their weight plus ``C`` frames.
 
 A step that runs no walk holds the update engine for at most
 ``4 + 36 p`` frames, where ``p`` is the number of probes it makes, plus

@@ -256,8 +256,8 @@ to each partition whose deficit became positive, in rotating order. A
 partition that turns eligible during a round joins the next one. A step's
 charge (frames times ``MAX_WEIGHT``) is multiplied in a register stage and
 applied three cycles after the step ends. A charge takes 20 bits (12 for
-the frames, 8 for the weight) and a deficit 22 bits. A partition with no command left
-has its deficit cleared once its charge is in.
+the frames, 8 for the weight) and a deficit 22 bits. A partition with no
+command left has its deficit cleared once its charge is in.
 
 When one round would leave no eligible partition positive, we skip rounds.
 A four-stage pipeline finds the smallest power of two of rounds that makes
