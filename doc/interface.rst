@@ -542,9 +542,11 @@ The frames of a step are counted in 12 bits and charged in full up to
 - Probes and reads made again around uncorrectable words add at most 88
   frames (two probes in each of three passes and 16 probes or reads in the
   last path of a walk).
-- With ``SCRUB_PERIOD`` of 2 or more the scrubber is served first in at most
-  two of every three frames, and every frame that the engine leaves idle can
-  bring one more write-back, so the step stays below 4 * 427 = 1,708 frames.
+- With ``SCRUB_PERIOD`` of 2 or more the scrubber is served first in one
+  frame of every two that bring no write-back, and every write-back follows
+  a read taken in such a frame or in one that the engine left idle. A step
+  then holds at most three frames of other sources for each of its own, plus
+  4, so it stays within 4 * 427 + 4 = 1,712 frames.
 
 With ``SCRUB_PERIOD`` = 1 the scrubber is served first in every frame and
 can hold the engine off for as long as it reads one node memory. Such a step

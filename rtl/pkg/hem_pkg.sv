@@ -22,10 +22,11 @@ package hem_pkg;
   localparam int unsigned STATUS_W = 8;
   // The longest step holds the engine for max(B + 84, 124) = 339 frames at
   // B = 255, and for at most 427 with the probes and reads made again around
-  // uncorrectable words. At SCRUB_PERIOD = 2 or more the scrubber goes first
-  // in at most two of three frames, and each idle frame can add a write-back,
-  // so a step stays below 4 * 427 = 1,708 frames. SCRUB_PERIOD = 1 can starve
-  // the engine for a whole node memory, so the count still saturates.
+  // uncorrectable words. At SCRUB_PERIOD = 2 or more the scrubber has one
+  // frame in two outside its write-backs, and each write-back follows a read
+  // in such a frame or an idle one, so a step stays within 4 * 427 + 4 =
+  // 1,712 frames. SCRUB_PERIOD = 1 can starve the engine for a whole node
+  // memory, so the count still saturates.
   localparam int unsigned FRAMES_W = 12;  // engine frames charged for one step
   localparam int unsigned CHUNK_W = 8;  // WALK_CHUNK.FRAMES
   localparam int unsigned WEIGHT_W = 8;

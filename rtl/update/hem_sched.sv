@@ -320,7 +320,7 @@ module hem_sched
   // most one step, so it lasts at most (P - 1) * C engine frames, which is
   // below the sum over the others of (w_q + C) in frames of quantum. The
   // bound needs every step charged its real frames, which holds up to the
-  // 1,708 frames derived at FRAMES_W. With SCRUB_PERIOD = 1 a step can run
+  // 1,712 frames derived at FRAMES_W. With SCRUB_PERIOD = 1 a step can run
   // past 4,095 frames and is charged 4,095, so the bound is not kept. Rounds
   // in which no eligible partition would turn positive are skipped by the
   // fast-forward, which costs FAST_FORWARD_STAGES + 1 cycles. A fast-forward
