@@ -51,7 +51,7 @@ module tb;
   logic wave_ready = 1'b0;
 
   // DUT
-  logic [FRAMES_W-1:0] chunk_frames = FRAMES_W'(16);
+  logic [CHUNK_W-1:0] chunk_frames = CHUNK_W'(16);
   logic others_waiting = 1'b0;
   logic walk_valid = 1'b0;
   logic walk_ready;
@@ -738,8 +738,8 @@ module tb;
     end
     rsp = walk_rsp;
     walk_frames += int'(rsp.frames) - int'(req.frames);
-    check(rsp.frames == req.frames + FRAMES_W'(frame_count),
-          $sformatf("frames %0d, expected %0d", rsp.frames, req.frames + frame_count));
+    check(int'(rsp.frames) == int'(req.frames) + frame_count,
+          $sformatf("frames %0d, expected %0d", rsp.frames, int'(req.frames) + frame_count));
     begin
       int over;
       over = int'(rsp.frames) - (int'(chunk_frames) > int'(req.frames) ? int'(chunk_frames)
@@ -845,7 +845,7 @@ module tb;
       fresh_trees(family, height, max_inner, top, addrs);
       req = random_req(family, 1, addrs, near_len);
       if (top) req.to = all_ones(family);
-      chunk_frames = FRAMES_W'($urandom_range(8, 1));
+      chunk_frames = CHUNK_W'($urandom_range(8, 1));
       writes_before = writes;
       redundant_writes = 0;
       run_walk(req, rsp, chunks, wrote_any);
@@ -875,7 +875,7 @@ module tb;
       req = random_req(family, 1, addrs, near_len);
       req.from = start;
       req.to = addrs[pick] < start ? start : addrs[pick];
-      chunk_frames = FRAMES_W'($urandom_range(6, 1));
+      chunk_frames = CHUNK_W'($urandom_range(6, 1));
       redundant_writes = 0;
       run_walk(req, rsp, chunks, wrote_any);
       check(rsp.finished && !rsp.error, "adjacent walk did not finish cleanly");
@@ -912,7 +912,7 @@ module tb;
       target_nodes = nodes[w];
       expect_walk(req[w]);
     end
-    chunk_frames = FRAMES_W'(1);
+    chunk_frames = CHUNK_W'(1);
     chunks = 0;
     left = WALKS;
     while (left > 0 && chunks < 5000) begin
@@ -951,7 +951,7 @@ module tb;
       req = random_req(family, 1, addrs, near_len);
       req.from = addrs[0];
       req.to = addrs[addrs.size()-1];
-      chunk_frames = FRAMES_W'(255);
+      chunk_frames = CHUNK_W'(255);
       // The root or the leftmost leaf, which the first probe reads, or the
       // second leaf, which lane 1 reads in a later batch.
       victim = tree_nodes[(n % 3) < tree_nodes.size() ? n % 3 : 0];
@@ -1010,7 +1010,7 @@ module tb;
       req = random_req(family, 1, addrs, near_len);
       req.from = addrs[0];
       req.to = addrs[addrs.size()-1];
-      chunk_frames = FRAMES_W'(255);
+      chunk_frames = CHUNK_W'(255);
       bad_word[n][tree_nodes[0]] = 1;
       bad_word[1-n][tree_nodes[1]] = 1;
       reads_before = mnt_reads;
@@ -1041,7 +1041,7 @@ module tb;
     req.below = 1'b1;
     req.len = CODE_W'(width_of(family));
     req.value = '{len: CODE_W'(width_of(family)), next_hop: NH_W'($urandom)};
-    chunk_frames = FRAMES_W'(255);
+    chunk_frames = CHUNK_W'(255);
     victim = tree_nodes[tree_nodes.size()-1];
     bad_word[0][victim] = 1;
     bad_word[1][victim] = 1;
@@ -1101,6 +1101,49 @@ module tb;
              walk_frames - frames_before, per_leaf);
   endtask
 
+  int chunks_unused;
+  bit wrote_unused;
+
+  // A chunk of B = 255 that starts after a long structural part, with most
+  // of its frames given to another source, holds the engine past 255 frames
+  // and must return every one of them.
+  task automatic long_step_walk(logic family);
+    logic [ADDR_W-1:0] addrs[$];
+    hem_walk_req_t req;
+    hem_walk_req_t first;
+    hem_walk_rsp_t rsp;
+    clear_tables();
+    near_len = 2;
+    target_nodes.delete();
+    tree_nodes.delete();
+    build_tree(family, 1, CFG.stages < 2 ? 1 : 2, max_entries(CFG, family), 0, near_len, addrs);
+    foreach (tree_nodes[i]) target_nodes[tree_nodes[i]] = 1;
+    expect_mem = node_mem;
+    req = '0;
+    req.vrf = VRF_W'(1);
+    req.family = family;
+    req.from = addrs[0];
+    req.to = addrs[addrs.size()-1];
+    req.below = 1'b1;
+    req.len = CODE_W'(width_of(family));
+    req.value = '{len: req.len, next_hop: NH_W'($urandom)};
+    req.frames = FRAMES_W'(254);
+    first = req;
+    chunk_frames = CHUNK_W'(255);
+    deny_percent = 60;
+    run_chunk(req, rsp);
+    deny_percent = 0;
+    check(int'(req.frames) + frame_count > 255, $sformatf(
+          "long step held %0d frames, not past 255", int'(req.frames) + frame_count));
+    if (!rsp.finished && !rsp.error) begin
+      req.from = rsp.next_key;
+      run_walk(req, rsp, chunks_unused, wrote_unused);
+    end
+    check(rsp.finished && !rsp.error, "long step walk did not finish");
+    expect_walk(first);
+    check_tables("long step walk");
+  endtask
+
   // A wide tree walked whole, first with another partition waiting, where
   // every chunk takes one path, then with none waiting, where every chunk
   // runs to B. A third pass toggles the waiting input at random.
@@ -1127,7 +1170,7 @@ module tb;
       req = random_req(family, 1, addrs, near_len);
       req.from = addrs[0];
       req.to = addrs[addrs.size()-1];
-      chunk_frames = FRAMES_W'(pass == 0 ? 255 : 12);
+      chunk_frames = CHUNK_W'(pass == 0 ? 255 : 12);
       @(negedge clk);
       others_waiting = pass == 0;
       waiting_random = pass == 2;
@@ -1189,7 +1232,7 @@ module tb;
       target_nodes = nodes[w];
       expect_walk(req[w]);
     end
-    chunk_frames = FRAMES_W'(12);
+    chunk_frames = CHUNK_W'(12);
     short_chunks = 0;
     owing_chunks = 0;
     turn = 0;
@@ -1246,7 +1289,7 @@ module tb;
     req.to = all_ones(family);
     req.len = CODE_W'(1);
     writes_at_start = writes;
-    chunk_frames = FRAMES_W'(1);
+    chunk_frames = CHUNK_W'(1);
     run_chunk(req, rsp);
     check(rsp.finished && !rsp.error && !rsp.wrote && writes == writes_at_start,
           "walk of an empty VRF did not finish at once without writes");
@@ -1286,6 +1329,10 @@ module tb;
       rate_walk(family[0], 1, per_leaf);
       rate_walk(family[0], 0, per_leaf);
     end
+
+    case_label = "step past 255 frames";
+    long_step_walk(FAM_V4);
+    long_step_walk(FAM_V6);
 
     case_label = "empty VRF";
     empty_walk(FAM_V4);
