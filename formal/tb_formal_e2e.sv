@@ -270,7 +270,8 @@ module tb_formal_e2e
       .walk_o         (walk),
       .walk_done_i    (walk_done),
       .walk_rsp_i     (walk_rsp),
-      .fault_o        (fault_set)
+      .fault_o        (fault_set),
+      .ecc_event_o    ()
   );
 
   hem_range_walk #(
@@ -297,7 +298,8 @@ module tb_formal_e2e
       .wave_done_id_i     (wave_done_id),
       .tap_root_i         (tap_root),
       .tap_node_i         (tap_node),
-      .probe_rsp_i        (probe_rsp)
+      .probe_rsp_i        (probe_rsp),
+      .ecc_event_o        ()
   );
   // verilator lint_on PINCONNECTEMPTY
 
