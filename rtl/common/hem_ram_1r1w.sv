@@ -39,18 +39,12 @@ module hem_ram_1r1w
       end
     end
 
-    // Word select written out over the real depth, so a depth that is not a
-    // power of two leaves no index past the array.
-    logic [WIDTH-1:0] read_word;
+    // A read past DEPTH returns word 0, and the assertions flag it.
+    logic [ADDR_W-1:0] rd_index;
+    logic [ WIDTH-1:0] read_word;
 
-    always_comb begin
-      read_word = '0;
-      for (int unsigned i = 0; i < DEPTH; i++) begin
-        if (rd_addr_i == ADDR_W'(i)) begin
-          read_word = mem[i];
-        end
-      end
-    end
+    assign rd_index  = (32'(rd_addr_i) < DEPTH) ? rd_addr_i : '0;
+    assign read_word = mem[rd_index];
 
     always_ff @(posedge clk) begin
       if (rd_en_i) begin

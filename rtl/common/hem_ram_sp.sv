@@ -26,8 +26,8 @@ module hem_ram_sp
   if (KIND == RAM_KIND_FLOPS) begin : g_flops
     logic [WIDTH-1:0] mem[DEPTH];
 
-    // Write addresses past DEPTH are clamped to word 0, which keeps the index
-    // in range. The assertions flag such an access.
+    // Addresses past DEPTH are clamped to word 0, which keeps the index in
+    // range. The assertions flag such an access.
     logic [ADDR_W-1:0] index;
 
     assign index = (32'(addr_i) < DEPTH) ? addr_i : '0;
@@ -38,18 +38,9 @@ module hem_ram_sp
       end
     end
 
-    // Word select written out over the real depth, so a depth that is not a
-    // power of two leaves no index past the array.
     logic [WIDTH-1:0] read_word;
 
-    always_comb begin
-      read_word = '0;
-      for (int unsigned i = 0; i < DEPTH; i++) begin
-        if (addr_i == ADDR_W'(i)) begin
-          read_word = mem[i];
-        end
-      end
-    end
+    assign read_word = mem[index];
 
     always_ff @(posedge clk) begin
       if (en_i && !write_i) begin
