@@ -283,10 +283,16 @@ module hem_scrub
   always_comb begin
     scrub_wave_o = '0;
     if (offer_write_q) begin
+      // Only the scrubbed table's word goes out. The taps of the other
+      // tables carry no word in that read.
       scrub_wave_o.ops[0] = make_op(offer_position_q, MNT_WRITE);
-      scrub_wave_o.ops[0].node = word_node_q;
-      scrub_wave_o.ops[0].root = word_root_q;
-      scrub_wave_o.ops[0].dflt = word_default_q;
+      if (offer_position_q.mem == MEM_ROOT) begin
+        scrub_wave_o.ops[0].root = word_root_q;
+      end else if (offer_position_q.mem == MEM_DEFAULT) begin
+        scrub_wave_o.ops[0].dflt = word_default_q;
+      end else begin
+        scrub_wave_o.ops[0].node = word_node_q;
+      end
     end else begin
       scrub_wave_o.ops[0] = make_op(offer_position_q, MNT_READ);
     end
