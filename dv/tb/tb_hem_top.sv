@@ -328,6 +328,7 @@ module tb_hem_top;
   `include "hem_top_ecc_tests.svh"
   `include "hem_top_ecc_maint_tests.svh"
   `include "hem_top_refusal_tests.svh"
+  `include "hem_top_cov_tests.svh"
 
   // WATCHDOG
   // Progress is a lookup response or a completion written; waits that

@@ -1390,6 +1390,7 @@
     foreach (delete_tests[i]) if (delete_tests[i] == name) test_go = DELETE_TEST_BASE + i + 1;
     if (ecc_maint_number(name) != 0) test_go = ecc_maint_number(name);
     if (refusal_number(name) != 0) test_go = refusal_number(name);
+    if (cov_number(name) != 0) test_go = cov_number(name);
     if (test_go == 0) finish_fail({"unknown test ", name});
     wait (test_go == 0);
     final_checks();
