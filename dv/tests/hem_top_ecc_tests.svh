@@ -1381,10 +1381,108 @@
     end
   endtask
 
+  // Polls the counts until they reach the expected step, or pass it, or the
+  // scrubber has had time for a whole pass.
+  task automatic scrub_wait_step(scrub_counts_t start_counts, scrub_counts_t step,
+                                 output scrub_counts_t after);
+    longint unsigned start = cyc;
+    scrub_counts_t   target = start_counts + step;
+    forever begin
+      repeat (500) @(posedge clk);
+      kick();
+      scrub_counts(after);
+      if (after.corrected >= target.corrected && after.uncorrectable >= target.uncorrectable &&
+          after.lost >= target.lost && after.dropped >= target.dropped) begin
+        return;
+      end
+      if (after.corrected > target.corrected || after.uncorrectable > target.uncorrectable ||
+          after.lost > target.lost || after.dropped > target.dropped) begin
+        return;
+      end
+      if (cyc - start > scrub_pass_cycles() + SCRUB_MARGIN) return;
+    end
+  endtask
+
+  // ROOT AND DEFAULT TABLE REPAIRS
+  // The tables come last in the walk, so this case waits from wherever the
+  // previous case left the scrubber to the end of the pass. The root entry
+  // of one VRF holds two flips in lane 0's copy and is rebuilt from copy 1,
+  // and the default entry of another holds one flip in lane 1's copy.
+  task automatic scrub_table_case(int unsigned root_vrf, int unsigned default_vrf);
+    scrub_counts_t   step = '{corrected: 1, uncorrectable: 1, lost: 0, dropped: 0};
+    scrub_counts_t   previous;
+    scrub_counts_t   after;
+    longint unsigned lane0_errors;
+    logic    [31:0] corrected;
+    logic    [31:0] uncorrectable;
+    bit              planted;
+
+    reg_write(REG_SCRUB_CTRL, 32'h0);
+    plant_error(TARGET_ROOT, 0, FAM_V4, root_vrf, 2, planted);
+    if (!planted) return;
+    plant_error(TARGET_DEFAULT, 1, FAM_V6, default_vrf, 1, planted);
+    if (!planted) return;
+    error_expected[0][model.table_id(root_vrf, FAM_V4)] = ERR_ONLY;
+
+    // Only lane 0's lookups of the root VRF read the bad copy
+    ecc_clear();
+    quiet_sweep('{root_vrf, default_vrf}, 8);
+    reg_read(REG_ECC_CORRECTED, corrected);
+    reg_read(REG_ECC_UNCORRECTABLE, uncorrectable);
+    if (corrected == 0 || uncorrectable == 0) begin
+      fail($sformatf("table flips before the scrub: ECC_CORRECTED %0d ECC_UNCORRECTABLE %0d",
+                     corrected, uncorrectable));
+    end else begin
+      pass();
+    end
+
+    scrub_counts(previous);
+    error_expected[0][model.table_id(root_vrf, FAM_V4)] = ERR_OR_MODEL;
+    gen.traffic_vrfs = '{root_vrf, default_vrf};
+    lane0_errors = error_responses[0];
+    traffic_on = 1'b1;
+    reg_write(REG_SCRUB_CTRL, SCRUB_ENABLE);
+    scrub_wait_step(previous, step, after);
+    traffic_on = 1'b0;
+    wait_lookups();
+    repeat (LATENCY + 2) @(posedge clk);
+    if (after != previous + step) begin
+      fail($sformatf(
+           "scrub of the tables: corrected %0d uncorrectable %0d lost %0d dropped %0d, up from %0d %0d %0d %0d",
+           after.corrected,
+           after.uncorrectable,
+           after.lost,
+           after.dropped,
+           previous.corrected,
+           previous.uncorrectable,
+           previous.lost,
+           previous.dropped
+           ));
+    end else begin
+      pass();
+    end
+    if (error_responses[0] == lane0_errors) fail("no lane 0 lookup met the bad root entry");
+    else pass();
+
+    // Both entries read clean in both copies after the repair
+    errors_clear();
+    ecc_clear();
+    quiet_sweep('{root_vrf, default_vrf}, 8);
+    reg_read(REG_ECC_CORRECTED, corrected);
+    reg_read(REG_ECC_UNCORRECTABLE, uncorrectable);
+    if (corrected != 0 || uncorrectable != 0) begin
+      fail($sformatf("tables after the scrub: ECC_CORRECTED %0d ECC_UNCORRECTABLE %0d",
+                     corrected, uncorrectable));
+    end else begin
+      pass();
+    end
+  endtask
+
   task automatic test_scrub();
     start_test();
     reg_write(REG_SCRUB_PERIOD, 1);
     scrub_case(180, 0, 1, '{corrected: 1, uncorrectable: 0, lost: 0, dropped: 0});
+    scrub_table_case(183, 184);
     scrub_case(181, 1, 2, '{corrected: 0, uncorrectable: 1, lost: 0, dropped: 0});
     scrub_case(182, BOTH_LANES, 2, '{corrected: 0, uncorrectable: 2, lost: 1, dropped: 0});
   endtask
