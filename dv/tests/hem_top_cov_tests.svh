@@ -1,7 +1,7 @@
-  // SIBLING READS AFTER A WRITE AND DROPPED WRITE-BACKS
+  // SIBLING READS AFTER A WRITE, DROPPED WRITE-BACKS AND TABLE REPAIRS
   localparam int unsigned COV_TEST_BASE = 6000;
 
-  string cov_tests[$] = '{"ecc_sibling_partial", "scrub_dropped"};
+  string cov_tests[$] = '{"ecc_sibling_partial", "scrub_dropped", "scrub_tables"};
 
   // Dispatch number of a test of this list, 0 when it is not one
   function automatic int unsigned cov_number(string name);
@@ -413,5 +413,12 @@
     forever begin
       wait (test_go == COV_TEST_BASE + 2);
       test_scrub_dropped();
+      test_go = 0;
+    end
+
+  initial
+    forever begin
+      wait (test_go == COV_TEST_BASE + 3);
+      test_scrub_tables();
       test_go = 0;
     end

@@ -1405,7 +1405,7 @@
 
   // ROOT AND DEFAULT TABLE REPAIRS
   // The tables come last in the walk, so this case waits from wherever the
-  // previous case left the scrubber to the end of the pass. The root entry
+  // scrubber stands to the end of the pass. The root entry
   // of one VRF holds two flips in lane 0's copy and is rebuilt from copy 1,
   // and the default entry of another holds one flip in lane 1's copy.
   task automatic scrub_table_case(int unsigned root_vrf, int unsigned default_vrf);
@@ -1474,11 +1474,18 @@
     end
   endtask
 
+  // The scrubber starts at the first word of a pass, so the tables are
+  // reached about 430,000 cycles after it is enabled.
+  task automatic test_scrub_tables();
+    start_test();
+    reg_write(REG_SCRUB_PERIOD, 1);
+    scrub_table_case(183, 184);
+  endtask
+
   task automatic test_scrub();
     start_test();
     reg_write(REG_SCRUB_PERIOD, 1);
     scrub_case(180, 0, 1, '{corrected: 1, uncorrectable: 0, lost: 0, dropped: 0});
-    scrub_table_case(183, 184);
     scrub_case(181, 1, 2, '{corrected: 0, uncorrectable: 1, lost: 0, dropped: 0});
     scrub_case(182, BOTH_LANES, 2, '{corrected: 0, uncorrectable: 2, lost: 1, dropped: 0});
   endtask
