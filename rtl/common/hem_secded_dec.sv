@@ -19,6 +19,9 @@ module hem_secded_dec
   logic [HAMMING_W-1:0] position;  // code position of a single flip
   logic parity_error;
   logic single;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [CODE_POSITIONS:0] flip;  // one-hot over code positions
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign data_wide = SECDED_GRANULE_W'(data_i);
 
@@ -36,9 +39,16 @@ module hem_secded_dec
   // three or more flips, so it is reported as uncorrectable.
   assign single = parity_error && (32'(position) <= CODE_POSITIONS);
 
-  for (genvar i = 0; i < DATA_W; i++) begin : g_correct
-    localparam logic [HAMMING_W-1:0] POS = HAMMING_W'(secded_data_pos(i));
-    assign data_o[i] = data_i[i] ^ (single && position == POS);
+  // The flip is decoded once over the code positions. Data bits fill the
+  // positions between two powers of two in order, so each such run is
+  // corrected as one slice rather than bit by bit.
+  assign flip = single ? (CODE_POSITIONS + 1)'(1) << position : '0;
+
+  for (genvar k = 1; k < HAMMING_W; k++) begin : g_correct
+    localparam int unsigned FIRST = (1 << k) - k - 1;  // data bit at position 2^k + 1
+    localparam int unsigned RUN = ((1 << k) - 1 < DATA_W - FIRST) ? (1 << k) - 1 : DATA_W - FIRST;
+
+    assign data_o[FIRST+:RUN] = data_i[FIRST+:RUN] ^ flip[(1<<k)+1+:RUN];
   end
 
   // OUTCOME
