@@ -60,8 +60,14 @@ module miter #(
 
   always_comb begin
     assert (old_row_hit == new_row_hit);
-    if (read_seen_q) begin
-      assert (old_data == new_data);
+  end
+
+  // One assertion per data bit keeps each proof to the cone of one column.
+  for (genvar b = 0; b < WIDTH; b++) begin : g_bit
+    always_comb begin
+      if (read_seen_q) begin
+        assert (old_data[b] == new_data[b]);
+      end
     end
   end
 
