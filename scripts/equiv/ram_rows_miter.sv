@@ -58,16 +58,15 @@ module miter #(
     end
   end
 
+  // The old version registers the row hits and the new one the row index.
+  // Their relation is asserted too, so that k-induction closes at depth 1.
   always_comb begin
     assert (old_row_hit == new_row_hit);
-  end
-
-  // One assertion per data bit keeps each proof to the cone of one column.
-  for (genvar b = 0; b < WIDTH; b++) begin : g_bit
-    always_comb begin
-      if (read_seen_q) begin
-        assert (old_data[b] == new_data[b]);
+    if (read_seen_q) begin
+      for (int r = 0; r < int'(ROWS); r++) begin
+        assert (u_old.rd_row_q[r] == (32'(u_new.rd_row_q) == r));
       end
+      assert (old_data == new_data);
     end
   end
 

@@ -4,7 +4,8 @@
 With --eqy the two versions go to eqy, and with --equiv to Yosys's equiv_make,
 equiv_simple and equiv_induct. Both pair the registers of the versions by name.
 With --miter the given miter module instantiates the old version, renamed with
-the suffix _old, beside the new one, and sby proves its assertions with abc pdr.
+the suffix _old, beside the new one, and sby proves its assertions with abc pdr
+or, with --induction, by k-induction with smtbmc and yices.
 With --all-configs the proof runs once at every parameter set at which the
 design instantiates the module (scripts/equiv/configs.py), and passes only if
 every one of them is proved. A proof that fails or does not finish is no
@@ -41,6 +42,8 @@ def main():
     parser.add_argument("--eqy", action="store_true")
     parser.add_argument("--equiv", action="store_true")
     parser.add_argument("--miter", help="miter source, top module miter")
+    parser.add_argument("--induction", type=int, metavar="DEPTH",
+                        help="prove the miter by k-induction to this depth instead of pdr")
     parser.add_argument("--all-configs", action="store_true",
                         help="prove at every parameter set that the design instantiates")
     parser.add_argument("--name", required=True, help="work folder name")
@@ -129,8 +132,10 @@ def prove(args, root, name, config, params):
         shutil.copy(os.path.join(root, args.miter), os.path.join(work, "miter.sv"))
         sources = " ".join(packages + ["old.sv", "new.sv", "miter.sv"])
         config = os.path.join(work, "proof.sby")
+        depth = f"depth {args.induction}\n" if args.induction else ""
+        engine = "smtbmc yices" if args.induction else "abc pdr"
         with open(config, "w") as handle:
-            handle.write(f"[options]\nmode prove\n\n[engines]\nabc pdr\n\n[script]\n"
+            handle.write(f"[options]\nmode prove\n{depth}\n[engines]\n{engine}\n\n[script]\n"
                          f"read_slang -D SYNTHESIS {sources} --top miter {params}\n"
                          f"prep -top miter\n\n[files]\n" +
                          "\n".join(packages + [os.path.join(work, name)
