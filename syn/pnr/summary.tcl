@@ -36,6 +36,44 @@ if {[llength $internal] == 0} {
   puts $summary "internal_end [get_full_name [get_property $path endpoint]]"
 }
 
+# FAILING ENDPOINTS
+# Endpoints with negative setup slack, counted once in all and once for each
+# kind of path that fails there. A pass-through runs from an input port to an
+# output port without a register.
+proc summary_failing {from to} {
+  set ends [find_timing_paths {*}$from {*}$to -path_delay max -scenes [sta::find_scene WC] \
+    -slack_max 0 -group_path_count 10000000 -endpoint_path_count 1 -sort_by_slack]
+  set count 0
+  set worst none
+  foreach end $ends {
+    set slack [get_property $end slack]
+    if {$slack < 0} {
+      incr count
+      if {$worst eq "none" || $slack < $worst} {
+        set worst $slack
+      }
+    }
+  }
+  if {$worst ne "none"} {
+    set worst [format %.1f $worst]
+  }
+  return [list $count $worst]
+}
+
+set inputs [list -from [all_inputs -no_clocks]]
+set outputs [list -to [all_outputs]]
+set kinds [list \
+  failing {} {} \
+  pass_through $inputs $outputs \
+  input_to_storage $inputs [list -to $storage] \
+  storage_to_output [list -from $storage] $outputs \
+  storage_to_storage [list -from $storage] [list -to $storage]]
+foreach {kind from to} $kinds {
+  lassign [summary_failing $from $to] count worst
+  puts $summary "${kind}_endpoints $count"
+  puts $summary "${kind}_worst_slack $worst"
+}
+
 puts $summary "== hold BC"
 puts $summary "worst_slack [summary_ps [sta::worst_slack_scene $fast min]]"
 puts $summary "tns [summary_ps [sta::total_negative_slack_scene_cmd $fast min]]"

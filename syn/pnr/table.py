@@ -7,7 +7,10 @@ import re
 import sys
 
 SECTIONS = {
-    "setup WC": ["worst_slack", "tns", "internal_worst_slack", "internal_start", "internal_end"],
+    "setup WC": ["worst_slack", "tns", "internal_worst_slack", "internal_start", "internal_end"]
+    + [f"{kind}_{figure}" for kind in ("failing", "pass_through", "input_to_storage",
+                                       "storage_to_output", "storage_to_storage")
+       for figure in ("endpoints", "worst_slack")],
     "hold BC": ["worst_slack", "tns"],
     "area": ["core_area", "cell_area", "macro_area", "utilization"],
     "counts": ["cells", "macros"],
@@ -17,6 +20,8 @@ COLUMNS = [
     ("setup WC worst_slack", "Setup WNS WC (ps)"),
     ("setup WC tns", "Setup TNS WC (ps)"),
     ("setup WC internal_worst_slack", "Setup WNS WC inside (ps)"),
+    ("setup WC failing_endpoints", "Failing endpoints"),
+    ("setup WC pass_through_endpoints", "Pass-through"),
     ("hold BC worst_slack", "Hold WNS BC (ps)"),
     ("area cell_area", "Cell area (um2)"),
     ("area utilization", "Utilization (%)"),
