@@ -20,6 +20,7 @@ module hem_leaf_edit
     input logic [CODE_W-1:0] len_i,
     input logic [NH_W-1:0] next_hop_i,
     output logic done_o,
+    output logic counted_o,  // found and new count valid, a cycle ahead of done
     output logic found_o,
     output logic bound_found_o,
     output logic longer_found_o,
@@ -224,6 +225,8 @@ module hem_leaf_edit
   logic remove_mode;
   logic trim_mode;  // only the boundary can leave this leaf
   pos_t count_next;
+  logic found_done_q;
+  pos_t count_done_q;
 
   assign insert_mode = !remove_i && !found_q;
   assign remove_mode = remove_i && found_q && !count_down_q;
@@ -297,11 +300,17 @@ module hem_leaf_edit
         start_slot_o[j] <= start_slot;
         bound_slot_o[j] <= bound_slot;
       end
-      found_o       <= found_q;
+      found_done_q  <= found_q;
       bound_found_o <= bound_found_q;
-      new_count_o   <= count_next;
+      count_done_q  <= count_next;
     end
   end
+
+  // The count and the found flag are known in the shift cycle, so the plans
+  // of the engine can start a cycle before the entries are done.
+  assign counted_o   = select_valid_q || done_o;
+  assign found_o     = select_valid_q ? found_q : found_done_q;
+  assign new_count_o = select_valid_q ? count_next : count_done_q;
 
   // ASSERTIONS
   // Lint reads the reset in disable iff as a synchronous use of rst_n.

@@ -269,6 +269,7 @@ module hem_tree_engine
   hem_node_t edit_held;
   logic edit_started;
   logic edit_done;
+  logic edit_counted;  // found and count known, entries a cycle later
   logic edit_found;
   logic edit_bound_found;
   logic edit_longer_found;
@@ -301,6 +302,7 @@ module hem_tree_engine
       .len_i             (key_len),
       .next_hop_i        (next_hop),
       .done_o            (edit_done),
+      .counted_o         (edit_counted),
       .found_o           (edit_found),
       .bound_found_o     (edit_bound_found),
       .longer_found_o    (edit_longer_found),
@@ -328,7 +330,10 @@ module hem_tree_engine
   logic [NUM_CLASSES-1:0][2:0] plan_count;
   logic [NUM_CLASSES-1:0][2:0] plan_shadow;
 
-  assign plan_ready  = map_done && (!tree_cmd || (edit_started && edit_done && path_busy == '0));
+  // The plans need only the leaf's new count and found flag, which the edit
+  // gives a cycle before its entries, so the decision and the first read
+  // wave it builds make the first slot after the probe.
+  assign plan_ready  = map_done && (!tree_cmd || (edit_started && edit_counted && path_busy == '0));
   assign plan_start  = state_q == S_PLAN && plan_ready;
 
   // The plan's last cycle already sees what the decision will see, so the
@@ -1297,6 +1302,7 @@ module hem_tree_engine
   logic unused_assertion_state;
   assign unused_assertion_state = ^{
     plan_valid,
+    edit_done,
     cpl_taken,
     walk_busy,
     build_start,
@@ -1403,6 +1409,10 @@ module hem_tree_engine
 
   assert property (@(posedge clk) disable iff (!rst_n) state_q == S_DECIDE |-> plan_valid)
   else $error("hem_tree_engine: decision without its plan");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state_q == S_DECIDE && tree_cmd |-> edit_done)
+  else $error("hem_tree_engine: decision before the leaf edit is done");
 
   assert property (@(posedge clk) disable iff (!rst_n)
       state_q == S_DECIDE && tree_cmd && map_ok && !map_faulted && root_valid &&
