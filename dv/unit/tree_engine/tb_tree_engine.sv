@@ -90,6 +90,11 @@ module tb_tree_engine;
   int unsigned                                           ecc_events_seen = 0;  // engine's events
   int unsigned                                           ecc_faults = 0;
 
+  // The lanes register root and node words once more after their
+  // correction, so those taps follow the read by two cycles.
+  hem_tap_root_t      [          1:0]                      tap_root_read;
+  hem_tap_node_t      [          1:0][1:0][MAX_STAGES-1:0] tap_node_read;
+
   hem_tree_engine #(
       .CFG(CFG)
   ) u_dut (
@@ -2101,8 +2106,10 @@ module tb_tree_engine;
       wave_done <= 1'b0;
       wave_done_id <= '0;
       free_ready <= 1'b0;
+      tap_root_read <= '0;
       tap_root <= '0;
       tap_default <= '0;
+      tap_node_read <= drv_tap_node;
       tap_node <= drv_tap_node;
       probe_rsp <= '0;
       ovf_probe_rsp <= '0;
@@ -2135,9 +2142,11 @@ module tb_tree_engine;
       wave_done <= drv_wave_done;
       wave_done_id <= drv_wave_done_id;
       free_ready <= drv_free_ready;
-      tap_root <= drv_tap_root;
+      tap_root_read <= drv_tap_root;
+      tap_root <= tap_root_read;
       tap_default <= drv_tap_default;
-      tap_node <= drv_tap_node;
+      tap_node_read <= drv_tap_node;
+      tap_node <= tap_node_read;
       probe_rsp <= drv_probe_rsp;
       ovf_probe_rsp <= drv_ovf_probe_rsp;
       walk_ready <= drv_walk_ready;
