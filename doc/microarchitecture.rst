@@ -404,12 +404,12 @@ A tree command runs through these steps:
    does not go on to reads, so neither the plan nor the decision logic
    reaches the wave register. A wave built from the plan's outputs put the
    path captures in front of every operation of the wave, the engine's
-   worst path in synthesis. The offer comes a cycle later
-   than the plan allows, so it misses the slot 30 cycles after the probe
-   (the first that can carry the read, because the probe reads the leaf's
-   parent word 21 cycles after its own slot) and takes the next one.
-   A delete that repairs its leaf therefore takes one frame more. Lookups
-   are not affected, and the reads write nothing.
+   worst path in synthesis. The plan starts from the leaf edit's new count,
+   which the edit gives in its shift cycle, a cycle before its entries, so
+   the offer is ready for the slot 30 cycles after the probe (the first that
+   can carry the read, because the probe reads the leaf's parent word 21
+   cycles after its own slot). Lookups are not affected, and the reads write
+   nothing.
 4. Admission asks for every word of the command at once. A split pops two
    words per node, one of which is shadow. A borrow pops two shadow words,
    a merge one, and a new root one that is not shadow.
