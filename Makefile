@@ -166,7 +166,7 @@ COVERAGE_OPTION = $(if $(filter 1,$(COVERAGE)),--coverage)
 COVERAGE_TESTS ?= $(BUILD)/test
 
 coverage: | $(BUILD)/coverage
-	python3 scripts/coverage/report.py $(addprefix --run ,$(COVERAGE_TESTS)) \
+	python3 scripts/coverage/report.py $(addprefix --run ,$(COVERAGE_TESTS)) --list dv/tests.list \
 	  --exclusions scripts/coverage/exclusions.tsv --waived-bins scripts/coverage/waived_bins.tsv \
 	  --out $(BUILD)/coverage
 

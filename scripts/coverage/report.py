@@ -15,8 +15,8 @@ BIN_LINE = re.compile(r"^coverage bin (\S+) (\d+)\s*$")
 
 def read_runs(folder):
     """Data files of every Verilator run in a test run's results, the runs
-    without one, and the logs of the simulator's runs."""
-    files, missing, logs = [], [], []
+    without one, the logs of the simulator's runs and the Verilator runs."""
+    files, missing, logs, runs = [], [], [], set()
     with open(os.path.join(folder, "results.tsv")) as handle:
         for line in handle:
             fields = line.rstrip("\n").split("\t")
@@ -26,12 +26,30 @@ def read_runs(folder):
             if sim == "sim":
                 logs.append(os.path.join(folder, name, f"sim-seed{seed}.log"))
                 continue
+            runs.add((name, int(seed)))
             path = os.path.join(folder, name, f"verilator-seed{seed}.dat")
             if os.path.exists(path):
                 files.append(path)
             else:
                 missing.append(f"{name} seed {seed} ({outcome})")
-    return files, missing, logs
+    return files, missing, logs, runs
+
+
+def read_list(path):
+    """Verilator runs that a test list asks for, as (test, seed), and the tests
+    that run in the simulator only."""
+    runs, simulator_only = set(), []
+    with open(path) as handle:
+        for line in handle:
+            fields = line.split("#", 1)[0].split()
+            if len(fields) < 5 or fields[0] == "options":
+                continue
+            name, seeds, sims = fields[0], fields[3], fields[4]
+            if sims == "both" or "verilator" in sims.split(","):
+                runs.update((name, int(seed)) for seed in seeds.split(","))
+            else:
+                simulator_only.append(name)
+    return runs, simulator_only
 
 
 def read_bin_lines(log, bins):
@@ -114,6 +132,7 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--run", action="append", required=True,
                         help="output folder of a test run, holding its results.tsv")
+    parser.add_argument("--list", help="test list whose every Verilator run must have data")
     parser.add_argument("--exclusions", required=True)
     parser.add_argument("--waived-bins", required=True, help="functional bins left unhit, with reasons")
     parser.add_argument("--out", required=True)
@@ -122,16 +141,27 @@ def main():
     os.makedirs(args.out, exist_ok=True)
     failures = []
 
-    files, logs = [], []
+    files, logs, runs = [], [], set()
     for folder in args.run:
         if not os.path.exists(os.path.join(folder, "results.tsv")):
             print(f"error: {folder}/results.tsv not found: the tests have not been run with coverage")
             return 1
-        run_files, missing, run_logs = read_runs(folder)
+        run_files, missing, run_logs, run_names = read_runs(folder)
         files += run_files
         logs += run_logs
+        runs |= run_names
         for run in missing:
             failures.append(f"no coverage data from {run}")
+
+    # Runs of the list that are not in the results
+    notes = []
+    if args.list:
+        listed, simulator_only = read_list(args.list)
+        for name, seed in sorted(listed - runs):
+            failures.append(f"{name} seed {seed} was not run with coverage")
+        if simulator_only:
+            notes.append("run in the simulator only, so without line data: " +
+                         ", ".join(simulator_only))
     if not files:
         print("error: no coverage data to merge")
         return 1
@@ -272,7 +302,7 @@ def main():
     report = ["LINE AND BRANCH COVERAGE PER UNIT",
               f"{len(files)} data files, {len(logs)} simulator logs", ""] + table + \
         ["", "FUNCTIONAL COVERAGE", f"{sum(1 for n in bins if bins[n])} of {len(bins)} bins hit", ""] + \
-        functional + ["", "FAILURES"] + (failures or ["none"])
+        functional + ["", "NOTES"] + (notes or ["none"]) + ["", "FAILURES"] + (failures or ["none"])
     with open(os.path.join(args.out, "report.txt"), "w") as handle:
         handle.write("\n".join(report) + "\n")
     with open(os.path.join(args.out, "uncovered.txt"), "w") as handle:
