@@ -232,7 +232,12 @@ def main():
             failures.append(f"exclusion {entry}: {source}:{number} {kind} is covered or not a point")
 
     # TABLE
-    units = sorted({key[0] for key in lines} | {key[0] for key in branches})
+    # A file without points (structural code such as the top) still gets a row
+    units = {key[0] for key in lines} | {key[0] for key in branches}
+    for folder, _, names in os.walk(args.rtl):
+        units.update(os.path.relpath(os.path.join(folder, name)) for name in names
+                     if name.endswith(".sv"))
+    units = sorted(units)
     rows, uncovered = [], []
     total = [0, 0, 0, 0, 0, 0]
     for unit in units:
