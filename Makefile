@@ -125,21 +125,60 @@ synth: | $(BUILD)/synth
 include tools/eqcheck.mk
 
 # GATE-LEVEL SIMULATION
-# The reduced block's netlist from synthesis (the rule of syn/pnr/pnr.mk) with
-# the kit's cell models and the macro models, running the short test of
-# dv/gate. The run passes on exit 0 and a verdict line with no failed check.
-# GATE_RTL=1 runs the same test on the RTL, to check the testbench. Not part
-# of CI.
+# A netlist of the reduced block with the kit's cell models and the macro
+# models, running the short test of dv/gate. The run passes on exit 0 and a
+# verdict line with no failed check. GATE_NETLIST may name several files, and
+# GATE_NETLIST=joined takes the joined netlist below. GATE_RTL=1 runs the same
+# test on the RTL, to check the testbench. Not part of CI.
 GATE_RTL ?=
 GATE_DIR = $(BUILD)/gate$(if $(GATE_RTL),-rtl)
 GATE_NETLIST ?= $(SYNTH_DIR)/reduced/netlist.v
+GATE_JOINED_DIR = $(BUILD)/gate-joined
+GATE_JOINED = $(GATE_JOINED_DIR)/block/assembled.v
+GATE_FILES = $(if $(filter joined,$(GATE_NETLIST)),$(GATE_JOINED),$(GATE_NETLIST))
 GATE_CELLS ?= $(wildcard $(PLATFORM_DIR)/verilog/stdcell/*RVT*.v) $(PLATFORM_DIR)/verilog/stdcell/empty.v
 GATE_DESIGN = $(if $(GATE_RTL),+define+TB_GATE_RTL $(shell grep -v '^[[:space:]]*\(//\|\#\|$$\)' $(RTL_LIST)),\
-  $(filter %/hem_pkg.sv,$(shell cat $(RTL_LIST))) $(GATE_CELLS) $(GATE_NETLIST))
+  $(filter %/hem_pkg.sv,$(shell cat $(RTL_LIST))) $(GATE_CELLS) $(GATE_FILES))
 GATE_SEED ?= 1
 
+# JOINED NETLIST
+# The flat synthesis of the reduced block is slow, so this netlist is built
+# unit by unit: every unit alone at the reduced configuration, joined under
+# the glue of the top as make synth joins the full-size netlists. The units
+# that the equivalence check takes at the reduced configuration reuse its
+# netlists.
+gate_unit_netlist = $(if $(filter $(1),$(EQC_REDUCED)),$(EQC_DIR)/$(1)/in/netlist.v,$(GATE_JOINED_DIR)/units/$(1)/netlist.v)
+gate_triples = $(foreach unit,$(SYNTH_UNITS),$(call unit_module,$(unit)) \
+  $(or $(subst $(space),$(comma),$(call unit_params,$(unit))),-) $(call gate_unit_netlist,$(unit)))
+
+define gate_unit_rule
+$(GATE_JOINED_DIR)/units/$(1)/netlist.v: SYNTH_SDC = syn/unit.sdc
+$(GATE_JOINED_DIR)/units/$(1)/netlist.v: $(SYNTH_INPUTS) syn/unit.sdc
+	mkdir -p $$(@D) $(SYNTH_DIR)/liberty
+	$$(call synth_limited,$$(call synth_cmd,$(call unit_module,$(1)),CFG=$$(CFG_reduced) $(call unit_params,$(1)),$$(MACROS),$$(RTL_LIST),$$(@D)) 2>&1 | tee $$(@D)/synth.log > /dev/null) \
+	  || { rm -f $$@; echo "error: synthesis of $(1) failed, see $$(@D)/synth.log"; exit 1; }
+endef
+$(foreach unit,$(filter-out $(EQC_REDUCED),$(SYNTH_UNITS)),$(eval $(call gate_unit_rule,$(unit))))
+
+$(GATE_JOINED_DIR)/top/netlist.v $(GATE_JOINED_DIR)/block/assembled.v: SYNTH_SDC = syn/synth.sdc
+$(GATE_JOINED_DIR)/top/netlist.v: $(SYNTH_INPUTS) syn/hem.sdc syn/synth.sdc
+	mkdir -p $(@D) $(SYNTH_DIR)/liberty
+	$(call synth_limited,$(call synth_cmd,$(TOP),CFG=$(CFG_reduced),$(MACROS),$(RTL_LIST),$(@D),$(SYNTH_UNIT_MODULES)) 2>&1 | tee $(@D)/synth.log > /dev/null) \
+	  || { rm -f $@; echo "error: synthesis of the top failed, see $(@D)/synth.log"; exit 1; }
+
+$(GATE_JOINED): $(GATE_JOINED_DIR)/top/netlist.v $(foreach unit,$(SYNTH_UNITS),$(call gate_unit_netlist,$(unit))) \
+  tools/time.tcl syn/hem.sdc syn/synth.sdc
+	mkdir -p $(@D)
+	rm -f $@
+	$(call synth_limited,$(call time_cmd,$(TOP),$(GATE_JOINED_DIR)/top/netlist.v,$(GATE_JOINED_DIR)/top/synth.log,$(gate_triples),$(SYNTH_UNIT_MODULES),$(@D)) 2>&1 | tee $(@D)/synth.log > /dev/null) \
+	  || { rm -f $@; echo "error: the join failed, see $(@D)/synth.log"; exit 1; }
+	test -s $@
+
+.PHONY: gate-joined
+gate-joined: $(GATE_JOINED)
+
 .PHONY: gate-sim
-gate-sim: $(if $(GATE_RTL),,$(GATE_NETLIST))
+gate-sim: $(if $(GATE_RTL),,$(GATE_FILES))
 	mkdir -p $(GATE_DIR)
 	printf '%s\n' $(GATE_DESIGN) $(MODELS) -f dv/gate/tb.f > $(GATE_DIR)/files.f
 	$(call gate_sim_cmd,$(GATE_DIR)/files.f,tb_gate,$(GATE_SEED),$(GATE_DIR)/status.txt) \
