@@ -14,7 +14,7 @@ EQC_MEM_GB ?= 8
 
 # Smaller units first, then the glue of the top (hem_top and hem_lane with
 # every unit as a black box, as make synth builds it) and the largest units.
-EQC_UNITS ?= ecc_log vrf_counters cmd_queue $(addprefix level_stage_,$(SYNTH_STAGES)) \
+EQC_UNITS ?= reset_sync ecc_log vrf_counters cmd_queue $(addprefix level_stage_,$(SYNTH_STAGES)) \
   ring_engine host_regs vrf_map maint_seq scrub alloc sched top ovf_table range_walk \
   tree_engine
 
@@ -24,7 +24,11 @@ EQC_REDUCED ?= ovf_table range_walk tree_engine
 eqc_build = $(if $(filter $(1),$(EQC_REDUCED)),reduced,full)
 eqc_module = $(if $(filter top,$(1)),$(TOP),$(call unit_module,$(1)))
 eqc_params = $(addprefix CFG=,$(CFG_$(call eqc_build,$(1)))) $(call unit_params,$(1))
-eqc_boxes = $(if $(filter top,$(1)),$(SYNTH_UNIT_MODULES))
+# The glue keeps the reset synchronizer as a black box too, and the
+# synchronizer is proved alone (reset_sync). Inside the glue its second flop
+# drives the clear of every glue register, and eqcheck finds that flop no
+# partner of its own in the reference.
+eqc_boxes = $(if $(filter top,$(1)),$(SYNTH_UNIT_MODULES) hem_reset_sync)
 eqc_sdc = $(if $(filter top,$(1)),syn/synth.sdc,syn/unit.sdc)
 
 # One flag per word
@@ -56,6 +60,7 @@ report_json: 'report.json'
 endef
 
 define eqc_rule
+$(EQC_DIR)/$(1)/in/netlist.v: SYNTH_SDC = $(call eqc_sdc,$(1))
 $(EQC_DIR)/$(1)/in/netlist.v: $(SYNTH_INPUTS) $(call eqc_sdc,$(1))
 	rm -rf $$(@D) && mkdir -p $$(@D) $(SYNTH_DIR)/liberty
 	$$(call synth_limited,SYNTH_STAGES='$$(@D)/stages' $$(call synth_cmd,$(call eqc_module,$(1)),$(call eqc_params,$(1)),$$(MACROS),$$(RTL_LIST),$$(@D),$(call eqc_boxes,$(1))) 2>&1 | tee $$(@D)/synth.log > /dev/null) \
