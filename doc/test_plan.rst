@@ -1086,6 +1086,26 @@ success nothing is faulted.
        flipped lane may answer error only until the repair and read clean
        after it; ``SCRUB_LOG`` names the lost word and
        ``IRQ_STATUS.SCRUB`` is set
+   * - ``scrub_tables``
+     - a root entry with two flips in lane 0's copy and a default entry
+       with one flip in lane 1's copy, scrubbed at the end of a pass with
+       lookups off while the pass runs
+     - the counts step by exactly one corrected and one uncorrectable copy,
+       and both entries read clean on both lanes afterwards
+   * - ``scrub_dropped``
+     - ``SCRUB_PERIOD`` 0, a leaf with one flip, and the doorbell of a
+       command that writes that leaf rung when the scrubber reads the word
+       a measured number of places ahead of it
+     - at least one write-back is dropped; the engine's write stands, so
+       lookups match the model and the leaf reads clean on both lanes
+   * - ``ecc_sibling_partial``
+     - a delete whose walk has written and whose borrow or merge then
+       reads a left sibling with two flips in both copies, IPv4 and IPv6
+     - the partly-applied status, the faulted VRF, the interrupt and the
+       log entry of the sibling; ``ECC_UNCORRECTABLE`` steps by exactly the
+       lookup errors plus 2; later commands of the VRF complete with the ECC
+       error; lookups that read the sibling answer error on both lanes and
+       all others answer as before or after the delete
 
 Not covered yet
 ~~~~~~~~~~~~~~~
@@ -1093,9 +1113,8 @@ Not covered yet
 - Errors in the level memories of stages 0 to 3 (IPv6) and 2 to 4 (IPv4)
   at the top level, which need trees of more than about 500 routes per VRF.
   The lane and level stage unit testbenches plant flips in every stage.
-- A write-back dropped after an engine write, at the top level. The unit
-  testbench covers it, because the top level cannot see when the scrubber
-  reads a given word.
+- A word whose write-back was dropped is read again in the next pass. No
+  test checks that second read.
 
 Coverage
 --------
