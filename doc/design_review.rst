@@ -144,16 +144,15 @@ and runs under ``make test`` unless the row says otherwise.
        specification's per-VRF figure. At the reduced size the leaf class
        runs out before any tree is full: in ascending order the first
        refusal was no space at 38,475 IPv4 and 37,009 IPv6 routes, with the
-       leaf class at its reserve and the IPv4 root, in its top stage,
-       holding one entry (simulator, seed 1, on an earlier design). Both
-       tests also print update latency per family, for the fill and for the
-       emptying. Neither test has been seen to end on the current design in
-       Verilator. Runs of seed 1, started by hand with the options of their
-       lines, were stopped after one hour at about 248,000 cycles, before the first
-       refusal, because the model ran at 550 to 800 cycles per processor
-       second and got a tenth of a processor on a loaded machine, so they
-       reached no figure (known issues). The full-size figure is not
-       measured.
+       leaf class at its reserve, and in descending order at 43,284 IPv4
+       and 55,253 IPv6 routes (simulator, seed 1, on the design before the
+       SECDED decoder rewrite). Both tests also print update latency per
+       family, for the fill and for the emptying. Neither run has ended:
+       each passed its refusals and the delete of the IPv4 table, and then
+       the simulator started it anew behind an internal fault of its own
+       and the second start was stopped for time. In Verilator neither can
+       end within the one-hour limit of its line (known issues). The
+       full-size figure is not measured.
    * - R10
      - A shadow word between allocation and link, and the maintenance
        reserve, belong to none of tree, free list and deferred free.
@@ -206,9 +205,10 @@ and runs under ``make test`` unless the row says otherwise.
        fails on any refused insert. ``tree_many_vrfs`` runs in the
        simulator under ``make test`` and in Verilator under
        ``make test-long``, and prints update latency per family without a
-       target. A Verilator run of seed 1, started by hand with the options
-       of its line, was stopped after one hour at about 224,000 cycles of
-       the load, and none has been seen to end (known issues).
+       target. Its simulator run passes in ``make test``. A Verilator run
+       of seed 1 with the options of its line reached 9 of the 40 rounds in
+       53 minutes on a loaded machine and was stopped, and none has been
+       seen to end (known issues).
    * - S3
      - A lone partition of weight 1 with the largest weight at 100 waits
        about 500 visits between steps while the engine idles.
