@@ -90,9 +90,9 @@ miss. A VRF at or above the configured number always misses.
 
 A command is checked when its completion is stored in host memory. The model
 predicts the status against its committed table: bad command (opcode,
-length, VRF range, foreign VRF), not found, overflow full at 512 overflow
-entries, or success. Success changes the table; every other status leaves
-it as it was.
+length, VRF range, foreign VRF), not found, overflow full (512 entries at
+the full configuration, 64 at the reduced one), or success. Success changes
+the table; every other status leaves it as it was.
 
 A lookup probes the table once per route length in use, and the model
 counts the tree entries of each table as routes come and go (one start
@@ -344,9 +344,9 @@ node, so none of these commands may complete with status 9.
      - every insert succeeds, so class depths hold roots spread over every
        VRF
    * - ``ovf_full``
-     - 512 overflow routes, one more, a replace, a delete and the insert
-       again
-     - overflow full exactly at the 513th route, a replace still succeeds
+     - a full overflow table (64 routes at the reduced configuration), one
+       more, a replace, a delete and the insert again
+     - overflow full exactly at the 65th route, a replace still succeeds
 
 .. list-table:: Tree growth and shrinkage
    :header-rows: 1

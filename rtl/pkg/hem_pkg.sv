@@ -95,7 +95,7 @@ package hem_pkg;
       stages: 8,
       vrfs: 256,
       partitions: 4,
-      ovf_entries: 512,
+      ovf_entries: 64,  // a full-size table alone is too large to lay out
       frame_len: 10,
       queue_depth: 4,
       counter_w: 48,
