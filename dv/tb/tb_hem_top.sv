@@ -24,6 +24,7 @@ module tb_hem_top;
   `include "hem_top_ecc_maint_tests.svh"
   `include "hem_top_refusal_tests.svh"
   `include "hem_top_cov_tests.svh"
+  `include "hem_top_review_tests.svh"
 
   // MAIN
   initial begin
