@@ -28,6 +28,11 @@ module tb_tree_engine;
 `else
   localparam bit DEEP = 1'b0;
 `endif
+`ifdef TB_PARTIAL_SPLIT
+  localparam bit PARTIAL_SPLIT = 1'b1;  // only the split delete stopped in its boundary pass
+`else
+  localparam bit PARTIAL_SPLIT = 1'b0;
+`endif
 
   // Flags of a directed command
   localparam int unsigned FLAG_ONE_WAVE = 1;  // exactly one write wave, node and root
@@ -747,6 +752,34 @@ module tb_tree_engine;
     preload_table(family, vrf, added, sizes);
   endfunction
 
+  // PARTLY APPLIED SPLIT DELETE
+  // A root of one entry over two internal nodes of three, over eight IPv6
+  // leaves. The deleted route b+64/58 starts in the last leaf under the
+  // first internal node, which keeps its minimum after the start pass, and
+  // its boundary b+128 ends the first leaf under the second one. The
+  // boundary pass leaves that leaf under its minimum and reads its right
+  // sibling, which reads uncorrectable in both copies. The start entry has
+  // gone by then, so the route count must drop with it.
+  localparam int PARTIAL_PRELOAD = 90;
+  localparam int unsigned PARTIAL_VRF = 121;
+  localparam int unsigned PARTIAL_LEN = 58;
+
+  function automatic void preload_partial_split();
+    route_t added[$];
+    int inner[$];
+    int sizes[$];
+    logic [ADDR_W-1:0] base;
+    base = ADDR_W'(V6_BASE);
+    for (int unsigned i = 0; i < 7; i++) push_route(FAM_V6, PARTIAL_VRF, base + 2 * i, 64, added);
+    push_route(FAM_V6, PARTIAL_VRF, base + 64, PARTIAL_LEN, added);
+    push_route(FAM_V6, PARTIAL_VRF, base + 66, 64, added);
+    push_route(FAM_V6, PARTIAL_VRF, base + 68, 64, added);
+    for (int unsigned i = 0; i < 6; i++) push_route(FAM_V6, PARTIAL_VRF, base + 130 + 2 * i, 64, added);
+    inner = '{3, 3};
+    sizes = '{3, 3, 3, 4, 3, 3, 3, 3};
+    preload_levels(FAM_V6, PARTIAL_VRF, added, inner, sizes);
+  endfunction
+
   // Cascades through every level below the top: the root moves to the top
   // stage on a split and leaves it on a merge.
   function automatic void deep_cases();
@@ -864,6 +897,7 @@ module tb_tree_engine;
         sizes = '{2, 2};
         preload_table(FAM_V4, 1, added, sizes);
       end
+      PARTIAL_PRELOAD: preload_partial_split();
       4: preload_shape(FAM_V4, 40, LEAF_STAGE - 3, max_entries(CFG, FAM_V4), 1'b1, 64'h0a00_0000);
       5: preload_shape(FAM_V6, 41, LEAF_STAGE - 4, max_entries(CFG, FAM_V6), 1'b1, V6_BASE);
       6: preload_shape(FAM_V4, 42, LEAF_STAGE - 4, 1, 1'b0, 64'h0a00_0000);
@@ -1584,6 +1618,30 @@ module tb_tree_engine;
     sched_state = SCH_GRANT;
   endfunction
 
+  // A partly applied command changes the route count by the routes whose
+  // start entry it removed, and nothing else is compared: its boundary may
+  // stay behind.
+  function automatic void partial_check();
+    hem_entry_t entries[$];
+    int words[$];
+    bit start_left;
+    int expected;
+    start_left = 1'b0;
+    void'(walk_tree(cmd.family, cmd.vrf, 1'b0, entries, words));
+    foreach (entries[i]) begin
+      if (entries[i].addr == tree_addr(cmd.family, cmd.prefix) && 32'(entries[i].code) == 32'(cmd.len))
+        start_left = 1'b1;
+    end
+    expected = start_left ? 0 : ref_delta;
+    if (cmd_delta != expected) begin
+      fail($sformatf("%s: partly applied with its start entry %s, route count changed by %0d, expected %0d",
+                     cmd_text(), start_left ? "kept" : "removed", cmd_delta, expected));
+    end else begin
+      pass();
+    end
+    routes = start_left ? routes_old : routes_new;
+  endfunction
+
   function automatic void finish_command(hem_step_t step_seen);
     hem_status_e status;
     hem_status_e required;
@@ -1655,7 +1713,9 @@ module tb_tree_engine;
     if (directed) $display("[%s] %s: %s", case_label, cmd_text(), status.name());
 
     // refused commands write nothing
-    if (status != ST_SUCCESS) begin
+    if (status == ST_PARTIAL) begin
+      partial_check();
+    end else if (status != ST_SUCCESS) begin
       if (cmd_write_ops != 0 || cmd_pops != 0 || cmd_frees != 0 || cmd_delta_count != 0) begin
         fail($sformatf(
              "%s: refused with %s but made %0d writes, %0d pops, %0d frees, %0d counts",
@@ -1718,7 +1778,7 @@ module tb_tree_engine;
 
     // tables against the reference
     cmd_active = 1'b0;
-    check_all();
+    if (status != ST_PARTIAL) check_all();
     if (cmd_kind == KIND_TREE) begin
       root = root_read(cmd.family, cmd.vrf);
       void'(walk_tree(cmd.family, cmd.vrf, 1'b0, entries, words));
@@ -1741,7 +1801,7 @@ module tb_tree_engine;
                  cmd_write_waves, cmd_pops, cmd_frees);
       end
     end
-    if (cmd_kind != KIND_BAD) begin
+    if (cmd_kind != KIND_BAD && status != ST_PARTIAL) begin
       table_keys(cmd.family, cmd.vrf, 24, keys);
       final_routes = routes;
       check_lookups(cmd.family, cmd.vrf, keys, routes, final_routes, "after the command");
@@ -1830,6 +1890,16 @@ module tb_tree_engine;
     if (target == ECC_SIBLING && (!root.valid || 32'(root.stage) == LEAF_STAGE)) begin
       fail($sformatf("[%s] no sibling to mark (parent %0d)", action.label, parent_ptr));
     end
+  endfunction
+
+  function automatic void partial_split_cases();
+    logic [ADDR_W-1:0] base;
+    base = ADDR_W'(V6_BASE);
+    add_action(ACT_PRELOAD, PARTIAL_PRELOAD, "partial split delete");
+    add_ecc("partial split delete", 3, ECC_SIBLING, FAM_V6, PARTIAL_VRF, addr_key(FAM_V6, base + 128));
+    add_cmd("partial split delete", DEL, FAM_V6, PARTIAL_VRF, addr_key(FAM_V6, base + 64),
+            PARTIAL_LEN, 0, ST_PARTIAL, FLAG_ECC | FLAG_TWO_PASS);
+    add_action(ACT_UNLOAD, 1000 + PARTIAL_VRF, "partial split delete");
   endfunction
 
   // Each word is read through its clean copy when the other is marked, and a
@@ -2187,7 +2257,9 @@ module tb_tree_engine;
     latency_count = 0;
     latency_max   = 0;
     alloc_init();
-    if (DEEP) begin
+    if (PARTIAL_SPLIT) begin
+      partial_split_cases();
+    end else if (DEEP) begin
       deep_cases();
     end else begin
       if (PROOF_SIZE) proof_cases();
@@ -2221,7 +2293,7 @@ module tb_tree_engine;
                latency_count, latency_sum / latency_count, latency_max);
     end
     // Four commands stop on a word bad in both copies, each counted twice.
-    if (!DEEP && !PROOF_SIZE) begin
+    if (!DEEP && !PROOF_SIZE && !PARTIAL_SPLIT) begin
       $display("steps past 255 frames %0d", long_steps);
       if (long_steps < 2) begin
         fail($sformatf("%0d steps held the engine past 255 frames, expected 2 at least",
