@@ -38,8 +38,14 @@ module hem_ovf_table
 
   localparam int unsigned OUT_DELAY = 3;
 
+  // Writes stay below ENTRIES (asserted), so the index bits above a smaller
+  // table are left unused.
+  localparam int unsigned INDEX_W = ENTRIES > 1 ? $clog2(ENTRIES) : 1;
+  logic [INDEX_W-1:0] write_index;
+  assign write_index = mnt_i.index[INDEX_W-1:0];
+
   typedef struct packed {
-    logic [OVF_IDX_W-1:0] index;
+    logic [INDEX_W-1:0]   index;
     logic [LEN_W-1:0]     len;
     logic [NH_W-1:0]      next_hop;
   } late_write_t;
@@ -51,16 +57,16 @@ module hem_ovf_table
     if (!rst_n) begin
       entry_valid_q <= '0;
     end else if (mnt_i.write) begin
-      entry_valid_q[mnt_i.index] <= mnt_i.entry.valid;
+      entry_valid_q[write_index] <= mnt_i.entry.valid;
     end
   end
 
   always_ff @(posedge clk) begin
     if (mnt_i.write) begin
-      entry_vrf_q[mnt_i.index] <= mnt_i.entry.vrf;
-      entry_prefix_q[mnt_i.index] <= mnt_i.entry.prefix[KEY_W-1-:KEY_BITS];
-      entry_len_q[mnt_i.index] <= mnt_i.entry.len;
-      entry_low_mask_q[mnt_i.index] <= write_mask;
+      entry_vrf_q[write_index] <= mnt_i.entry.vrf;
+      entry_prefix_q[write_index] <= mnt_i.entry.prefix[KEY_W-1-:KEY_BITS];
+      entry_len_q[write_index] <= mnt_i.entry.len;
+      entry_low_mask_q[write_index] <= write_mask;
     end
   end
 
@@ -75,7 +81,7 @@ module hem_ovf_table
 
   always_ff @(posedge clk) begin
     if (mnt_i.write) begin
-      late_q[0] <= '{index: mnt_i.index, len: mnt_i.entry.len, next_hop: mnt_i.entry.next_hop};
+      late_q[0] <= '{index: write_index, len: mnt_i.entry.len, next_hop: mnt_i.entry.next_hop};
     end
     for (int unsigned stage = 1; stage < OUT_DELAY; stage++) begin
       if (late_write_q[stage-1]) begin

@@ -147,6 +147,9 @@ module tb;
     return w;
   endfunction
 
+  // The write index is as wide as the largest table; the design asserts that
+  // it stays below the entries of this one.
+  /* verilator lint_off WIDTHTRUNC */
   function automatic void apply_write(hem_mnt_ovf_t w);
     if (w.write) begin
       ref_valid[w.index] = w.entry.valid;
@@ -157,6 +160,7 @@ module tb;
       ref_nh[w.index] = w.entry.next_hop;
     end
   endfunction
+  /* verilator lint_on WIDTHTRUNC */
 
   // STIMULUS
   function automatic logic [KEY_W-1:0] random_key();
@@ -316,6 +320,7 @@ module tb;
   endtask
 
   // Whether a write changes the answer to a search.
+  /* verilator lint_off WIDTHTRUNC */
   function automatic bit write_changes(hem_ovf_query_t q, hem_mnt_ovf_t w);
     hem_ovf_result_t             old_result;
     hem_ovf_result_t             new_result;
@@ -342,6 +347,7 @@ module tb;
     ref_nh[w.index] = saved_nh;
     return old_result != new_result;
   endfunction
+  /* verilator lint_on WIDTHTRUNC */
 
   // FRAMES
   // Cycle T of a frame is the bubble's accept cycle, so no search is made in
