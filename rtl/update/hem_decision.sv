@@ -202,19 +202,21 @@ module hem_decision
       borrow_q <= merge_borrow_i;
       merge_q  <= merge_merge_i;
       shrink_q <= merge_shrink_i;
+      // A split delete whose start pass has written keeps its count.
       if (read_error_i) begin
         status_q     <= written_i ? ST_PARTIAL : ST_ECC_ERROR;
         write_node_q <= 1'b0;
         edit_tree_q  <= 1'b0;
         write_root_q <= 1'b0;
         write_ovf_q  <= 1'b0;
-        delta_q      <= 1'b0;
+        delta_q      <= delta_q && bound_pass_i && remove_i;
       end
     end else if (admit_i) begin
       if (adm_done_i && !adm_rsp_i.ok) begin
         if (written_i) begin
           status_q <= ST_PARTIAL;
-        end else if (alloc_class_q == CLASS_W'(CLASS_OVF) && !edit_tree_q) begin
+        end else if (alloc_class_q == CLASS_W'(CLASS_OVF) && !edit_tree_q &&
+                     adm_rsp_i.status == ST_NO_SPACE) begin
           status_q <= ST_OVF_FULL;
         end else begin
           status_q <= adm_rsp_i.status;
@@ -223,7 +225,7 @@ module hem_decision
         edit_tree_q  <= 1'b0;
         write_root_q <= 1'b0;
         write_ovf_q  <= 1'b0;
-        delta_q      <= 1'b0;
+        delta_q      <= delta_q && bound_pass_i && remove_i;
       end
     end else if (walk_i) begin
       if (walk_done_i && walk_error_i) begin

@@ -1679,7 +1679,8 @@ module tb_tree_engine;
     if (cmd_kind == KIND_BAD) required = ST_BAD_CMD;
     else if (ref_status != ST_SUCCESS) required = ref_status;
     else if (ref_full) required = ST_TREE_FULL;
-    else if (cmd_adm_refused) required = cmd_kind == KIND_OVF ? ST_OVF_FULL : cmd_adm_status;
+    else if (cmd_adm_refused)
+      required = cmd_kind == KIND_OVF && cmd_adm_status == ST_NO_SPACE ? ST_OVF_FULL : cmd_adm_status;
     else required = ref_status;
     if ((current.flags & FLAG_ECC) != 0) required = hem_status_e'(current.wanted);
     status_ok = status == required;
