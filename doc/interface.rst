@@ -153,10 +153,10 @@ of the first 128-bit beat).
      - ``prefix``, in the same alignment as a request key
    * - 16 to 19
      - 19:0
-     - ``next_hop``. Bits 31:20 are reserved and must be 0
+     - ``next_hop``. Bits 31:20 are reserved, must be 0 and are ignored
    * - 20 to 21
      - 11:0
-     - ``vrf``. Bits 15:12 are reserved and must be 0
+     - ``vrf``. Bits 15:12 are reserved, must be 0 and are ignored
    * - 22
      - 7:0
      - ``length``
@@ -925,9 +925,9 @@ The counts saturate at 0xFFFFFFFF.
      - ``SCRUB_CTRL``
      - RW
      - 0
-     - bit 0 ``ENABLE``. Bit 1 ``CLEAR`` reads 0, and writing 1 sets
-       ``SCRUB_CORRECTED`` to ``SCRUB_PASSES`` and ``SCRUB_LOG`` to 0. An
-       event in the cycle of the clear is counted after it
+     - bit 0 ``ENABLE``. Bit 1 ``CLEAR`` reads 0, and writing 1 clears
+       every count from ``SCRUB_CORRECTED`` through ``SCRUB_PASSES`` and
+       ``SCRUB_LOG``. An event in the cycle of the clear is counted after it
    * - 0x084
      - ``SCRUB_CORRECTED``
      - RO

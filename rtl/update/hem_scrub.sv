@@ -61,12 +61,12 @@ module hem_scrub
   function automatic bit mem_used(int unsigned mem);
     if (mem >= MEMS) return 1'b0;
     if (mem >= NODE_MEMS) return 1'b1;
-    return has_memory(CFG, mem[3], mem % MAX_STAGES);
+    return has_memory(CFG, mem[STAGE_W], mem % MAX_STAGES);
   endfunction
 
   function automatic int unsigned mem_words(int unsigned mem);
     if (mem >= NODE_MEMS) return 2 * CFG.vrfs;
-    return depth(CFG, mem[3], mem % MAX_STAGES);
+    return depth(CFG, mem[STAGE_W], mem % MAX_STAGES);
   endfunction
 
   function automatic addr_table_t last_table();
@@ -128,7 +128,7 @@ module hem_scrub
     place_t result;
     if (position.mem < MEM_ROOT) begin
       result.target = TGT_NODE;
-      result.family = position.mem[3];
+      result.family = position.mem[STAGE_W];
       result.stage  = position.mem[STAGE_W-1:0];
       result.addr   = position.addr;
     end else begin

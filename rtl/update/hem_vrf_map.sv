@@ -47,7 +47,7 @@ module hem_vrf_map
     logic             decrement;
   } delta_t;
 
-  // Requesters, in arbitration order.
+  // Requesters of the map port, served in turn
   typedef enum logic [1:0] {
     SOURCE_QUERY = 2'd0,
     SOURCE_READ  = 2'd1,
