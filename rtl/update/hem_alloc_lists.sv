@@ -135,6 +135,10 @@ module hem_alloc_lists
         CFG, c
     ))
     else $error("hem_alloc_lists: release into the full list of class %0d", c);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        pop_valid_i && pop_class_i == CLASS_W'(c) && !init_i |-> free_count_o[c] != '0)
+    else $error("hem_alloc_lists: pop from the empty list of class %0d", c);
   end
 `endif
   // verilator lint_on SYNCASYNCNET
