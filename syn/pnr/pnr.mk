@@ -13,7 +13,7 @@ PNR_THREADS ?= 2
 # RUN LIMITS
 # A layout that passes the memory limit (address space of each step, in GB)
 # or the time limit (seconds) fails.
-PNR_MEM_GB ?= 9
+PNR_MEM_GB ?= 8
 PNR_TIME_S ?= 14400
 pnr_limited = ( ulimit -v $$(( $(PNR_MEM_GB) * 1024 * 1024 )); \
   exec nice -n 10 timeout $(PNR_TIME_S) bash -o pipefail -c '$(subst ','\'',$(1))' )
@@ -23,7 +23,7 @@ pnr_sdc = syn/pnr/$(shell sed -n 's/^export HEM_SDC = //p' syn/pnr/$(1)/config.m
 pnr_results = $(abspath $(PNR_DIR)/$(1))/results/asap7/$(1)/base
 pnr_summary = $(PNR_DIR)/$(1)/reports/asap7/$(1)/base/6_summary.rpt
 PNR_INPUTS = syn/pnr/common.mk syn/pnr/block.sdc syn/pnr/unit.sdc syn/pnr/reset_timing.tcl \
-  syn/pnr/summary.tcl syn/hem.sdc syn/unit.sdc tools/tools.mk
+  syn/pnr/summary.tcl syn/pnr/paths.tcl syn/hem.sdc syn/unit.sdc tools/tools.mk
 
 # REDUCED BLOCK
 $(SYNTH_DIR)/reduced/netlist.v: SYNTH_SDC = syn/synth.sdc
@@ -41,6 +41,8 @@ $(call pnr_summary,$(1)): $(call pnr_netlist,$(1)) syn/pnr/$(1)/config.mk $(PNR_
 	test -n "$(FLOW_HOME)" || { echo "error: FLOW_HOME is not set"; exit 1; }
 	rm -rf $(PNR_DIR)/$(1)
 	mkdir -p $(call pnr_results,$(1))
+	{ git rev-parse --short=10 HEAD; git status --porcelain -- rtl | grep -q . && echo modified || echo clean; } \
+	  | paste -sd' ' > $(PNR_DIR)/$(1)/rtl_commit
 	cp $(call pnr_netlist,$(1)) $(call pnr_results,$(1))/1_2_yosys.v
 	cp $(call pnr_sdc,$(1)) $(call pnr_results,$(1))/1_2_yosys.sdc
 	$$(call pnr_limited,$$(call pnr_cmd,$(abspath syn/pnr/$(1)/config.mk),$(abspath $(PNR_DIR)/$(1)),$(call pnr_results,$(1)),$(PNR_THREADS)) 2>&1 | tee $(PNR_DIR)/$(1)/flow.log)

@@ -114,3 +114,5 @@ puts $summary "== counts"
 puts $summary "cells $cells"
 puts $summary "macros $macros"
 close $summary
+
+source [file join $::env(HEM_ROOT) syn pnr paths.tcl]

@@ -17,12 +17,15 @@ SECTIONS = {
 }
 COLUMNS = [
     ("target", "Target"),
+    ("make target", "Make target"),
+    ("rtl commit", "RTL commit"),
     ("setup WC worst_slack", "Setup WNS WC (ps)"),
     ("setup WC tns", "Setup TNS WC (ps)"),
     ("setup WC internal_worst_slack", "Setup WNS WC inside (ps)"),
     ("setup WC failing_endpoints", "Failing endpoints"),
     ("setup WC pass_through_endpoints", "Pass-through"),
     ("hold BC worst_slack", "Hold WNS BC (ps)"),
+    ("area core_area", "Core area (um2)"),
     ("area cell_area", "Cell area (um2)"),
     ("area utilization", "Utilization (%)"),
     ("counts cells", "Cells"),
@@ -57,6 +60,16 @@ def read_summary(path):
             if f"{section} {name}" not in figures:
                 raise ValueError(f"{path}: no {name} in section '{section}'")
     return figures
+
+
+def read_commit(path):
+    # The commit of the RTL and whether the RTL differed from it, as the
+    # layout rule wrote them before the flow started.
+    with open(path) as handle:
+        fields = handle.read().split()
+    if len(fields) != 2 or fields[1] not in ("clean", "modified"):
+        raise ValueError(f"{path}: commit line not understood")
+    return fields[0] if fields[1] == "clean" else f"{fields[0]}+modified"
 
 
 def read_violations(path):
@@ -113,6 +126,7 @@ def main():
         route_log = os.path.join(flow, "logs", "asap7", target, "base", "5_2_route.log")
         try:
             row = read_summary(summary)
+            row["rtl commit"] = read_commit(os.path.join(flow, "rtl_commit"))
             row["route violations"] = read_violations(route_log)
             row["run minutes"], row["peak memory"] = read_run_time(os.path.dirname(route_log))
         except (OSError, ValueError) as error:
@@ -120,6 +134,7 @@ def main():
             failed = True
             row = {}
         row["target"] = target
+        row["make target"] = f"pnr-{target}"
         rows.append(row)
 
     widths = [max(len(title), *(len(row.get(key, "-")) for row in rows)) for key, title in COLUMNS]
