@@ -11,12 +11,13 @@ PNR_TARGETS ?= block sched alloc maint_seq tree_engine range_walk ovf_table leve
 PNR_THREADS ?= 2
 
 # RUN LIMITS
-# A layout that passes the memory limit (address space of each step, in GB)
-# or the time limit (seconds) fails.
+# A layout that passes the memory limit (resident memory of all its
+# processes, in GB) or the time limit (seconds) fails. The flow runs at
+# priority 10 however make was started.
 PNR_MEM_GB ?= 8
 PNR_TIME_S ?= 14400
-pnr_limited = ( ulimit -v $$(( $(PNR_MEM_GB) * 1024 * 1024 )); \
-  exec nice -n 10 timeout $(PNR_TIME_S) bash -o pipefail -c '$(subst ','\'',$(1))' )
+pnr_limited = python3 syn/pnr/limit.py --mem-gb $(PNR_MEM_GB) --time-s $(PNR_TIME_S) --nice 10 -- \
+  bash -o pipefail -c '$(subst ','\'',$(1))'
 
 pnr_netlist = $(if $(filter block,$(1)),$(SYNTH_DIR)/reduced/netlist.v,$(SYNTH_DIR)/units/$(1)/netlist.v)
 pnr_sdc = syn/pnr/$(shell sed -n 's/^export HEM_SDC = //p' syn/pnr/$(1)/config.mk)
