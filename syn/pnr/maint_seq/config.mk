@@ -1,6 +1,16 @@
 export HEM_TARGET = maint_seq
 export DESIGN_NAME = hem_maint_seq
 export HEM_SDC = unit.sdc
-# The 50,683 port bits need a die far larger than the cells do.
-export CORE_UTILIZATION = 3
+
+# FLOORPLAN
+# The port bits, not the cells, set the die. Pins take two layers of each
+# direction on all four sides (M4 and M6 across, M5 and M7 up), every track,
+# which holds about 146 pins per micron of die side. A 440 um die then holds
+# 64,000 pins, where a die sized for the pins on M4 and M5 alone is 760 um
+# and its routing grid passed the memory limit in detailed routing.
+export IO_PLACER_H = M4 M6
+export IO_PLACER_V = M5 M7
+export CORE_UTILIZATION =
+export DIE_AREA = 0 0 440 440
+export CORE_AREA = 2.16 2.16 437.84 437.84
 include $(dir $(lastword $(MAKEFILE_LIST)))../common.mk
