@@ -6,8 +6,7 @@ export HEM_SDC = unit.sdc
 # The port bits, not the cells, set the die. Pins take two layers of each
 # direction on all four sides (M4 and M6 across, M5 and M7 up), every track,
 # which holds about 146 pins per micron of die side. A 440 um die then holds
-# 64,000 pins, where a die sized for the pins on M4 and M5 alone is 760 um
-# and its routing grid passed the memory limit in detailed routing.
+# 64,000 pins, where pins on M4 and M5 alone need a die of 760 um.
 export IO_PLACER_H = M4 M6
 export IO_PLACER_V = M5 M7
 export CORE_UTILIZATION =
