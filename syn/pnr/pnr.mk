@@ -11,19 +11,20 @@ PNR_TARGETS ?= block sched alloc maint_seq tree_engine range_walk ovf_table leve
 PNR_THREADS ?= 2
 
 # RUN LIMITS
-# A layout that passes the memory limit (address space of each step, in GB)
-# or the time limit (seconds) fails.
-PNR_MEM_GB ?= 9
+# A layout that passes the memory limit (resident memory of all its
+# processes, in GB) or the time limit (seconds) fails. The flow runs at
+# priority 10 however make was started.
+PNR_MEM_GB ?= 8
 PNR_TIME_S ?= 14400
-pnr_limited = ( ulimit -v $$(( $(PNR_MEM_GB) * 1024 * 1024 )); \
-  exec nice -n 10 timeout $(PNR_TIME_S) bash -o pipefail -c '$(subst ','\'',$(1))' )
+pnr_limited = python3 syn/pnr/limit.py --mem-gb $(PNR_MEM_GB) --time-s $(PNR_TIME_S) --nice 10 -- \
+  bash -o pipefail -c '$(subst ','\'',$(1))'
 
 pnr_netlist = $(if $(filter block,$(1)),$(SYNTH_DIR)/reduced/netlist.v,$(SYNTH_DIR)/units/$(1)/netlist.v)
 pnr_sdc = syn/pnr/$(shell sed -n 's/^export HEM_SDC = //p' syn/pnr/$(1)/config.mk)
 pnr_results = $(abspath $(PNR_DIR)/$(1))/results/asap7/$(1)/base
 pnr_summary = $(PNR_DIR)/$(1)/reports/asap7/$(1)/base/6_summary.rpt
 PNR_INPUTS = syn/pnr/common.mk syn/pnr/block.sdc syn/pnr/unit.sdc syn/pnr/reset_timing.tcl \
-  syn/pnr/summary.tcl syn/hem.sdc syn/unit.sdc tools/tools.mk
+  syn/pnr/summary.tcl syn/pnr/paths.tcl syn/hem.sdc syn/unit.sdc tools/tools.mk
 
 # REDUCED BLOCK
 $(SYNTH_DIR)/reduced/netlist.v: SYNTH_SDC = syn/synth.sdc
@@ -41,6 +42,8 @@ $(call pnr_summary,$(1)): $(call pnr_netlist,$(1)) syn/pnr/$(1)/config.mk $(PNR_
 	test -n "$(FLOW_HOME)" || { echo "error: FLOW_HOME is not set"; exit 1; }
 	rm -rf $(PNR_DIR)/$(1)
 	mkdir -p $(call pnr_results,$(1))
+	{ git rev-parse --short=10 HEAD; git status --porcelain -- rtl | grep -q . && echo modified || echo clean; } \
+	  | paste -sd' ' > $(PNR_DIR)/$(1)/rtl_commit
 	cp $(call pnr_netlist,$(1)) $(call pnr_results,$(1))/1_2_yosys.v
 	cp $(call pnr_sdc,$(1)) $(call pnr_results,$(1))/1_2_yosys.sdc
 	$$(call pnr_limited,$$(call pnr_cmd,$(abspath syn/pnr/$(1)/config.mk),$(abspath $(PNR_DIR)/$(1)),$(call pnr_results,$(1)),$(PNR_THREADS)) 2>&1 | tee $(PNR_DIR)/$(1)/flow.log)
