@@ -184,13 +184,23 @@
   // waits behind the next read, so the engine's write comes first and the
   // write-back must be dropped. Targets are tried at K and one place either
   // side.
+  //
+  // Every read that finds the flip owes one write-back, which is either
+  // seen at both replicas' write ports with the old contents or dropped,
+  // so SCRUB_DROPPED must step by the corrections less the write-backs
+  // seen. The engine's write of each target carries flips of its own
+  // (one or two in lane 1's copy, or two in both), so the word needs the
+  // scrubber again, and the next pass must find it and repair it.
   localparam int unsigned DROP_VRF = 8;
   localparam int unsigned DROP_VRFS = 240;
   localparam int unsigned DROP_LEAD = 40;  // words ahead of the calibration target
   localparam int unsigned DROP_GAP = 40;  // words the scrubber passes while a flip is planted
   localparam int          DROP_OFFSETS[5] = '{0, -1, 1, 0, 2};
+  localparam int unsigned DROP_LANES[5] = '{1, 1, 1, BOTH_LANES, 1};  // flips of the engine's write
+  localparam int unsigned DROP_FLIPS[5] = '{1, 2, 1, 2, 2};
 
   `define HEM_DROP_RAM dut.g_lane[0].u_lane.g_stage[LAST_STAGE].g_used.u_stage.g_family[0].g_mem.u_mem.u_ram
+  `define HEM_FOLLOW_RAM(l) dut.g_lane[l].u_lane.g_stage[LAST_STAGE].g_used.u_stage.g_family[0].g_mem.u_mem.u_ram
 
   bit          drop_watch = 1'b0;
   bit          drop_armed = 1'b0;
@@ -219,7 +229,70 @@
     end
   end
 
+  // FOLLOWED WORDS
+  // Writes of each target at both replicas, sorted by their contents: the
+  // old word (a write-back of the planted flip), the engine's first write,
+  // the engine's word again (a repair of the engine's flips) or anything
+  // else. Writes are sampled at the rising edge, where the flips forced
+  // since the falling edge are on the write data.
+  typedef struct {
+    int unsigned         vrf;
+    int unsigned         lane;  // flips of the engine's write, BOTH_LANES for both
+    int unsigned         flips;
+    bit                  planting;
+    bit                  have_old;
+    logic [INJECT_W-1:0] old_word;  // lane 1's clean copy after the plant
+    bit                  engine_written;
+    longint unsigned     engine_cycle;
+    logic [INJECT_W-1:0] engine_word;  // lane 0's copy of the engine's write
+    int unsigned         old_before[LANES];  // old word written back before the engine's write
+    int unsigned         old_after[LANES];  // and after it
+    int unsigned         repairs[LANES];  // engine's word written again
+    int unsigned         others[LANES];
+  } follow_t;
+
+  follow_t follow[int];  // by word
+
+  always @(posedge clk) begin
+    if (rst_n && follow.num() != 0) begin
+      for (int l = 0; l < LANES; l++) begin
+        automatic logic                en = (l == 0) ? `HEM_FOLLOW_RAM(0).en_i : `HEM_FOLLOW_RAM(1).en_i;
+        automatic logic                write = (l == 0) ? `HEM_FOLLOW_RAM(0).write_i :
+            `HEM_FOLLOW_RAM(1).write_i;
+        automatic int                  address = (l == 0) ? int'(`HEM_FOLLOW_RAM(0).addr_i) :
+            int'(`HEM_FOLLOW_RAM(1).addr_i);
+        automatic logic [INJECT_W-1:0] data = (l == 0) ? INJECT_W'(`HEM_FOLLOW_RAM(0).wdata_i) :
+            INJECT_W'(`HEM_FOLLOW_RAM(1).wdata_i);
+        if (!en || !write || !follow.exists(address)) continue;
+        if (follow[address].planting) begin
+          if (l == 1) begin
+            follow[address].old_word = data;
+            follow[address].have_old = 1'b1;
+          end
+        end else if (follow[address].have_old && data == follow[address].old_word) begin
+          if (follow[address].engine_written) follow[address].old_after[l]++;
+          else follow[address].old_before[l]++;
+        end else if (!follow[address].engine_written) begin
+          if (l == 0) begin
+            follow[address].engine_written = 1'b1;
+            follow[address].engine_cycle = cyc;
+            follow[address].engine_word = data;
+          end else begin
+            follow[address].others[l]++;
+          end
+        end else if (cyc == follow[address].engine_cycle) begin
+          if (l == 0) follow[address].others[l]++;
+        end else if (data == follow[address].engine_word) begin
+          follow[address].repairs[l]++;
+        end else begin
+          follow[address].others[l]++;
+        end
+      end
+    end
+  end
+
   `undef HEM_DROP_RAM
+  `undef HEM_FOLLOW_RAM
 
   function automatic hem_cmd_t drop_cmd(int unsigned vrf);
     return gen.make_cmd(OP_INSERT, FAM_V4, vrf, ip4(10, vrf % 256, 9, 0), 24, 20'(20'h2D000 + vrf));
@@ -274,6 +347,27 @@
     if (!planted) fail($sformatf("vrf %0d: no flip planted in its root leaf %0d", vrf, target));
   endtask
 
+  function automatic int unsigned follow_sum(string what, bit lane1 = 1'b1);
+    int unsigned total = 0;
+    foreach (follow[w]) begin
+      case (what)
+        "old_before": total += follow[w].old_before[lane1];
+        "old_after": total += follow[w].old_after[lane1];
+        "repairs": total += follow[w].repairs[lane1];
+        default: total += follow[w].others[lane1];
+      endcase
+    end
+    return total;
+  endfunction
+
+  function automatic string follow_text(int unsigned word);
+    follow_t f = follow[word];
+    return $sformatf(
+        "word %0d (vrf %0d): engine write at %0d, old word written back %0d/%0d before and %0d/%0d after it, engine word again %0d/%0d, other writes %0d/%0d",
+        word, f.vrf, f.engine_cycle, f.old_before[0], f.old_before[1], f.old_after[0],
+        f.old_after[1], f.repairs[0], f.repairs[1], f.others[0], f.others[1]);
+  endfunction
+
   task automatic test_scrub_dropped();
     int unsigned   vrf_at[int];  // VRF by root leaf
     int unsigned   leaves[$];
@@ -283,20 +377,31 @@
     int unsigned   reads;
     int unsigned   tried = 0;
     int unsigned   next = 0;
+    int            lost_word = -1;
     bit            found = 1'b0;
     bit            missed;
     bit            planted;
     scrub_counts_t first_counts;
     scrub_counts_t step_start;
     scrub_counts_t after;
+    scrub_counts_t pass_start;
+    scrub_counts_t pass_step = '0;
     logic   [31:0] corrected;
     logic   [31:0] uncorrectable;
+    logic   [31:0] data;
+    logic   [31:0] passes_before;
+    int unsigned   owed;
+    int unsigned   served;
+    int unsigned   expected_drops;
+    int unsigned   dropped_words[$];
     tree_shape_t   shape;
 
     start_test();
     ecc_setup();
     reg_write(REG_SCRUB_PERIOD, 0);
     u_axil.delay_pct = 0;
+    follow.delete();
+    inject_skip = 1'b0;
 
     // One root leaf per VRF
     for (int unsigned v = DROP_VRF; v < DROP_VRF + DROP_VRFS; v++) begin
@@ -348,56 +453,180 @@
         continue;
       end
       drop_target = target;
+      follow[target] = '{vrf: vrf_at[target], lane: DROP_LANES[tried], flips: DROP_FLIPS[tried],
+                         planting: 1'b1, default: '0};
       drop_plant(vrf_at[target], target, planted);
-      if (!planted) break;
+      follow[target].planting = 1'b0;
+      if (!planted || !follow[target].have_old) break;
+
+      // The engine's write takes its own flips, and the old word written
+      // back is left as it is
+      inject_arm(TARGET_NODE, DROP_LANES[tried], LAST_STAGE, int'(FAM_V4), 1'b0, target,
+                 DROP_FLIPS[tried]);
+      inject_skip = 1'b1;
+      inject_skip_word = follow[target].old_word;
       trigger = target - (lead + DROP_OFFSETS[tried]);
       scrub_counts(step_start);
       drop_attempt(vrf_at[target], target, trigger, reads, missed);
+      inject.armed = 1'b0;
+      inject_skip = 1'b0;
       scrub_counts(after);
       note($sformatf("word %0d rung %0d words ahead: %0d reads, corrected +%0d dropped +%0d%s",
                      target, lead + DROP_OFFSETS[tried], reads,
                      after.corrected - step_start.corrected, after.dropped - step_start.dropped,
                      missed ? ", trigger already passed" : ""));
+      if (DROP_LANES[tried] == BOTH_LANES) lost_word = int'(target);
       vrfs.push_back(vrf_at[target]);
       tried++;
     end
     drop_watch = 1'b0;
     repeat (20 * FRAME) @(posedge clk);
     scrub_counts(after);
+    reg_read(REG_SCRUB_PASSES, passes_before);
+    foreach (follow[w]) note(follow_text(w));
 
-    // At least one write-back dropped, each after a read of a flipped copy
+    // At least one write-back dropped
     if (after.dropped == first_counts.dropped) begin
       fail($sformatf("no write-back dropped in %0d attempts", tried));
     end else begin
       pass();
     end
-    if (after.dropped - first_counts.dropped > after.corrected - first_counts.corrected ||
-        after.corrected - first_counts.corrected > tried ||
-        after.uncorrectable != first_counts.uncorrectable || after.lost != first_counts.lost) begin
+
+    // Each read that finds one bad copy owes a write-back, seen or dropped.
+    // A target the scrubber read after the engine's write in this pass is
+    // repaired now (or lost), and every other one was read before that
+    // write, so its write-back was either seen or dropped.
+    owed = (after.corrected - first_counts.corrected) +
+        (after.uncorrectable - first_counts.uncorrectable) - 2 * (after.lost - first_counts.lost);
+    served = follow_sum("old_before") + follow_sum("repairs");
+    expected_drops = 0;
+    foreach (follow[w]) begin
+      bit read_after = (follow[w].lane == BOTH_LANES) ? after.lost != first_counts.lost :
+          follow[w].repairs[1] != 0;
+      if (follow[w].old_before[1] == 0 && !read_after) begin
+        expected_drops++;
+        dropped_words.push_back(w);
+      end
+    end
+    $display("MEASURE scrub_dropped: %0d targets, %0d write-backs owed, %0d seen, %0d targets without one, SCRUB_DROPPED +%0d",
+             tried, owed, served, expected_drops, after.dropped - first_counts.dropped);
+    if (after.dropped - first_counts.dropped != owed - served || served > owed ||
+        after.dropped - first_counts.dropped != expected_drops) begin
       fail($sformatf(
-           "scrub counts: corrected +%0d uncorrectable +%0d lost +%0d dropped +%0d over %0d targets",
+           "scrub counts: corrected +%0d uncorrectable +%0d lost +%0d dropped +%0d, with %0d write-backs seen and %0d targets left without one",
            after.corrected - first_counts.corrected,
            after.uncorrectable - first_counts.uncorrectable,
            after.lost - first_counts.lost,
            after.dropped - first_counts.dropped,
-           tried
+           served,
+           expected_drops
            ));
     end else begin
       pass();
     end
+    foreach (follow[w]) begin
+      if (!follow[w].engine_written || follow[w].old_after[0] != 0 || follow[w].old_after[1] != 0 ||
+          follow[w].old_before[0] != follow[w].old_before[1] ||
+          follow[w].repairs[0] != follow[w].repairs[1] || follow[w].others[0] != 0 ||
+          follow[w].others[1] != 0) begin
+        fail($sformatf("writes of a target: %s", follow_text(w)));
+      end else begin
+        pass();
+      end
+    end
 
-    // The engine's writes stand and read clean in both copies
-    ecc_clear();
-    quiet_sweep(vrfs, 8);
-    reg_read(REG_ECC_CORRECTED, corrected);
-    reg_read(REG_ECC_UNCORRECTABLE, uncorrectable);
-    if (corrected != 0 || uncorrectable != 0) begin
-      fail($sformatf("target leaves after the scrub: ECC_CORRECTED %0d ECC_UNCORRECTABLE %0d",
-                     corrected, uncorrectable));
+    // The next pass reads every target again and repairs the engine's
+    // flips. A word lost in both copies is found again in every pass.
+    foreach (follow[w]) begin
+      if (follow[w].lane == BOTH_LANES) begin
+        pass_step.uncorrectable += 2;
+        pass_step.lost += 1;
+      end else if (follow[w].repairs[1] != 0) begin
+        continue;
+      end else if (follow[w].flips == 1) begin
+        pass_step.corrected += 1;
+      end else begin
+        pass_step.uncorrectable += 1;
+      end
+    end
+    scrub_counts(pass_start);
+    scrub_wait_step(pass_start, pass_step, after);
+    repeat (20 * FRAME) @(posedge clk);
+    scrub_counts(after);
+    reg_read(REG_SCRUB_PASSES, data);
+    foreach (follow[w]) note(follow_text(w));
+    $display("MEASURE scrub_dropped: next pass corrected +%0d uncorrectable +%0d lost +%0d, expected +%0d +%0d +%0d; %0d dropped words followed",
+             after.corrected - pass_start.corrected, after.uncorrectable - pass_start.uncorrectable,
+             after.lost - pass_start.lost, pass_step.corrected, pass_step.uncorrectable,
+             pass_step.lost, dropped_words.size());
+    if (after != pass_start + pass_step || data != passes_before + 1) begin
+      fail($sformatf(
+           "next pass: corrected +%0d uncorrectable +%0d lost +%0d dropped +%0d over %0d passes, expected +%0d +%0d +%0d +0 in one",
+           after.corrected - pass_start.corrected,
+           after.uncorrectable - pass_start.uncorrectable,
+           after.lost - pass_start.lost,
+           after.dropped - pass_start.dropped,
+           data - passes_before,
+           pass_step.corrected,
+           pass_step.uncorrectable,
+           pass_step.lost
+           ));
     end else begin
       pass();
     end
-    foreach (vrfs[i]) check_tree(vrfs[i], FAM_V4, shape);
+    foreach (follow[w]) begin
+      int unsigned want = (follow[w].lane == BOTH_LANES) ? 0 : 1;
+      if (follow[w].repairs[0] != want || follow[w].repairs[1] != want || follow[w].others[0] != 0 ||
+          follow[w].others[1] != 0 || follow[w].old_after[0] != 0 || follow[w].old_after[1] != 0) begin
+        fail($sformatf("%0d repair expected by the next pass: %s", want, follow_text(w)));
+      end else begin
+        pass();
+      end
+    end
+    if (lost_word >= 0) begin
+      logic [31:0] log_want = {1'b1, 1'b0, 4'd0, 2'd0, 1'(FAM_V4), 3'(LAST_STAGE), 3'd0,
+                               17'(lost_word)};
+      // The word is found again in the next pass, which may set MORE
+      reg_read(REG_SCRUB_LOG, data);
+      data[30] = 1'b0;
+      if (data != log_want) fail($sformatf("SCRUB_LOG 0x%08h, expected 0x%08h", data, log_want));
+      else pass();
+      reg_read(REG_IRQ_STATUS, data);
+      if (!data[5]) fail($sformatf("IRQ_STATUS 0x%08h without SCRUB", data));
+      else pass();
+    end
+    follow.delete();
+
+    // The repaired leaves read clean in both copies, and the lost one
+    // answers error on both lanes
+    ecc_clear();
+    begin
+      int unsigned repaired[$];
+      foreach (vrfs[i]) if (lost_word < 0 || vrfs[i] != vrf_at[lost_word]) repaired.push_back(vrfs[i]);
+      quiet_sweep(repaired, 8);
+      reg_read(REG_ECC_CORRECTED, corrected);
+      reg_read(REG_ECC_UNCORRECTABLE, uncorrectable);
+      if (corrected != 0 || uncorrectable != 0) begin
+        fail($sformatf("target leaves after the next pass: ECC_CORRECTED %0d ECC_UNCORRECTABLE %0d",
+                       corrected, uncorrectable));
+      end else begin
+        pass();
+      end
+      foreach (repaired[i]) check_tree(repaired[i], FAM_V4, shape);
+    end
+    if (lost_word >= 0) begin
+      longint unsigned errors_before[LANES] = error_responses;
+      for (int l = 0; l < LANES; l++) begin
+        error_node[l] = '{valid: 1'b1, vrf: vrf_at[lost_word], family: FAM_V4, stage: LAST_STAGE,
+                          ptr: lost_word};
+      end
+      quiet_sweep('{vrf_at[lost_word]}, 8);
+      errors_clear();
+      for (int l = 0; l < LANES; l++) begin
+        if (error_responses[l] == errors_before[l]) fail($sformatf("lane %0d: no lookup met the lost word", l));
+        else pass();
+      end
+    end
     u_axil.delay_pct = 30;
   endtask
 

@@ -36,6 +36,8 @@
   localparam int unsigned BOTH_LANES = LANES;  // lane value that flips both replicas alike
 
   inject_t         inject;
+  bit              inject_skip = 1'b0;  // leave node writes of this word unflipped
+  logic [INJECT_W-1:0] inject_skip_word;
   int unsigned     inject_pair = 0;  // replicas flipped so far by a both-lane flip
   int unsigned     inject_hits = 0;
   int unsigned     inject_hit_address;
@@ -185,7 +187,8 @@
                     f,
                     `HEM_NODE_RAM(l, s, f).en_i && `HEM_NODE_RAM(l, s, f).write_i,
                     int'(`HEM_NODE_RAM(l, s, f).addr_i)
-                )) begin
+                ) && !(inject_skip &&
+                       INJECT_W'(`HEM_NODE_RAM(l, s, f).wdata_i) == inject_skip_word)) begin
               node_word = inject_apply(
                   INJECT_W'(`HEM_NODE_RAM(l, s, f).wdata_i), $bits(`HEM_NODE_RAM(l, s, f).wdata_i),
                   int'(`HEM_NODE_RAM(l, s, f).addr_i));
