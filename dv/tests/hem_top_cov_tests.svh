@@ -22,6 +22,106 @@
   // start entry is removed.
   localparam int unsigned PARTIAL_VRF = 120;
 
+  // ANSWERS AROUND THE PARTLY APPLIED DELETE
+  // Lookups of the VRF and family that do not read the sibling are judged
+  // as they leave, against the delete's first write (in any memory of
+  // either lane) and its completion. A lookup that left by the first write
+  // must give the table before the delete. One accepted after the
+  // completion was written must give the table after it, because the walk
+  // has given the range its covering value and the start pass stopped
+  // before it removed anything. One in between may give either, each
+  // answer taken whole from one of the two tables.
+  typedef enum int unsigned {
+    SEEN_BEFORE,
+    SEEN_EITHER,
+    SEEN_AFTER
+  } partial_class_e;
+
+  typedef struct {
+    int unsigned     vrf;
+    logic            family;
+    int unsigned     sibling;
+    hem_cmd_t        cmd;
+    bit              written;
+    longint unsigned first_write;
+    int unsigned     lookups[3];  // by class
+    int unsigned     differ[3];  // of those, keys whose two answers differ
+  } partial_case_t;
+
+  partial_case_t partial_cases[$];
+  bit            partial_watch = 1'b0;  // the last case's delete may write
+
+  `define HEM_PARTIAL_NODE_RAM(l, s, f) dut.g_lane[l].u_lane.g_stage[s].g_used.u_stage.g_family[f].g_mem.u_mem.u_ram
+  `define HEM_PARTIAL_ROOT_RAM(l) dut.g_lane[l].u_lane.u_ingress.u_root_table
+  `define HEM_PARTIAL_DEFAULT_RAM(l) dut.g_lane[l].u_lane.u_result.u_default_table
+
+  function automatic void partial_write();
+    if (!partial_watch || partial_cases.size() == 0 || partial_cases[$].written) return;
+    partial_cases[$].written = 1'b1;
+    partial_cases[$].first_write = cyc;
+  endfunction
+
+  for (genvar l = 0; l < LANES; l++) begin : g_partial_write
+    always @(posedge clk) begin
+      if (rst_n && `HEM_PARTIAL_ROOT_RAM(l).en_i && `HEM_PARTIAL_ROOT_RAM(l).write_i) partial_write();
+      if (rst_n && `HEM_PARTIAL_DEFAULT_RAM(l).en_i && `HEM_PARTIAL_DEFAULT_RAM(l).write_i) begin
+        partial_write();
+      end
+    end
+
+    for (genvar s = 0; s < CFG.stages; s++) begin : g_stage
+      for (genvar f = 0; f < 2; f++) begin : g_family
+        if (has_memory(CFG, 1'(f), s)) begin : g_mem
+          always @(posedge clk) begin
+            if (rst_n && `HEM_PARTIAL_NODE_RAM(l, s, f).en_i && `HEM_PARTIAL_NODE_RAM(l, s, f).write_i) begin
+              partial_write();
+            end
+          end
+        end
+      end
+    end
+  end
+
+  `undef HEM_PARTIAL_NODE_RAM
+  `undef HEM_PARTIAL_ROOT_RAM
+  `undef HEM_PARTIAL_DEFAULT_RAM
+
+  // Decided in the cycle of the response, before the falling edge checks it
+  always @(posedge clk) begin
+    if (rst_n && partial_cases.size() != 0) begin
+      for (int l = 0; l < LANES; l++) begin
+        for (int i = 0; i < expected[l].size(); i++) begin
+          automatic hem_ref_lookup lookup = expected[l][i];
+          if (lookup.accept_cycle + LATENCY != cyc) continue;
+          foreach (partial_cases[c]) begin
+            automatic hem_cmd_t       pending[$];
+            automatic answer_t        both[$];
+            automatic partial_class_e seen;
+            automatic longint unsigned done;
+            if (lookup.req.vrf != partial_cases[c].vrf || lookup.req.family != partial_cases[c].family) begin
+              continue;
+            end
+            if (path_reads(lookup.req, LAST_STAGE, partial_cases[c].sibling)) continue;
+            pending.push_back(partial_cases[c].cmd);
+            model.answer_set(int'(lookup.req.vrf), lookup.req.family, lookup.req.key, pending, both);
+            done = special_done.exists(partial_cases[c].cmd.cookie) ?
+                special_done[partial_cases[c].cmd.cookie] : '1;
+            if (done != '1 && lookup.accept_cycle > done) seen = SEEN_AFTER;
+            else if (!partial_cases[c].written || partial_cases[c].first_write >= cyc) seen = SEEN_BEFORE;
+            else seen = SEEN_EITHER;
+            lookup.answers.delete();
+            if (seen != SEEN_AFTER) lookup.answers.push_back(both[0]);
+            if (seen != SEEN_BEFORE && (seen == SEEN_AFTER || both.size() > 1)) begin
+              lookup.answers.push_back(both[both.size()-1]);
+            end
+            partial_cases[c].lookups[seen]++;
+            if (both.size() > 1) partial_cases[c].differ[seen]++;
+          end
+        end
+      end
+    end
+  end
+
   task automatic sibling_partial_case(logic family, bit merge, int unsigned vrf);
     int unsigned     minimum = min_entries(CFG, family);
     string           what = $sformatf("vrf %0d %s: delete after its walk, sibling for a %s bad in both replicas",
@@ -43,6 +143,8 @@
     int unsigned     hits_before;
     longint unsigned errors_before;
     longint unsigned lane_errors[LANES];
+    longint unsigned doorbell_at = 0;
+    longint unsigned done_at = 0;
     logic    [31:0] count;
     bit              done;
     bit              ok = 1'b1;
@@ -106,11 +208,9 @@
                    shape_text(family, d), sibling, leaf_count_of(family, sibling)));
     damaged.push_back('{vrf: vrf, family: family, has_cmd: 1'b0, cmd: '0, ptr: sibling});
 
-    // The delete under test, taken as partly applied from the start so
-    // that lookups may give either answer once it has ended
+    // The delete under test, with every other lookup judged by when it ran
     cmd = route_cmd(OP_DELETE, family, vrf, start, len, 20'h0);
-    damaged[$].has_cmd = 1'b1;
-    damaged[$].cmd = cmd;
+    partial_cases.push_back('{vrf: vrf, family: family, sibling: sibling, cmd: cmd, default: '0});
     hot_ranges.delete();
     hot_ranges.push_back('{vrf: vrf, family: family, prefix: tree_to_addr(family, start), len: len});
     hot_leaf(vrf, family, leaf_node(family, sibling));
@@ -119,7 +219,12 @@
     ecc_clear();
     errors_before = lookup_errors();
     foreach (lane_errors[l]) lane_errors[l] = error_responses[l];
+    partial_watch = 1'b1;
     maint_command(cmd, ST_PARTIAL, vrf);
+    if (special_done.exists(cmd.cookie)) begin
+      done_at = special_done[cmd.cookie];
+      doorbell_at = done_at - cpl_latency[CASE_PART][$];
+    end
 
     for (int l = 0; l < LANES; l++) begin
       if (error_responses[l] == lane_errors[l]) fail($sformatf("%s: no lookup on lane %0d met the sibling", what, l));
@@ -153,12 +258,28 @@
     end
     wait_stored(CASE_PART);
     quiet_sweep('{vrf}, 8);
+    partial_watch = 1'b0;
+
+    // Lookups fell in every class, with keys whose answer the delete changes
+    $display("MEASURE %s: lookups before the first write %0d (%0d changed by the delete), in between %0d (%0d), after the completion %0d (%0d); first write %0d and completion %0d cycles after the doorbell",
+             what, partial_cases[$].lookups[SEEN_BEFORE], partial_cases[$].differ[SEEN_BEFORE],
+             partial_cases[$].lookups[SEEN_EITHER], partial_cases[$].differ[SEEN_EITHER],
+             partial_cases[$].lookups[SEEN_AFTER], partial_cases[$].differ[SEEN_AFTER],
+             partial_cases[$].first_write - doorbell_at, done_at - doorbell_at);
+    if (!partial_cases[$].written || partial_cases[$].differ[SEEN_BEFORE] == 0 ||
+        partial_cases[$].differ[SEEN_AFTER] == 0) begin
+      fail($sformatf("%s: no write seen, or no changed key looked up before the write or after the completion",
+                     what));
+    end else begin
+      pass();
+    end
   endtask
 
   task automatic test_ecc_sibling_partial();
     int unsigned vrf = PARTIAL_VRF;
     maint_start();
     damaged.delete();
+    partial_cases.delete();
     for (int f = 0; f < 2; f++) begin
       for (int merge = 0; merge < 2; merge++) begin
         sibling_partial_case(1'(f), 1'(merge), vrf);
@@ -167,6 +288,7 @@
     end
     maint_quiet();
     damaged.delete();
+    partial_cases.delete();
     if (special_status.num() != 0) begin
       fail($sformatf("%0d predicted completions never seen", special_status.num()));
     end

@@ -314,6 +314,7 @@
   // write is taken off the host memory's event queue before the common
   // monitor sees it, with the same ring checks.
   int special_status[longint unsigned];
+  longint unsigned special_done[longint unsigned];  // completion cycle, by cookie
 
   function automatic void expect_status(hem_cmd_t cmd, int status);
     special_status[cmd.cookie] = status;
@@ -347,6 +348,7 @@
     record = submitted[p].pop_front();
     record.status = int'(cpl.status);
     record.done_cycle = ev.cycle;
+    special_done[cpl.cookie] = ev.cycle;
     if (record.status != want) begin
       fail($sformatf(
            "partition %0d: %s: status %0d (%s), expected %0d (%s)",
