@@ -1,7 +1,7 @@
   // SIBLING READS AFTER A WRITE, DROPPED WRITE-BACKS AND TABLE REPAIRS
   localparam int unsigned COV_TEST_BASE = 6000;
 
-  string cov_tests[$] = '{"ecc_sibling_partial", "scrub_dropped", "scrub_tables"};
+  string cov_tests[$] = '{"ecc_sibling_partial", "scrub_dropped", "scrub_tables", "scrub_grant"};
 
   // Dispatch number of a test of this list, 0 when it is not one
   function automatic int unsigned cov_number(string name);
@@ -771,5 +771,14 @@
     forever begin
       wait (test_go == COV_TEST_BASE + 3);
       test_scrub_tables();
+      test_go = 0;
+    end
+
+  `include "hem_top_grant_tests.svh"
+
+  initial
+    forever begin
+      wait (test_go == COV_TEST_BASE + 4);
+      test_scrub_grant();
       test_go = 0;
     end
