@@ -1,7 +1,8 @@
   // SIBLING READS AFTER A WRITE, DROPPED WRITE-BACKS AND TABLE REPAIRS
   localparam int unsigned COV_TEST_BASE = 6000;
 
-  string cov_tests[$] = '{"ecc_sibling_partial", "scrub_dropped", "scrub_tables", "scrub_grant"};
+  string cov_tests[$] = '{"ecc_sibling_partial", "scrub_dropped", "scrub_tables", "scrub_grant",
+                           "random_accounts"};
 
   // Dispatch number of a test of this list, 0 when it is not one
   function automatic int unsigned cov_number(string name);
@@ -780,5 +781,14 @@
     forever begin
       wait (test_go == COV_TEST_BASE + 4);
       test_scrub_grant();
+      test_go = 0;
+    end
+
+  `include "hem_top_random_tests.svh"
+
+  initial
+    forever begin
+      wait (test_go == COV_TEST_BASE + 5);
+      test_random_accounts();
       test_go = 0;
     end
