@@ -81,7 +81,7 @@
     for (int p = 0; p < PARTS; p++) begin
       foreach (CHURN_CLASSES[k]) begin
         int unsigned held = 0;
-        foreach (part_vrfs[p][i]) begin
+        for (int i = 0; i < part_vrfs[p].size(); i++) begin
           for (int f = 0; f < 2; f++) begin
             int id = model.table_id(part_vrfs[p][i], 1'(f));
             if (tree_words.exists(id)) held += tree_words[id][CHURN_CLASSES[k]].size();
