@@ -1,7 +1,8 @@
   // SIBLING READS AFTER A WRITE, DROPPED WRITE-BACKS AND TABLE REPAIRS
   localparam int unsigned COV_TEST_BASE = 6000;
 
-  string cov_tests[$] = '{"ecc_sibling_partial", "scrub_dropped", "scrub_tables"};
+  string cov_tests[$] = '{"ecc_sibling_partial", "scrub_dropped", "scrub_tables", "scrub_grant",
+                           "random_accounts"};
 
   // Dispatch number of a test of this list, 0 when it is not one
   function automatic int unsigned cov_number(string name);
@@ -21,6 +22,106 @@
   // delete. The tree keeps its entries, since the stop comes before the
   // start entry is removed.
   localparam int unsigned PARTIAL_VRF = 120;
+
+  // ANSWERS AROUND THE PARTLY APPLIED DELETE
+  // Lookups of the VRF and family that do not read the sibling are judged
+  // as they leave, against the delete's first write (in any memory of
+  // either lane) and its completion. A lookup that left by the first write
+  // must give the table before the delete. One accepted after the
+  // completion was written must give the table after it, because the walk
+  // has given the range its covering value and the start pass stopped
+  // before it removed anything. One in between may give either, each
+  // answer taken whole from one of the two tables.
+  typedef enum int unsigned {
+    SEEN_BEFORE,
+    SEEN_EITHER,
+    SEEN_AFTER
+  } partial_class_e;
+
+  typedef struct {
+    int unsigned     vrf;
+    logic            family;
+    int unsigned     sibling;
+    hem_cmd_t        cmd;
+    bit              written;
+    longint unsigned first_write;
+    int unsigned     lookups[3];  // by class
+    int unsigned     differ[3];  // of those, keys whose two answers differ
+  } partial_case_t;
+
+  partial_case_t partial_cases[$];
+  bit            partial_watch = 1'b0;  // the last case's delete may write
+
+  `define HEM_PARTIAL_NODE_RAM(l, s, f) dut.g_lane[l].u_lane.g_stage[s].g_used.u_stage.g_family[f].g_mem.u_mem.u_ram
+  `define HEM_PARTIAL_ROOT_RAM(l) dut.g_lane[l].u_lane.u_ingress.u_root_table
+  `define HEM_PARTIAL_DEFAULT_RAM(l) dut.g_lane[l].u_lane.u_result.u_default_table
+
+  function automatic void partial_write();
+    if (!partial_watch || partial_cases.size() == 0 || partial_cases[$].written) return;
+    partial_cases[$].written = 1'b1;
+    partial_cases[$].first_write = cyc;
+  endfunction
+
+  for (genvar l = 0; l < LANES; l++) begin : g_partial_write
+    always @(posedge clk) begin
+      if (rst_n && `HEM_PARTIAL_ROOT_RAM(l).en_i && `HEM_PARTIAL_ROOT_RAM(l).write_i) partial_write();
+      if (rst_n && `HEM_PARTIAL_DEFAULT_RAM(l).en_i && `HEM_PARTIAL_DEFAULT_RAM(l).write_i) begin
+        partial_write();
+      end
+    end
+
+    for (genvar s = 0; s < CFG.stages; s++) begin : g_stage
+      for (genvar f = 0; f < 2; f++) begin : g_family
+        if (has_memory(CFG, 1'(f), s)) begin : g_mem
+          always @(posedge clk) begin
+            if (rst_n && `HEM_PARTIAL_NODE_RAM(l, s, f).en_i && `HEM_PARTIAL_NODE_RAM(l, s, f).write_i) begin
+              partial_write();
+            end
+          end
+        end
+      end
+    end
+  end
+
+  `undef HEM_PARTIAL_NODE_RAM
+  `undef HEM_PARTIAL_ROOT_RAM
+  `undef HEM_PARTIAL_DEFAULT_RAM
+
+  // Decided in the cycle of the response, before the falling edge checks it
+  always @(posedge clk) begin
+    if (rst_n && partial_cases.size() != 0) begin
+      for (int l = 0; l < LANES; l++) begin
+        for (int i = 0; i < expected[l].size(); i++) begin
+          automatic hem_ref_lookup lookup = expected[l][i];
+          if (lookup.accept_cycle + LATENCY != cyc) continue;
+          foreach (partial_cases[c]) begin
+            automatic hem_cmd_t       pending[$];
+            automatic answer_t        both[$];
+            automatic partial_class_e seen;
+            automatic longint unsigned done;
+            if (lookup.req.vrf != partial_cases[c].vrf || lookup.req.family != partial_cases[c].family) begin
+              continue;
+            end
+            if (path_reads(lookup.req, LAST_STAGE, partial_cases[c].sibling)) continue;
+            pending.push_back(partial_cases[c].cmd);
+            model.answer_set(int'(lookup.req.vrf), lookup.req.family, lookup.req.key, pending, both);
+            done = special_done.exists(partial_cases[c].cmd.cookie) ?
+                special_done[partial_cases[c].cmd.cookie] : '1;
+            if (done != '1 && lookup.accept_cycle > done) seen = SEEN_AFTER;
+            else if (!partial_cases[c].written || partial_cases[c].first_write >= cyc) seen = SEEN_BEFORE;
+            else seen = SEEN_EITHER;
+            lookup.answers.delete();
+            if (seen != SEEN_AFTER) lookup.answers.push_back(both[0]);
+            if (seen != SEEN_BEFORE && (seen == SEEN_AFTER || both.size() > 1)) begin
+              lookup.answers.push_back(both[both.size()-1]);
+            end
+            partial_cases[c].lookups[seen]++;
+            if (both.size() > 1) partial_cases[c].differ[seen]++;
+          end
+        end
+      end
+    end
+  end
 
   task automatic sibling_partial_case(logic family, bit merge, int unsigned vrf);
     int unsigned     minimum = min_entries(CFG, family);
@@ -43,6 +144,8 @@
     int unsigned     hits_before;
     longint unsigned errors_before;
     longint unsigned lane_errors[LANES];
+    longint unsigned doorbell_at = 0;
+    longint unsigned done_at = 0;
     logic    [31:0] count;
     bit              done;
     bit              ok = 1'b1;
@@ -106,11 +209,9 @@
                    shape_text(family, d), sibling, leaf_count_of(family, sibling)));
     damaged.push_back('{vrf: vrf, family: family, has_cmd: 1'b0, cmd: '0, ptr: sibling});
 
-    // The delete under test, taken as partly applied from the start so
-    // that lookups may give either answer once it has ended
+    // The delete under test, with every other lookup judged by when it ran
     cmd = route_cmd(OP_DELETE, family, vrf, start, len, 20'h0);
-    damaged[$].has_cmd = 1'b1;
-    damaged[$].cmd = cmd;
+    partial_cases.push_back('{vrf: vrf, family: family, sibling: sibling, cmd: cmd, default: '0});
     hot_ranges.delete();
     hot_ranges.push_back('{vrf: vrf, family: family, prefix: tree_to_addr(family, start), len: len});
     hot_leaf(vrf, family, leaf_node(family, sibling));
@@ -119,7 +220,12 @@
     ecc_clear();
     errors_before = lookup_errors();
     foreach (lane_errors[l]) lane_errors[l] = error_responses[l];
+    partial_watch = 1'b1;
     maint_command(cmd, ST_PARTIAL, vrf);
+    if (special_done.exists(cmd.cookie)) begin
+      done_at = special_done[cmd.cookie];
+      doorbell_at = done_at - cpl_latency[CASE_PART][$];
+    end
 
     for (int l = 0; l < LANES; l++) begin
       if (error_responses[l] == lane_errors[l]) fail($sformatf("%s: no lookup on lane %0d met the sibling", what, l));
@@ -153,12 +259,28 @@
     end
     wait_stored(CASE_PART);
     quiet_sweep('{vrf}, 8);
+    partial_watch = 1'b0;
+
+    // Lookups fell in every class, with keys whose answer the delete changes
+    $display("MEASURE %s: lookups before the first write %0d (%0d changed by the delete), in between %0d (%0d), after the completion %0d (%0d); first write %0d and completion %0d cycles after the doorbell",
+             what, partial_cases[$].lookups[SEEN_BEFORE], partial_cases[$].differ[SEEN_BEFORE],
+             partial_cases[$].lookups[SEEN_EITHER], partial_cases[$].differ[SEEN_EITHER],
+             partial_cases[$].lookups[SEEN_AFTER], partial_cases[$].differ[SEEN_AFTER],
+             partial_cases[$].first_write - doorbell_at, done_at - doorbell_at);
+    if (!partial_cases[$].written || partial_cases[$].differ[SEEN_BEFORE] == 0 ||
+        partial_cases[$].differ[SEEN_AFTER] == 0) begin
+      fail($sformatf("%s: no write seen, or no changed key looked up before the write or after the completion",
+                     what));
+    end else begin
+      pass();
+    end
   endtask
 
   task automatic test_ecc_sibling_partial();
     int unsigned vrf = PARTIAL_VRF;
     maint_start();
     damaged.delete();
+    partial_cases.delete();
     for (int f = 0; f < 2; f++) begin
       for (int merge = 0; merge < 2; merge++) begin
         sibling_partial_case(1'(f), 1'(merge), vrf);
@@ -167,6 +289,7 @@
     end
     maint_quiet();
     damaged.delete();
+    partial_cases.delete();
     if (special_status.num() != 0) begin
       fail($sformatf("%0d predicted completions never seen", special_status.num()));
     end
@@ -184,13 +307,23 @@
   // waits behind the next read, so the engine's write comes first and the
   // write-back must be dropped. Targets are tried at K and one place either
   // side.
+  //
+  // Every read that finds the flip owes one write-back, which is either
+  // seen at both replicas' write ports with the old contents or dropped,
+  // so SCRUB_DROPPED must step by the corrections less the write-backs
+  // seen. The engine's write of each target carries flips of its own
+  // (one or two in lane 1's copy, or two in both), so the word needs the
+  // scrubber again, and the next pass must find it and repair it.
   localparam int unsigned DROP_VRF = 8;
   localparam int unsigned DROP_VRFS = 240;
   localparam int unsigned DROP_LEAD = 40;  // words ahead of the calibration target
   localparam int unsigned DROP_GAP = 40;  // words the scrubber passes while a flip is planted
   localparam int          DROP_OFFSETS[5] = '{0, -1, 1, 0, 2};
+  localparam int unsigned DROP_LANES[5] = '{1, 1, 1, BOTH_LANES, 1};  // flips of the engine's write
+  localparam int unsigned DROP_FLIPS[5] = '{1, 2, 1, 2, 2};
 
   `define HEM_DROP_RAM dut.g_lane[0].u_lane.g_stage[LAST_STAGE].g_used.u_stage.g_family[0].g_mem.u_mem.u_ram
+  `define HEM_FOLLOW_RAM(l) dut.g_lane[l].u_lane.g_stage[LAST_STAGE].g_used.u_stage.g_family[0].g_mem.u_mem.u_ram
 
   bit          drop_watch = 1'b0;
   bit          drop_armed = 1'b0;
@@ -219,7 +352,70 @@
     end
   end
 
+  // FOLLOWED WORDS
+  // Writes of each target at both replicas, sorted by their contents: the
+  // old word (a write-back of the planted flip), the engine's first write,
+  // the engine's word again (a repair of the engine's flips) or anything
+  // else. Writes are sampled at the rising edge, where the flips forced
+  // since the falling edge are on the write data.
+  typedef struct {
+    int unsigned         vrf;
+    int unsigned         lane;  // flips of the engine's write, BOTH_LANES for both
+    int unsigned         flips;
+    bit                  planting;
+    bit                  have_old;
+    logic [INJECT_W-1:0] old_word;  // lane 1's clean copy after the plant
+    bit                  engine_written;
+    longint unsigned     engine_cycle;
+    logic [INJECT_W-1:0] engine_word;  // lane 0's copy of the engine's write
+    int unsigned         old_before[LANES];  // old word written back before the engine's write
+    int unsigned         old_after[LANES];  // and after it
+    int unsigned         repairs[LANES];  // engine's word written again
+    int unsigned         others[LANES];
+  } follow_t;
+
+  follow_t follow[int];  // by word
+
+  always @(posedge clk) begin
+    if (rst_n && follow.num() != 0) begin
+      for (int l = 0; l < LANES; l++) begin
+        automatic logic                en = (l == 0) ? `HEM_FOLLOW_RAM(0).en_i : `HEM_FOLLOW_RAM(1).en_i;
+        automatic logic                write = (l == 0) ? `HEM_FOLLOW_RAM(0).write_i :
+            `HEM_FOLLOW_RAM(1).write_i;
+        automatic int                  address = (l == 0) ? int'(`HEM_FOLLOW_RAM(0).addr_i) :
+            int'(`HEM_FOLLOW_RAM(1).addr_i);
+        automatic logic [INJECT_W-1:0] data = (l == 0) ? INJECT_W'(`HEM_FOLLOW_RAM(0).wdata_i) :
+            INJECT_W'(`HEM_FOLLOW_RAM(1).wdata_i);
+        if (!en || !write || !follow.exists(address)) continue;
+        if (follow[address].planting) begin
+          if (l == 1) begin
+            follow[address].old_word = data;
+            follow[address].have_old = 1'b1;
+          end
+        end else if (follow[address].have_old && data == follow[address].old_word) begin
+          if (follow[address].engine_written) follow[address].old_after[l]++;
+          else follow[address].old_before[l]++;
+        end else if (!follow[address].engine_written) begin
+          if (l == 0) begin
+            follow[address].engine_written = 1'b1;
+            follow[address].engine_cycle = cyc;
+            follow[address].engine_word = data;
+          end else begin
+            follow[address].others[l]++;
+          end
+        end else if (cyc == follow[address].engine_cycle) begin
+          if (l == 0) follow[address].others[l]++;
+        end else if (data == follow[address].engine_word) begin
+          follow[address].repairs[l]++;
+        end else begin
+          follow[address].others[l]++;
+        end
+      end
+    end
+  end
+
   `undef HEM_DROP_RAM
+  `undef HEM_FOLLOW_RAM
 
   function automatic hem_cmd_t drop_cmd(int unsigned vrf);
     return gen.make_cmd(OP_INSERT, FAM_V4, vrf, ip4(10, vrf % 256, 9, 0), 24, 20'(20'h2D000 + vrf));
@@ -274,6 +470,27 @@
     if (!planted) fail($sformatf("vrf %0d: no flip planted in its root leaf %0d", vrf, target));
   endtask
 
+  function automatic int unsigned follow_sum(string what, bit lane1 = 1'b1);
+    int unsigned total = 0;
+    foreach (follow[w]) begin
+      case (what)
+        "old_before": total += follow[w].old_before[lane1];
+        "old_after": total += follow[w].old_after[lane1];
+        "repairs": total += follow[w].repairs[lane1];
+        default: total += follow[w].others[lane1];
+      endcase
+    end
+    return total;
+  endfunction
+
+  function automatic string follow_text(int unsigned word);
+    follow_t f = follow[word];
+    return $sformatf(
+        "word %0d (vrf %0d): engine write at %0d, old word written back %0d/%0d before and %0d/%0d after it, engine word again %0d/%0d, other writes %0d/%0d",
+        word, f.vrf, f.engine_cycle, f.old_before[0], f.old_before[1], f.old_after[0],
+        f.old_after[1], f.repairs[0], f.repairs[1], f.others[0], f.others[1]);
+  endfunction
+
   task automatic test_scrub_dropped();
     int unsigned   vrf_at[int];  // VRF by root leaf
     int unsigned   leaves[$];
@@ -283,20 +500,31 @@
     int unsigned   reads;
     int unsigned   tried = 0;
     int unsigned   next = 0;
+    int            lost_word = -1;
     bit            found = 1'b0;
     bit            missed;
     bit            planted;
     scrub_counts_t first_counts;
     scrub_counts_t step_start;
     scrub_counts_t after;
+    scrub_counts_t pass_start;
+    scrub_counts_t pass_step = '0;
     logic   [31:0] corrected;
     logic   [31:0] uncorrectable;
+    logic   [31:0] data;
+    logic   [31:0] passes_before;
+    int unsigned   owed;
+    int unsigned   served;
+    int unsigned   expected_drops;
+    int unsigned   dropped_words[$];
     tree_shape_t   shape;
 
     start_test();
     ecc_setup();
     reg_write(REG_SCRUB_PERIOD, 0);
     u_axil.delay_pct = 0;
+    follow.delete();
+    inject_skip = 1'b0;
 
     // One root leaf per VRF
     for (int unsigned v = DROP_VRF; v < DROP_VRF + DROP_VRFS; v++) begin
@@ -348,56 +576,180 @@
         continue;
       end
       drop_target = target;
+      follow[target] = '{vrf: vrf_at[target], lane: DROP_LANES[tried], flips: DROP_FLIPS[tried],
+                         planting: 1'b1, default: '0};
       drop_plant(vrf_at[target], target, planted);
-      if (!planted) break;
+      follow[target].planting = 1'b0;
+      if (!planted || !follow[target].have_old) break;
+
+      // The engine's write takes its own flips, and the old word written
+      // back is left as it is
+      inject_arm(TARGET_NODE, DROP_LANES[tried], LAST_STAGE, int'(FAM_V4), 1'b0, target,
+                 DROP_FLIPS[tried]);
+      inject_skip = 1'b1;
+      inject_skip_word = follow[target].old_word;
       trigger = target - (lead + DROP_OFFSETS[tried]);
       scrub_counts(step_start);
       drop_attempt(vrf_at[target], target, trigger, reads, missed);
+      inject.armed = 1'b0;
+      inject_skip = 1'b0;
       scrub_counts(after);
       note($sformatf("word %0d rung %0d words ahead: %0d reads, corrected +%0d dropped +%0d%s",
                      target, lead + DROP_OFFSETS[tried], reads,
                      after.corrected - step_start.corrected, after.dropped - step_start.dropped,
                      missed ? ", trigger already passed" : ""));
+      if (DROP_LANES[tried] == BOTH_LANES) lost_word = int'(target);
       vrfs.push_back(vrf_at[target]);
       tried++;
     end
     drop_watch = 1'b0;
     repeat (20 * FRAME) @(posedge clk);
     scrub_counts(after);
+    reg_read(REG_SCRUB_PASSES, passes_before);
+    foreach (follow[w]) note(follow_text(w));
 
-    // At least one write-back dropped, each after a read of a flipped copy
+    // At least one write-back dropped
     if (after.dropped == first_counts.dropped) begin
       fail($sformatf("no write-back dropped in %0d attempts", tried));
     end else begin
       pass();
     end
-    if (after.dropped - first_counts.dropped > after.corrected - first_counts.corrected ||
-        after.corrected - first_counts.corrected > tried ||
-        after.uncorrectable != first_counts.uncorrectable || after.lost != first_counts.lost) begin
+
+    // Each read that finds one bad copy owes a write-back, seen or dropped.
+    // A target the scrubber read after the engine's write in this pass is
+    // repaired now (or lost), and every other one was read before that
+    // write, so its write-back was either seen or dropped.
+    owed = (after.corrected - first_counts.corrected) +
+        (after.uncorrectable - first_counts.uncorrectable) - 2 * (after.lost - first_counts.lost);
+    served = follow_sum("old_before") + follow_sum("repairs");
+    expected_drops = 0;
+    foreach (follow[w]) begin
+      bit read_after = (follow[w].lane == BOTH_LANES) ? after.lost != first_counts.lost :
+          follow[w].repairs[1] != 0;
+      if (follow[w].old_before[1] == 0 && !read_after) begin
+        expected_drops++;
+        dropped_words.push_back(w);
+      end
+    end
+    $display("MEASURE scrub_dropped: %0d targets, %0d write-backs owed, %0d seen, %0d targets without one, SCRUB_DROPPED +%0d",
+             tried, owed, served, expected_drops, after.dropped - first_counts.dropped);
+    if (after.dropped - first_counts.dropped != owed - served || served > owed ||
+        after.dropped - first_counts.dropped != expected_drops) begin
       fail($sformatf(
-           "scrub counts: corrected +%0d uncorrectable +%0d lost +%0d dropped +%0d over %0d targets",
+           "scrub counts: corrected +%0d uncorrectable +%0d lost +%0d dropped +%0d, with %0d write-backs seen and %0d targets left without one",
            after.corrected - first_counts.corrected,
            after.uncorrectable - first_counts.uncorrectable,
            after.lost - first_counts.lost,
            after.dropped - first_counts.dropped,
-           tried
+           served,
+           expected_drops
            ));
     end else begin
       pass();
     end
+    foreach (follow[w]) begin
+      if (!follow[w].engine_written || follow[w].old_after[0] != 0 || follow[w].old_after[1] != 0 ||
+          follow[w].old_before[0] != follow[w].old_before[1] ||
+          follow[w].repairs[0] != follow[w].repairs[1] || follow[w].others[0] != 0 ||
+          follow[w].others[1] != 0) begin
+        fail($sformatf("writes of a target: %s", follow_text(w)));
+      end else begin
+        pass();
+      end
+    end
 
-    // The engine's writes stand and read clean in both copies
-    ecc_clear();
-    quiet_sweep(vrfs, 8);
-    reg_read(REG_ECC_CORRECTED, corrected);
-    reg_read(REG_ECC_UNCORRECTABLE, uncorrectable);
-    if (corrected != 0 || uncorrectable != 0) begin
-      fail($sformatf("target leaves after the scrub: ECC_CORRECTED %0d ECC_UNCORRECTABLE %0d",
-                     corrected, uncorrectable));
+    // The next pass reads every target again and repairs the engine's
+    // flips. A word lost in both copies is found again in every pass.
+    foreach (follow[w]) begin
+      if (follow[w].lane == BOTH_LANES) begin
+        pass_step.uncorrectable += 2;
+        pass_step.lost += 1;
+      end else if (follow[w].repairs[1] != 0) begin
+        continue;
+      end else if (follow[w].flips == 1) begin
+        pass_step.corrected += 1;
+      end else begin
+        pass_step.uncorrectable += 1;
+      end
+    end
+    scrub_counts(pass_start);
+    scrub_wait_step(pass_start, pass_step, after);
+    repeat (20 * FRAME) @(posedge clk);
+    scrub_counts(after);
+    reg_read(REG_SCRUB_PASSES, data);
+    foreach (follow[w]) note(follow_text(w));
+    $display("MEASURE scrub_dropped: next pass corrected +%0d uncorrectable +%0d lost +%0d, expected +%0d +%0d +%0d; %0d dropped words followed",
+             after.corrected - pass_start.corrected, after.uncorrectable - pass_start.uncorrectable,
+             after.lost - pass_start.lost, pass_step.corrected, pass_step.uncorrectable,
+             pass_step.lost, dropped_words.size());
+    if (after != pass_start + pass_step || data != passes_before + 1) begin
+      fail($sformatf(
+           "next pass: corrected +%0d uncorrectable +%0d lost +%0d dropped +%0d over %0d passes, expected +%0d +%0d +%0d +0 in one",
+           after.corrected - pass_start.corrected,
+           after.uncorrectable - pass_start.uncorrectable,
+           after.lost - pass_start.lost,
+           after.dropped - pass_start.dropped,
+           data - passes_before,
+           pass_step.corrected,
+           pass_step.uncorrectable,
+           pass_step.lost
+           ));
     end else begin
       pass();
     end
-    foreach (vrfs[i]) check_tree(vrfs[i], FAM_V4, shape);
+    foreach (follow[w]) begin
+      int unsigned want = (follow[w].lane == BOTH_LANES) ? 0 : 1;
+      if (follow[w].repairs[0] != want || follow[w].repairs[1] != want || follow[w].others[0] != 0 ||
+          follow[w].others[1] != 0 || follow[w].old_after[0] != 0 || follow[w].old_after[1] != 0) begin
+        fail($sformatf("%0d repair expected by the next pass: %s", want, follow_text(w)));
+      end else begin
+        pass();
+      end
+    end
+    if (lost_word >= 0) begin
+      logic [31:0] log_want = {1'b1, 1'b0, 4'd0, 2'd0, 1'(FAM_V4), 3'(LAST_STAGE), 3'd0,
+                               17'(lost_word)};
+      // The word is found again in the next pass, which may set MORE
+      reg_read(REG_SCRUB_LOG, data);
+      data[30] = 1'b0;
+      if (data != log_want) fail($sformatf("SCRUB_LOG 0x%08h, expected 0x%08h", data, log_want));
+      else pass();
+      reg_read(REG_IRQ_STATUS, data);
+      if (!data[5]) fail($sformatf("IRQ_STATUS 0x%08h without SCRUB", data));
+      else pass();
+    end
+    follow.delete();
+
+    // The repaired leaves read clean in both copies, and the lost one
+    // answers error on both lanes
+    ecc_clear();
+    begin
+      int unsigned repaired[$];
+      foreach (vrfs[i]) if (lost_word < 0 || vrfs[i] != vrf_at[lost_word]) repaired.push_back(vrfs[i]);
+      quiet_sweep(repaired, 8);
+      reg_read(REG_ECC_CORRECTED, corrected);
+      reg_read(REG_ECC_UNCORRECTABLE, uncorrectable);
+      if (corrected != 0 || uncorrectable != 0) begin
+        fail($sformatf("target leaves after the next pass: ECC_CORRECTED %0d ECC_UNCORRECTABLE %0d",
+                       corrected, uncorrectable));
+      end else begin
+        pass();
+      end
+      foreach (repaired[i]) check_tree(repaired[i], FAM_V4, shape);
+    end
+    if (lost_word >= 0) begin
+      longint unsigned errors_before[LANES] = error_responses;
+      for (int l = 0; l < LANES; l++) begin
+        error_node[l] = '{valid: 1'b1, vrf: vrf_at[lost_word], family: FAM_V4, stage: LAST_STAGE,
+                          ptr: lost_word};
+      end
+      quiet_sweep('{vrf_at[lost_word]}, 8);
+      errors_clear();
+      for (int l = 0; l < LANES; l++) begin
+        if (error_responses[l] == errors_before[l]) fail($sformatf("lane %0d: no lookup met the lost word", l));
+        else pass();
+      end
+    end
     u_axil.delay_pct = 30;
   endtask
 
@@ -420,5 +772,23 @@
     forever begin
       wait (test_go == COV_TEST_BASE + 3);
       test_scrub_tables();
+      test_go = 0;
+    end
+
+  `include "hem_top_grant_tests.svh"
+
+  initial
+    forever begin
+      wait (test_go == COV_TEST_BASE + 4);
+      test_scrub_grant();
+      test_go = 0;
+    end
+
+  `include "hem_top_random_tests.svh"
+
+  initial
+    forever begin
+      wait (test_go == COV_TEST_BASE + 5);
+      test_random_accounts();
       test_go = 0;
     end
