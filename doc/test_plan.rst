@@ -1068,6 +1068,18 @@ success nothing is faulted.
      - the caps below the reservation and every write outside the
        configuration refused, keeping the old value; the partition's insert
        and delete then charge and return one leaf word
+   * - ``ovf_cap``
+     - a cap of two overflow entries on partition 1, four IPv6 /128
+       inserts, then the cap raised by one
+     - the third and fourth complete with cap exceeded while the table has
+       free entries, ``ACCT_USED`` of the overflow class, and the insert
+       succeeds after the cap is raised
+   * - ``random_accounts``
+     - random commands on all four partitions with both lanes at full
+       rate, while weights, ``MAX_WEIGHT`` and reservations are rewritten
+     - every write taken and read back, every answer against the model,
+       and at the end every tree, the words of every class and each
+       partition's ``ACCT_USED`` against the words its trees hold
 
 
 .. list-table:: Scrubbing
@@ -1093,19 +1105,34 @@ success nothing is faulted.
      - the counts step by exactly one corrected and one uncorrectable copy,
        and both entries read clean on both lanes afterwards
    * - ``scrub_dropped``
-     - ``SCRUB_PERIOD`` 0, a leaf with one flip, and the doorbell of a
-       command that writes that leaf rung when the scrubber reads the word
-       a measured number of places ahead of it
-     - at least one write-back is dropped; the engine's write stands, so
-       lookups match the model and the leaf reads clean on both lanes
+     - ``SCRUB_PERIOD`` 0, five leaves with one flip each, and the doorbell
+       of a command that writes each leaf rung when the scrubber reads the
+       word a measured number of places ahead of it; the engine's writes
+       carry new flips of their own (one or two in lane 1's copy, or two in
+       both copies)
+     - at least one write-back is dropped, and ``SCRUB_DROPPED`` equals the
+       write-backs owed less those seen at the write ports of both
+       replicas; no old word is written back after the engine's write; the
+       next pass finds every new flip with exact count steps and writes the
+       engine's word back to both replicas, or logs the word bad in both
+       copies with ``IRQ_STATUS.SCRUB``; the repaired leaves then read clean
+       on both lanes and the lost one answers error
+   * - ``scrub_grant``
+     - ``SCRUB_PERIOD`` 1 with the scrubber on, and partitions 1 and 2 at
+       weight 1 each timing one command at a time for up to 600,000 cycles
+     - every command completes within the grant bound of the longest step
+       at a chunk of 16 (124 frames), with no allowance for scrubber frames
    * - ``ecc_sibling_partial``
      - a delete whose walk has written and whose borrow or merge then
        reads a left sibling with two flips in both copies, IPv4 and IPv6
      - the partly-applied status, the faulted VRF, the interrupt and the
        log entry of the sibling; ``ECC_UNCORRECTABLE`` steps by exactly the
        lookup errors plus 2; later commands of the VRF complete with the ECC
-       error; lookups that read the sibling answer error on both lanes and
-       all others answer as before or after the delete
+       error; lookups that read the sibling answer error on both lanes; a
+       lookup that left before the delete's first write sees the table
+       before it, one accepted after the completion is written sees the
+       table after it, and one in between sees either, with both classes
+       seen in every case
 
 Not covered yet
 ~~~~~~~~~~~~~~~
@@ -1113,8 +1140,6 @@ Not covered yet
 - Errors in the level memories of stages 0 to 3 (IPv6) and 2 to 4 (IPv4)
   at the top level, which need trees of more than about 500 routes per VRF.
   The lane and level stage unit testbenches plant flips in every stage.
-- A word whose write-back was dropped is read again in the next pass. No
-  test checks that second read.
 
 Coverage
 --------
