@@ -8,9 +8,6 @@ module fakeram7_128x64 (
     output logic [63:0] rd_out
 );
 
-  // Keeps one copy of the model for every tile in Verilator builds.
-  /* verilator no_inline_module */
-
   localparam int unsigned DEPTH = 128;
 
   logic [63:0] mem[DEPTH];

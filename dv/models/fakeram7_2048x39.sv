@@ -8,9 +8,6 @@ module fakeram7_2048x39 (
     output logic [38:0] rd_out
 );
 
-  // Keeps one copy of the model for every tile in Verilator builds.
-  /* verilator no_inline_module */
-
   localparam int unsigned DEPTH = 2048;
 
   logic [38:0] mem[DEPTH];

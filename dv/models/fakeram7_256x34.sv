@@ -8,9 +8,6 @@ module fakeram7_256x34 (
     output logic [33:0] rd_out
 );
 
-  // Keeps one copy of the model for every tile in Verilator builds.
-  /* verilator no_inline_module */
-
   localparam int unsigned DEPTH = 256;
 
   logic [33:0] mem[DEPTH];

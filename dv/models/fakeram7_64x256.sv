@@ -8,9 +8,6 @@ module fakeram7_64x256 (
     output logic [255:0] rd_out
 );
 
-  // Keeps one copy of the model for every tile in Verilator builds.
-  /* verilator no_inline_module */
-
   localparam int unsigned DEPTH = 64;
 
   logic [255:0] mem[DEPTH];

@@ -11,9 +11,6 @@ module fakeregfile_32x46 (
     input  logic [45:0] wmask_in
 );
 
-  // Keeps one copy of the model for every tile in Verilator builds.
-  /* verilator no_inline_module */
-
   localparam int unsigned DEPTH = 32;
 
   logic [45:0] mem[DEPTH];

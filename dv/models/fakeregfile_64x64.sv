@@ -11,9 +11,6 @@ module fakeregfile_64x64 (
     input  logic [63:0] wmask_in
 );
 
-  // Keeps one copy of the model for every tile in Verilator builds.
-  /* verilator no_inline_module */
-
   localparam int unsigned DEPTH = 64;
 
   logic [63:0] mem[DEPTH];
