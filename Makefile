@@ -129,7 +129,10 @@ include tools/eqcheck.mk
 # models, running the short test of dv/gate. The run passes on exit 0 and a
 # verdict line with no failed check. GATE_NETLIST may name several files, and
 # GATE_NETLIST=joined takes the joined netlist below. GATE_RTL=1 runs the same
-# test on the RTL, to check the testbench. Not part of CI.
+# test on the RTL, to check the testbench. Both runs are four-state with no
+# random start, so every register and macro word starts at X, and the test
+# fails unless every control output is known from the end of reset on. Not
+# part of CI.
 GATE_RTL ?=
 GATE_DIR = $(BUILD)/gate$(if $(GATE_RTL),-rtl)
 GATE_NETLIST ?= $(SYNTH_DIR)/reduced/netlist.v

@@ -1,4 +1,4 @@
-// Short top-level test of the reduced netlist: inserts and deletes through the rings, lookups on both lanes.
+// Short top-level test of the reduced netlist, started from X, with lookups on both lanes.
 // Testbench code: bookkeeping in clocked blocks is blocking on purpose,
 // variables start from their declared values, and counters are int.
 /* verilator lint_off BLKSEQ */
@@ -15,6 +15,7 @@ module tb_gate;
   `define HEM_TB_DUT tb_gate_dut
   `include "hem_tb_top_setup.svh"
 
+  `include "tb_gate_known.svh"
   `include "tb_gate_test.svh"
 
   // MAIN

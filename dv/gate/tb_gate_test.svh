@@ -38,14 +38,18 @@
 
   // RESET AND INIT
   // The netlist starts from unknown values, so reset is held for several
-  // cycles before init is awaited.
+  // cycles before init is awaited. The control outputs must be known at the
+  // end of reset and stay known from the first cycle after it.
   task automatic reset_and_init();
     logic [31:0] status;
     longint unsigned start;
     repeat (8) @(posedge clk);
+    expect_controls_known("in reset");
     #3;
     rst_n = 1'b1;
     @(posedge clk);
+    expect_controls_known("first cycle after reset");
+    known_watch = 1'b1;
     start = cyc;
     forever begin
       reg_read(REG_STATUS, status);
@@ -117,5 +121,6 @@
       fail($sformatf("%0d AXI4 protocol errors", u_mem.protocol_errors));
     if (u_axil.errors != 0) fail($sformatf("%0d AXI4-Lite errors", u_axil.errors));
     if (lookups_checked < 100) fail($sformatf("only %0d lookups checked", lookups_checked));
-    $display("lookups checked: %0d", lookups_checked);
+    known_watch_end();
+    note($sformatf("lookups checked: %0d", lookups_checked));
   endtask
