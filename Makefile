@@ -143,6 +143,7 @@ GATE_CELLS ?= $(wildcard $(PLATFORM_DIR)/verilog/stdcell/*RVT*.v) $(PLATFORM_DIR
 GATE_DESIGN = $(if $(GATE_RTL),+define+TB_GATE_RTL $(shell grep -v '^[[:space:]]*\(//\|\#\|$$\)' $(RTL_LIST)),\
   $(filter %/hem_pkg.sv,$(shell cat $(RTL_LIST))) $(GATE_CELLS) $(GATE_FILES))
 GATE_SEED ?= 1
+GATE_THREADS ?= 1
 
 # JOINED NETLIST
 # The flat synthesis of the reduced block is slow, so this netlist is built
@@ -184,7 +185,7 @@ gate-joined: $(GATE_JOINED)
 gate-sim: $(if $(GATE_RTL),,$(GATE_FILES))
 	mkdir -p $(GATE_DIR)
 	printf '%s\n' $(GATE_DESIGN) $(MODELS) -f dv/gate/tb.f > $(GATE_DIR)/files.f
-	$(call gate_sim_cmd,$(GATE_DIR)/files.f,tb_gate,$(GATE_SEED),$(GATE_DIR)/status.txt) \
+	$(call gate_sim_cmd,$(GATE_DIR)/files.f,tb_gate,$(GATE_SEED),$(GATE_DIR)/status.txt,$(GATE_THREADS)) \
 	  > $(GATE_DIR)/sim.log 2>&1 || { tail -20 $(GATE_DIR)/sim.log; exit 1; }
 	tail -5 $(GATE_DIR)/sim.log
 	grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(GATE_DIR)/sim.log | tail -1 | \
