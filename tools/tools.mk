@@ -21,9 +21,9 @@ export HEM_SIM_FAILED = $(SIM_FAILED)
 # GATE-LEVEL SIMULATION
 # A netlist with the kit's cell models, without their delays and timing
 # checks. The cell models set a time scale of their own, so the testbench gets
-# the same one. Arguments: file list, top, seed, status file.
+# the same one. Arguments: file list, top, seed, status file, threads.
 gate_sim_cmd = poppy sim -f $(1) --top $(2) --seed $(3) -nospecify --timescale 1ns/10ps \
-  --threads 1 --build-threads 1 --status $(4) --status-ended
+  --threads $(5) --build-threads $(5) --status $(4) --status-ended
 
 # ELABORATION
 # Arguments: top, parameter overrides (NAME=VALUE), macro modules kept as
