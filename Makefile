@@ -148,10 +148,14 @@ GATE_THREADS ?= 1
 # JOINED NETLIST
 # The flat synthesis of the reduced block is slow, so this netlist is built
 # unit by unit: every unit alone at the reduced configuration, joined under
-# the glue of the top as make synth joins the full-size netlists. The units
+# the glue of the top as make synth joins the full-size netlists. A unit
+# without a configuration parameter is the same at both sizes and gets none,
+# because synthesis refuses a parameter that its top lacks. The units
 # that the equivalence check takes at the reduced configuration reuse its
 # netlists.
 gate_unit_netlist = $(if $(filter $(1),$(EQC_REDUCED)),$(EQC_DIR)/$(1)/in/netlist.v,$(GATE_JOINED_DIR)/units/$(1)/netlist.v)
+gate_rtl_files = $(shell grep -v '^[[:space:]]*\(//\|\#\|$$\)' $(RTL_LIST))
+gate_unit_cfg = $(if $(shell grep -l 'hem_cfg_t *CFG' $(filter %/$(call unit_module,$(1)).sv,$(gate_rtl_files))),CFG=$(CFG_reduced))
 gate_triples = $(foreach unit,$(SYNTH_UNITS),$(call unit_module,$(unit)) \
   $(or $(subst $(space),$(comma),$(call unit_params,$(unit))),-) $(call gate_unit_netlist,$(unit)))
 
@@ -159,7 +163,7 @@ define gate_unit_rule
 $(GATE_JOINED_DIR)/units/$(1)/netlist.v: SYNTH_SDC = syn/unit.sdc
 $(GATE_JOINED_DIR)/units/$(1)/netlist.v: $(SYNTH_INPUTS) syn/unit.sdc
 	mkdir -p $$(@D) $(SYNTH_DIR)/liberty
-	$$(call synth_limited,$$(call synth_cmd,$(call unit_module,$(1)),CFG=$$(CFG_reduced) $(call unit_params,$(1)),$$(MACROS),$$(RTL_LIST),$$(@D)) 2>&1 | tee $$(@D)/synth.log > /dev/null) \
+	$$(call synth_limited,$$(call synth_cmd,$(call unit_module,$(1)),$(call gate_unit_cfg,$(1)) $(call unit_params,$(1)),$$(MACROS),$$(RTL_LIST),$$(@D)) 2>&1 | tee $$(@D)/synth.log > /dev/null) \
 	  || { rm -f $$@; echo "error: synthesis of $(1) failed, see $$(@D)/synth.log"; exit 1; }
 endef
 $(foreach unit,$(filter-out $(EQC_REDUCED),$(SYNTH_UNITS)),$(eval $(call gate_unit_rule,$(unit))))
