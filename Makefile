@@ -129,7 +129,10 @@ include tools/eqcheck.mk
 # models, running the short test of dv/gate. The run passes on exit 0 and a
 # verdict line with no failed check. GATE_NETLIST may name several files, and
 # GATE_NETLIST=joined takes the joined netlist below. GATE_RTL=1 runs the same
-# test on the RTL, to check the testbench. Not part of CI.
+# test on the RTL, to check the testbench. Both runs are four-state with no
+# random start, so every register and macro word starts at X, and the test
+# fails unless every control output is known from the end of reset on. Not
+# part of CI.
 GATE_RTL ?=
 GATE_DIR = $(BUILD)/gate$(if $(GATE_RTL),-rtl)
 GATE_NETLIST ?= $(SYNTH_DIR)/reduced/netlist.v
@@ -140,14 +143,19 @@ GATE_CELLS ?= $(wildcard $(PLATFORM_DIR)/verilog/stdcell/*RVT*.v) $(PLATFORM_DIR
 GATE_DESIGN = $(if $(GATE_RTL),+define+TB_GATE_RTL $(shell grep -v '^[[:space:]]*\(//\|\#\|$$\)' $(RTL_LIST)),\
   $(filter %/hem_pkg.sv,$(shell cat $(RTL_LIST))) $(GATE_CELLS) $(GATE_FILES))
 GATE_SEED ?= 1
+GATE_THREADS ?= 1
 
 # JOINED NETLIST
 # The flat synthesis of the reduced block is slow, so this netlist is built
 # unit by unit: every unit alone at the reduced configuration, joined under
-# the glue of the top as make synth joins the full-size netlists. The units
+# the glue of the top as make synth joins the full-size netlists. A unit
+# without a configuration parameter is the same at both sizes and gets none,
+# because synthesis refuses a parameter that its top lacks. The units
 # that the equivalence check takes at the reduced configuration reuse its
 # netlists.
 gate_unit_netlist = $(if $(filter $(1),$(EQC_REDUCED)),$(EQC_DIR)/$(1)/in/netlist.v,$(GATE_JOINED_DIR)/units/$(1)/netlist.v)
+gate_rtl_files = $(shell grep -v '^[[:space:]]*\(//\|\#\|$$\)' $(RTL_LIST))
+gate_unit_cfg = $(if $(shell grep -l 'hem_cfg_t *CFG' $(filter %/$(call unit_module,$(1)).sv,$(gate_rtl_files))),CFG=$(CFG_reduced))
 gate_triples = $(foreach unit,$(SYNTH_UNITS),$(call unit_module,$(unit)) \
   $(or $(subst $(space),$(comma),$(call unit_params,$(unit))),-) $(call gate_unit_netlist,$(unit)))
 
@@ -155,7 +163,7 @@ define gate_unit_rule
 $(GATE_JOINED_DIR)/units/$(1)/netlist.v: SYNTH_SDC = syn/unit.sdc
 $(GATE_JOINED_DIR)/units/$(1)/netlist.v: $(SYNTH_INPUTS) syn/unit.sdc
 	mkdir -p $$(@D) $(SYNTH_DIR)/liberty
-	$$(call synth_limited,$$(call synth_cmd,$(call unit_module,$(1)),CFG=$$(CFG_reduced) $(call unit_params,$(1)),$$(MACROS),$$(RTL_LIST),$$(@D)) 2>&1 | tee $$(@D)/synth.log > /dev/null) \
+	$$(call synth_limited,$$(call synth_cmd,$(call unit_module,$(1)),$(call gate_unit_cfg,$(1)) $(call unit_params,$(1)),$$(MACROS),$$(RTL_LIST),$$(@D)) 2>&1 | tee $$(@D)/synth.log > /dev/null) \
 	  || { rm -f $$@; echo "error: synthesis of $(1) failed, see $$(@D)/synth.log"; exit 1; }
 endef
 $(foreach unit,$(filter-out $(EQC_REDUCED),$(SYNTH_UNITS)),$(eval $(call gate_unit_rule,$(unit))))
@@ -181,7 +189,7 @@ gate-joined: $(GATE_JOINED)
 gate-sim: $(if $(GATE_RTL),,$(GATE_FILES))
 	mkdir -p $(GATE_DIR)
 	printf '%s\n' $(GATE_DESIGN) $(MODELS) -f dv/gate/tb.f > $(GATE_DIR)/files.f
-	$(call gate_sim_cmd,$(GATE_DIR)/files.f,tb_gate,$(GATE_SEED),$(GATE_DIR)/status.txt) \
+	$(call gate_sim_cmd,$(GATE_DIR)/files.f,tb_gate,$(GATE_SEED),$(GATE_DIR)/status.txt,$(GATE_THREADS)) \
 	  > $(GATE_DIR)/sim.log 2>&1 || { tail -20 $(GATE_DIR)/sim.log; exit 1; }
 	tail -5 $(GATE_DIR)/sim.log
 	grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(GATE_DIR)/sim.log | tail -1 | \
