@@ -41,7 +41,16 @@ if [ "$code" = 0 ] && ! grep -q 'Verdict: EQUIVALENT' eqcheck.log; then
 fi
 grep -h 'Verdict:' eqcheck.log > verdict.txt
 
-cells=$(sed -n 's/^cells \([0-9][0-9]*\)$/\1/p' in/synth.log | head -1)
-printf '%-16s %-8s %8s  %-16s %6s\n' "$unit" "$config" "${cells:--}" "$word" "$seconds" > result.part
+# ROW
+# The cells of a synthesis run are its own count, those of a given netlist
+# are counted without layout cells. The RTL commit is the one it was built on.
+if [ -s in/cells.txt ]; then
+  cells=$(cat in/cells.txt)
+else
+  cells=$(sed -n 's/^cells \([0-9][0-9]*\)$/\1/p' in/synth.log 2>/dev/null | head -1)
+fi
+commit=$(cat in/rtl_commit.txt 2>/dev/null)
+printf '%-22s %-8s %8s  %-16s %6s  %s\n' "$unit" "$config" "${cells:--}" "$word" "$seconds" "${commit:--}" \
+  > result.part
 mv result.part result.txt
 cat result.txt
