@@ -43,10 +43,13 @@ eqc_sdc = $(if $(filter top block,$(1)),syn/synth.sdc,syn/unit.sdc)
 # when that is not the unit's own (a routed unit is full size). Layout adds
 # filler, tap and decap cells, which no library here describes, and the job
 # drops exactly those instances by their cell names (ignored_cells).
+# EQC_NETLIST_HINTS names a stages folder, such as that of the unit's own
+# synthesis here, to copy in as hints, which eqcheck does not believe.
 EQC_NETLIST ?=
 EQC_NETLIST_NAME ?= routed
 EQC_NETLIST_TOP ?=
 EQC_NETLIST_BUILD ?=
+EQC_NETLIST_HINTS ?=
 EQC_LAYOUT_CELLS ?= ^(FILLER|FILLERxp5|TAPCELL|TAPCELL_WITH_FILLER|DECAPx[0-9]+)_ASAP7_75t_[RLS]L?$$
 EQC_RUNS = $(if $(EQC_NETLIST),$(addsuffix -$(EQC_NETLIST_NAME),$(EQC_UNITS)),$(EQC_UNITS))
 
@@ -110,6 +113,7 @@ $(EQC_DIR)/$(1)-$(EQC_NETLIST_NAME)/in/netlist.v: $(EQC_NETLIST) $(SYNTH_INPUTS)
 	  | sort | uniq -c > $$(@D)/cell_kinds.txt
 	awk '$$$$2 ~ /$$(EQC_LAYOUT_CELLS)/ { print $$$$2 }' $$(@D)/cell_kinds.txt > $$(@D)/layout_cells.txt
 	awk '$$$$2 !~ /$$(EQC_LAYOUT_CELLS)/ { total += $$$$1 } END { print total + 0 }' $$(@D)/cell_kinds.txt > $$(@D)/cells.txt
+	$(if $(EQC_NETLIST_HINTS),cp -r '$(EQC_NETLIST_HINTS)' $$(@D)/stages)
 	mv $$@.part $$@
 endef
 
