@@ -143,6 +143,21 @@ $(foreach unit,$(EQC_UNITS),$(eval $(call eqc_check_rule,$(if $(EQC_NETLIST),$(u
 EQC_RESULTS = $(foreach run,$(EQC_RUNS),$(EQC_DIR)/$(run)/result.txt)
 EQC_ROW = printf '%-22s %-8s %8s  %-16s %6s  %s\n'
 
+# What each check used, and for a run that is not equivalent the reason that
+# eqcheck gives, from the report of every run folder.
+define EQC_NOTES
+import json, pathlib, sys
+print(f"{'run':22} {'peak GB':>7} {'cpu s':>6} {'points':>15}  reason")
+for report in sorted(pathlib.Path(sys.argv[1]).glob('*/report.json')):
+    data = json.loads(report.read_text())
+    used = data.get('resources') or {}
+    points = data.get('comparison') or {}
+    compared = f"{points.get('compare_points_compared', '-')}/{points.get('compare_points_comparable', '-')}"
+    reason = '' if data.get('exit_code') == 0 else (data.get('why') or '; '.join(map(str, data.get('reasons') or [])))
+    print(f"{report.parent.name:22} {used.get('peak_rss_mb', 0) / 1024:7.1f} {used.get('cpu_s', 0):6.0f} {compared:>15}  {reason}")
+endef
+export EQC_NOTES
+
 # A run whose synthesis, reference or check did not finish has no result and
 # is listed as not run. make eqcheck fails unless every run it was given is
 # equivalent. eqcheck-table writes the table of every unit and every given
@@ -169,5 +184,7 @@ eqcheck-table:
 	  done; \
 	} > $(EQC_DIR)/table.txt
 	cat $(EQC_DIR)/table.txt
+	python3 -c "$$EQC_NOTES" $(EQC_DIR) > $(EQC_DIR)/notes.txt
+	cat $(EQC_DIR)/notes.txt
 	! awk 'NR > 1 && $$4 != "equivalent" { print "error: " $$1 " is " $$4; bad = 1 } END { exit !bad }' \
 	  $(EQC_DIR)/table.txt
