@@ -827,6 +827,30 @@ module tb;
           "class free back to the depth");
     account_write(1, c, 1'b0, 0, refused);
     check(!refused, "reservation cleared");
+
+    // Overflow class, which has no maintenance reserve
+    c = CLASS_OVF;
+    account_write(0, c, 1'b1, depth_of(c) + 1, refused);
+    check(!refused, "overflow cap above the table size taken");
+    account_read(0, c, reservation, cap, used);
+    check(cap == depth_of(c), $sformatf("overflow cap kept as the table size, read %0d", cap));
+    account_write(0, c, 1'b0, depth_of(c) + 1, refused);
+    check(refused, "overflow reservation above the table size refused");
+    account_write(0, c, 1'b0, depth_of(c), refused);
+    check(!refused, "overflow reservation of the whole table taken");
+    account_read(0, c, reservation, cap, used);
+    check(reservation == depth_of(c) && used == 0, $sformatf(
+          "overflow reservation reads back %0d, used %0d", reservation, used));
+    account_write(1, c, 1'b0, 1, refused);
+    check(refused, "overflow reservation beyond the words left refused");
+    account_write(0, c, 1'b1, depth_of(c) - 1, refused);
+    check(refused, "overflow cap below the reservation refused");
+    account_write(0, c, 1'b0, 0, refused);
+    check(!refused, "overflow reservation cleared");
+    account_write(0, c, 1'b1, 1, refused);
+    check(!refused, "overflow cap of one word taken");
+    account_read(0, c, reservation, cap, used);
+    check(reservation == 0 && cap == 1, $sformatf("overflow cap reads back %0d", cap));
   endtask
 
   function automatic int_array_t counts_zero();
