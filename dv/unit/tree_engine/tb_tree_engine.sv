@@ -37,6 +37,7 @@ module tb_tree_engine;
   localparam int unsigned FLAG_NO_WALK = 16;  // no walk request
   localparam int unsigned FLAG_EARLY_READ = 32;  // first read wave in the slot after the probe
   localparam int unsigned FLAG_ECC = 64;  // status set by uncorrectable words, not the reference
+  localparam int unsigned FLAG_WALK_ERROR = 128;  // first walk stops on an uncorrectable word
   localparam int ROOT_ANY = -1;
   localparam int ROOT_NONE = -2;  // root entry invalid after the command
   localparam logic [63:0] V6_BASE = 64'h2001_0db8_0000_0000;
@@ -1230,6 +1231,7 @@ module tb_tree_engine;
   int unsigned walk_count;  // walks of the command
   int unsigned walk_total;
   int unsigned walk_stops;
+  int unsigned walk_errors;  // walks answered with an uncorrectable word
   hem_ctx_t resume_ctx;  // context of the last unfinished step
 
   function automatic bit walk_hits(hem_value_t value, hem_walk_req_t req);
@@ -1354,21 +1356,30 @@ module tb_tree_engine;
       high = walk_held.to;
       drv_walk_rsp = '0;
       drv_walk_rsp.finished = 1'b1;
-      if (random_below(100) < walk_stop_pct) begin
-        void'(walk_tree(walk_held.family, walk_held.vrf, 1'b0, entries, words));
-        foreach (entries[i]) begin
-          if (entries[i].addr > walk_held.from && entries[i].addr <= walk_held.to) begin
-            if (cuts.size() == 0 || cuts[$] != entries[i].addr) cuts.push_back(entries[i].addr);
+      // A walk that meets a word bad in both replicas stops before its
+      // first write and rewrites nothing.
+      if ((current.flags & FLAG_WALK_ERROR) != 0 && walk_count == 1) begin
+        drv_walk_rsp.finished = 1'b0;
+        drv_walk_rsp.error = 1'b1;
+        drv_walk_rsp.next_key = walk_held.from;
+        walk_errors++;
+      end else begin
+        if (random_below(100) < walk_stop_pct) begin
+          void'(walk_tree(walk_held.family, walk_held.vrf, 1'b0, entries, words));
+          foreach (entries[i]) begin
+            if (entries[i].addr > walk_held.from && entries[i].addr <= walk_held.to) begin
+              if (cuts.size() == 0 || cuts[$] != entries[i].addr) cuts.push_back(entries[i].addr);
+            end
+          end
+          if (cuts.size() > 0) begin
+            drv_walk_rsp.finished = 1'b0;
+            drv_walk_rsp.next_key = cuts[random_below(cuts.size())];
+            high = drv_walk_rsp.next_key - 1'b1;
+            walk_stops++;
           end
         end
-        if (cuts.size() > 0) begin
-          drv_walk_rsp.finished = 1'b0;
-          drv_walk_rsp.next_key = cuts[random_below(cuts.size())];
-          high = drv_walk_rsp.next_key - 1'b1;
-          walk_stops++;
-        end
+        drv_walk_rsp.wrote = walk_apply(walk_held, high);
       end
-      drv_walk_rsp.wrote = walk_apply(walk_held, high);
       drv_walk_rsp.frames = FRAMES_W'(walk_frames);
       drv_walk_done = 1'b1;
       walk_running = 1'b0;
@@ -1901,6 +1912,16 @@ module tb_tree_engine;
     add_ecc("ecc", 0, ECC_CLEAR, FAM_V4, 103, '0);
     add_cmd("ecc sibling after the clear", DEL, FAM_V4, 103, v4(103, 0, 0, 0), 24, 0,
             ST_SUCCESS);
+
+    // A replace over several leaves is its walk alone, so a walk stopped on
+    // an uncorrectable word ends it with ECC error and nothing written.
+    for (int unsigned i = 0; i < 12; i++) begin
+      add_cmd("walk error", INS, FAM_V4, 104, v4(104, 2 * i + 1, 0, 0), 16, 'hc50 + i, ST_SUCCESS);
+    end
+    add_cmd("walk error", INS, FAM_V4, 104, v4(104, 0, 0, 0), 8, 'hc40, ST_SUCCESS);
+    add_cmd("walk error replace", INS, FAM_V4, 104, v4(104, 0, 0, 0), 8, 'hc42, ST_ECC_ERROR,
+            FLAG_ECC | FLAG_WALK_ERROR);
+    add_cmd("walk error replace again", INS, FAM_V4, 104, v4(104, 0, 0, 0), 8, 'hc42, ST_SUCCESS);
   endfunction
 
   // Picks the next action. Returns 0 when there is nothing left.
@@ -2174,6 +2195,7 @@ module tb_tree_engine;
     long_steps = 0;
     walk_total = 0;
     walk_stops = 0;
+    walk_errors = 0;
     free_ready_pct = 60;
     write_wave_count = 0;
     wave_serial = 0;
@@ -2213,14 +2235,16 @@ module tb_tree_engine;
     end
     $display("engine waves in flight at most %0d, scrubber waves %0d, admissions kept waiting %0d",
              waves_in_flight_max, scrub_waves, adm_wait_count);
-    $display("range walks %0d, stopped early %0d", walk_total, walk_stops);
+    $display("range walks %0d, stopped early %0d, stopped on an error %0d", walk_total, walk_stops,
+             walk_errors);
     $display("deletes in two removal passes:");
     foreach (shape_count[shape]) $display("  %s: %0d", shape, shape_count[shape]);
     if (latency_count > 0) begin
       $display("tree commands: %0d, grant to completion mean %0d, max %0d cycles",
                latency_count, latency_sum / latency_count, latency_max);
     end
-    // Four commands stop on a word bad in both copies, each counted twice.
+    // Four commands stop on a word bad in both copies, each counted twice,
+    // and every walk error marks its VRF once, with no event of the engine.
     if (!DEEP && !PROOF_SIZE) begin
       $display("steps past 255 frames %0d", long_steps);
       if (long_steps < 2) begin
@@ -2229,9 +2253,14 @@ module tb_tree_engine;
       end else begin
         pass();
       end
-      if (ecc_faults != 4 || ecc_events_seen != 8) begin
-        fail($sformatf("%0d faulted-VRF marks and %0d ECC events, expected 4 and 8", ecc_faults,
-                       ecc_events_seen));
+      if (walk_errors != 1) begin
+        fail($sformatf("%0d walks answered with an error, expected 1", walk_errors));
+      end else begin
+        pass();
+      end
+      if (ecc_faults != 4 + walk_errors || ecc_events_seen != 8) begin
+        fail($sformatf("%0d faulted-VRF marks and %0d ECC events, expected %0d and 8", ecc_faults,
+                       ecc_events_seen, 4 + walk_errors));
       end else begin
         pass();
       end
