@@ -201,11 +201,15 @@ mutants:
 # has no data, a unit is under 90% or a functional bin is unhit without a
 # reason.
 COVERAGE ?=
-COVERAGE_OPTION = $(if $(filter 1,$(COVERAGE)),--coverage)
+# COVERAGE_SEEDS=first runs every test at its first seed only, and the
+# report then asks for that seed of every test.
+COVERAGE_SEEDS ?= all
+COVERAGE_OPTION = $(if $(filter 1,$(COVERAGE)),--coverage --coverage-seeds $(COVERAGE_SEEDS))
 COVERAGE_TESTS ?= $(BUILD)/test
 
 coverage: | $(BUILD)/coverage
 	python3 scripts/coverage/report.py $(addprefix --run ,$(COVERAGE_TESTS)) --list dv/tests.list \
+	  --seeds $(COVERAGE_SEEDS) \
 	  --exclusions scripts/coverage/exclusions.tsv --waived-bins scripts/coverage/waived_bins.tsv \
 	  --out $(BUILD)/coverage
 

@@ -359,6 +359,8 @@ def main():
                         help="let the simulator keep its compiled designs in DIR between runs")
     parser.add_argument("--coverage", action="store_true",
                         help="build Verilator with coverage and write a data file per run")
+    parser.add_argument("--coverage-seeds", choices=("all", "first"), default="all",
+                        help="with --coverage, run each test at all its seeds or at its first only")
     args = parser.parse_args()
 
     try:
@@ -382,6 +384,8 @@ def main():
     runner = Runner(args)
     runs = [(test, sim, seed) for test in tests for sim in test.sims for seed in test.seeds
             if not args.simulator or sim in args.simulator]
+    if args.coverage and args.coverage_seeds == "first":
+        runs = [run for run in runs if run[2] == run[0].seeds[0]]
     lengths = read_lengths(args.results)
 
     # Verilator builds start at once on their own threads, the largest first.

@@ -11,6 +11,7 @@ import sys
 TARGET = 90.0
 POINT = re.compile(r"^C '(.*)' (\d+)\s*$")
 BIN_LINE = re.compile(r"^coverage bin (\S+) (\d+)\s*$")
+TOOK = re.compile(r"^(?:build|run) took ([\d.]+) s, processor ([\d.]+) s")
 
 
 def read_runs(folder):
@@ -31,13 +32,54 @@ def read_runs(folder):
             if os.path.exists(path):
                 files.append(path)
             else:
-                missing.append(f"{name} seed {seed} ({outcome})")
+                missing.append((name, int(seed), outcome))
     return files, missing, logs, runs
 
 
-def read_list(path):
+def took(log):
+    """Wall-clock and processor seconds that the runner wrote at the end of a
+    build or run log, or None."""
+    found = None
+    if os.path.exists(log):
+        with open(log, errors="replace") as handle:
+            for line in handle:
+                match = TOOK.match(line)
+                if match:
+                    found = (float(match.group(1)), float(match.group(2)))
+    return found
+
+
+def read_cost(folder, runs):
+    """Builds and Verilator runs of a test run: count, longest, wall-clock
+    sum and processor sum, and the runs whose logs give no time."""
+    builds, times, unknown = [], [], []
+    build_folder = os.path.join(folder, "verilator-builds")
+    if os.path.isdir(build_folder):
+        for name in sorted(os.listdir(build_folder)):
+            value = took(os.path.join(build_folder, name, "build.log"))
+            if value:
+                builds.append(value)
+    for name, seed in sorted(runs):
+        value = took(os.path.join(folder, name, f"verilator-seed{seed}.log"))
+        if value:
+            times.append(value)
+        else:
+            unknown.append(f"{name} seed {seed}")
+    return builds, times, unknown
+
+
+def cost_line(what, values):
+    if not values:
+        return f"{what}: none timed"
+    return (f"{what}: {len(values)}, longest {max(v[0] for v in values) / 60:.1f} min, "
+            f"wall-clock sum {sum(v[0] for v in values) / 60:.1f} min, "
+            f"processor sum {sum(v[1] for v in values) / 60:.1f} min")
+
+
+def read_list(path, first_only):
     """Verilator runs that a test list asks for, as (test, seed), and the tests
-    that run in the simulator only."""
+    that run in the simulator only. With first_only, only the first seed of
+    each test is asked for."""
     runs, simulator_only = set(), []
     with open(path) as handle:
         for line in handle:
@@ -46,7 +88,8 @@ def read_list(path):
                 continue
             name, seeds, sims = fields[0], fields[3], fields[4]
             if sims == "both" or "verilator" in sims.split(","):
-                runs.update((name, int(seed)) for seed in seeds.split(","))
+                listed = seeds.split(",")
+                runs.update((name, int(seed)) for seed in (listed[:1] if first_only else listed))
             else:
                 simulator_only.append(name)
     return runs, simulator_only
@@ -131,8 +174,11 @@ def simulation_only(path):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--run", action="append", required=True,
-                        help="output folder of a test run, holding its results.tsv")
+                        help="output folder of a test run, holding its results.tsv; "
+                        "a run found in several folders needs data in one of them")
     parser.add_argument("--list", help="test list whose every Verilator run must have data")
+    parser.add_argument("--seeds", choices=("all", "first"), default="all",
+                        help="runs of the list asked for: every seed, or the first seed of each test")
     parser.add_argument("--exclusions", required=True)
     parser.add_argument("--waived-bins", required=True, help="functional bins left unhit, with reasons")
     parser.add_argument("--out", required=True)
@@ -141,7 +187,9 @@ def main():
     os.makedirs(args.out, exist_ok=True)
     failures = []
 
+    # A run rerun in another folder counts once any folder has its data.
     files, logs, runs = [], [], set()
+    cost, missing_runs, with_data = [], [], set()
     for folder in args.run:
         if not os.path.exists(os.path.join(folder, "results.tsv")):
             print(f"error: {folder}/results.tsv not found: the tests have not been run with coverage")
@@ -150,15 +198,27 @@ def main():
         files += run_files
         logs += run_logs
         runs |= run_names
-        for run in missing:
-            failures.append(f"no coverage data from {run}")
+        missing_runs += [(folder, run) for run in missing]
+        with_data |= run_names - {(name, seed) for name, seed, _ in missing}
+        builds, times, unknown = read_cost(folder, run_names)
+        cost += [folder, "  " + cost_line("Verilator builds", builds),
+                 "  " + cost_line("Verilator runs", times)]
+        if unknown:
+            cost.append("  runs without a time in their log: " + ", ".join(unknown))
+
+    for folder, (name, seed, outcome) in missing_runs:
+        if (name, seed) not in with_data:
+            failures.append(f"no coverage data from {name} seed {seed} ({outcome}) in {folder}")
 
     # Runs of the list that are not in the results
     notes = []
     if args.list:
-        listed, simulator_only = read_list(args.list)
+        listed, simulator_only = read_list(args.list, args.seeds == "first")
         for name, seed in sorted(listed - runs):
             failures.append(f"{name} seed {seed} was not run with coverage")
+        if args.seeds == "first":
+            notes.append("the first seed of every test was asked for; other seeds are merged "
+                         "where the run has them")
         if simulator_only:
             notes.append("run in the simulator only, so without line data: " +
                          ", ".join(simulator_only))
@@ -307,7 +367,8 @@ def main():
     report = ["LINE AND BRANCH COVERAGE PER UNIT",
               f"{len(files)} data files, {len(logs)} simulator logs", ""] + table + \
         ["", "FUNCTIONAL COVERAGE", f"{sum(1 for n in bins if bins[n])} of {len(bins)} bins hit", ""] + \
-        functional + ["", "NOTES"] + (notes or ["none"]) + ["", "FAILURES"] + (failures or ["none"])
+        functional + ["", "COST"] + cost + ["", "NOTES"] + (notes or ["none"]) + \
+        ["", "FAILURES"] + (failures or ["none"])
     with open(os.path.join(args.out, "report.txt"), "w") as handle:
         handle.write("\n".join(report) + "\n")
     with open(os.path.join(args.out, "uncovered.txt"), "w") as handle:
