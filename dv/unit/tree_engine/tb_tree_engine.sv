@@ -38,6 +38,7 @@ module tb_tree_engine;
   localparam int unsigned FLAG_EARLY_READ = 32;  // first read wave in the slot after the probe
   localparam int unsigned FLAG_ECC = 64;  // status set by uncorrectable words, not the reference
   localparam int unsigned FLAG_WALK_ERROR = 128;  // first walk stops on an uncorrectable word
+  localparam int unsigned FLAG_BAD_AFTER_WALK = 256;  // start leaf bad in both copies after the walk
   localparam int ROOT_ANY = -1;
   localparam int ROOT_NONE = -2;  // root entry invalid after the command
   localparam logic [63:0] V6_BASE = 64'h2001_0db8_0000_0000;
@@ -1232,6 +1233,7 @@ module tb_tree_engine;
   int unsigned walk_total;
   int unsigned walk_stops;
   int unsigned walk_errors;  // walks answered with an uncorrectable word
+  int unsigned partial_count;  // commands partly applied
   hem_ctx_t resume_ctx;  // context of the last unfinished step
 
   function automatic bit walk_hits(hem_value_t value, hem_walk_req_t req);
@@ -1363,6 +1365,9 @@ module tb_tree_engine;
         drv_walk_rsp.error = 1'b1;
         drv_walk_rsp.next_key = walk_held.from;
         walk_errors++;
+      end else if ((current.flags & FLAG_BAD_AFTER_WALK) != 0) begin
+        drv_walk_rsp.wrote = walk_apply(walk_held, high);
+        bad_start_leaf();
       end else begin
         if (random_below(100) < walk_stop_pct) begin
           void'(walk_tree(walk_held.family, walk_held.vrf, 1'b0, entries, words));
@@ -1606,6 +1611,7 @@ module tb_tree_engine;
     int unsigned latency;
     logic [KEY_W-1:0] keys[$];
     route_t final_routes[$];
+    bit partial;
     hem_status_e wanted_status;
     status = cpl_taken.status;
 
@@ -1728,8 +1734,12 @@ module tb_tree_engine;
     end
 
     // tables against the reference
+    // A partly applied command leaves its VRF between the two tables, which
+    // only the lookups can judge, so its tables are checked after the retry.
     cmd_active = 1'b0;
-    check_all();
+    partial = status == ST_PARTIAL && (current.flags & FLAG_ECC) != 0;
+    if (partial) partial_count++;
+    else check_all();
     if (cmd_kind == KIND_TREE) begin
       root = root_read(cmd.family, cmd.vrf);
       void'(walk_tree(cmd.family, cmd.vrf, 1'b0, entries, words));
@@ -1754,7 +1764,7 @@ module tb_tree_engine;
     end
     if (cmd_kind != KIND_BAD) begin
       table_keys(cmd.family, cmd.vrf, 24, keys);
-      final_routes = routes;
+      final_routes = partial ? routes_new : routes;
       check_lookups(cmd.family, cmd.vrf, keys, routes, final_routes, "after the command");
     end
     sched_state = SCH_IDLE;
@@ -1843,6 +1853,16 @@ module tb_tree_engine;
     end
   endfunction
 
+  // The walk's writes of the start leaf came back bad in both copies, so
+  // the removal pass after it must stop.
+  function automatic void bad_start_leaf();
+    action_t action;
+    action = current;
+    action.kind = ACT_ECC;
+    action.value = int'(ECC_LEAF * 4 + 3);
+    ecc_mark(action);
+  endfunction
+
   // Each word is read through its clean copy when the other is marked, and a
   // word marked in both copies stops the command before any write.
   // Steps past 255 frames: over a tree of several leaves, a long walk after
@@ -1922,6 +1942,19 @@ module tb_tree_engine;
     add_cmd("walk error replace", INS, FAM_V4, 104, v4(104, 0, 0, 0), 8, 'hc42, ST_ECC_ERROR,
             FLAG_ECC | FLAG_WALK_ERROR);
     add_cmd("walk error replace again", INS, FAM_V4, 104, v4(104, 0, 0, 0), 8, 'hc42, ST_SUCCESS);
+
+    // The delete of a covering route walks first. A start leaf bad in both
+    // copies after the walk stops the removal pass, and the command, which
+    // has written through its walk, ends partly applied. The retry finishes it.
+    for (int unsigned i = 0; i < 12; i++) begin
+      add_cmd("bad after walk", INS, FAM_V4, 105, v4(105, 2 * i + 1, 0, 0), 16, 'hc60 + i,
+              ST_SUCCESS);
+    end
+    add_cmd("bad after walk", INS, FAM_V4, 105, v4(105, 0, 0, 0), 8, 'hc70, ST_SUCCESS);
+    add_cmd("bad after walk delete", DEL, FAM_V4, 105, v4(105, 0, 0, 0), 8, 0, ST_PARTIAL,
+            FLAG_ECC | FLAG_BAD_AFTER_WALK);
+    add_ecc("ecc", 0, ECC_CLEAR, FAM_V4, 105, '0);
+    add_cmd("bad after walk retry", DEL, FAM_V4, 105, v4(105, 0, 0, 0), 8, 0, ST_SUCCESS);
   endfunction
 
   // Picks the next action. Returns 0 when there is nothing left.
@@ -2196,6 +2229,7 @@ module tb_tree_engine;
     walk_total = 0;
     walk_stops = 0;
     walk_errors = 0;
+    partial_count = 0;
     free_ready_pct = 60;
     write_wave_count = 0;
     wave_serial = 0;
@@ -2243,7 +2277,7 @@ module tb_tree_engine;
       $display("tree commands: %0d, grant to completion mean %0d, max %0d cycles",
                latency_count, latency_sum / latency_count, latency_max);
     end
-    // Four commands stop on a word bad in both copies, each counted twice,
+    // Five commands stop on a word bad in both copies, each counted twice,
     // and every walk error marks its VRF once, with no event of the engine.
     if (!DEEP && !PROOF_SIZE) begin
       $display("steps past 255 frames %0d", long_steps);
@@ -2258,9 +2292,16 @@ module tb_tree_engine;
       end else begin
         pass();
       end
-      if (ecc_faults != 4 + walk_errors || ecc_events_seen != 8) begin
-        fail($sformatf("%0d faulted-VRF marks and %0d ECC events, expected %0d and 8", ecc_faults,
-                       ecc_events_seen, 4 + walk_errors));
+      if (partial_count != 1) begin
+        fail($sformatf("%0d commands partly applied, expected 1", partial_count));
+      end else begin
+        pass();
+      end
+      if (ecc_faults != 4 + walk_errors + partial_count ||
+          ecc_events_seen != 8 + 2 * partial_count) begin
+        fail($sformatf("%0d faulted-VRF marks and %0d ECC events, expected %0d and %0d",
+                       ecc_faults, ecc_events_seen, 4 + walk_errors + partial_count,
+                       8 + 2 * partial_count));
       end else begin
         pass();
       end
