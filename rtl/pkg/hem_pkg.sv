@@ -400,6 +400,7 @@ package hem_pkg;
   typedef struct packed {
     logic               valid;  // lookup
     logic               probe;
+    logic               sibling;  // probe takes the neighbouring child above the leaf
     logic [WAVE_ID_W-1:0] wave;  // wave of the bubble, kept with or without a probe
     logic [VRF_W-1:0]   vrf;
     logic               family;
@@ -475,9 +476,13 @@ package hem_pkg;
   } hem_tap_default_t;
 
   // Probe injected in the bubble of slot 0, one per lane. The wave is given
-  // in every slot-0 cycle, with or without a probe.
+  // in every slot-0 cycle, with or without a probe. A sibling probe follows
+  // its key down to the level above the leaves and there takes the child to
+  // the right of the selected one, or to its left when the selected child is
+  // the last. Its leaf tap then shows that sibling, and its response is void.
   typedef struct packed {
     logic              valid;
+    logic              sibling;
     logic [WAVE_ID_W-1:0] wave;
     logic [VRF_W-1:0]  vrf;
     logic              family;

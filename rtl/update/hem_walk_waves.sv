@@ -121,6 +121,7 @@ module hem_walk_waves
     for (int unsigned lane = 0; lane < LANES; lane++) begin
       probe_wave.probe[lane] = '{
           valid: lane == 0 || probe_second_i,
+          sibling: 1'b0,
           wave: '0,
           vrf: req_i.vrf,
           family: req_i.family,

@@ -192,6 +192,7 @@ module hem_wave_build
         for (int lane = 0; lane < 2; lane++) begin
           wave_o.probe[lane] = '{
               valid: 1'b1,
+              sibling: 1'b0,
               wave: '0,
               vrf: vrf_i,
               family: family_i,
@@ -210,6 +211,7 @@ module hem_wave_build
       end else begin
         wave_o.probe[0] = '{
             valid: 1'b1,
+            sibling: 1'b0,
             wave: '0,
             vrf: vrf_i,
             family: family_i,
@@ -218,6 +220,7 @@ module hem_wave_build
         };
         wave_o.probe[1] = '{
             valid: 1'b1,
+            sibling: 1'b0,
             wave: '0,
             vrf: vrf_i,
             family: family_i,
