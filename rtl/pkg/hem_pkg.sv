@@ -55,6 +55,8 @@ package hem_pkg;
     int unsigned ptr_w;  // node pointer bits used, at most PTR_W
     logic [MAX_STAGES-1:0][31:0] depth4;  // IPv4 words per stage, 0 where unused
     logic [MAX_STAGES-1:0][31:0] depth6;  // IPv6 words per stage
+    int unsigned weight_w;  // weight bits the scheduler holds, at most WEIGHT_W
+    int unsigned frames_w;  // step frame bits the scheduler charges, at most FRAMES_W
   } hem_cfg_t;
 
   // Class depths hold the stated routes in the worst spread over every VRF.
@@ -80,7 +82,9 @@ package hem_pkg;
       depth4: {32'd78996, 32'd12420, 32'd5124, 32'd4226, 32'd4114, 32'd4100, 32'd0, 32'd0},
       depth6: {
         32'd47788, 32'd12836, 32'd6178, 32'd4612, 32'd4226, 32'd4130, 32'd4106, 32'd4100
-      }
+      },
+      weight_w: WEIGHT_W,
+      frames_w: FRAMES_W
   };
 
   // Holds a 32K-prefix table per family in one VRF.
@@ -101,7 +105,9 @@ package hem_pkg;
       counter_w: 48,
       ptr_w: 15,
       depth4: {32'd9620, 32'd1298, 32'd386, 32'd274, 32'd260, 32'd258, 32'd0, 32'd0},
-      depth6: {32'd22103, 32'd4627, 32'd1298, 32'd515, 32'd322, 32'd274, 32'd262, 32'd259}
+      depth6: {32'd22103, 32'd4627, 32'd1298, 32'd515, 32'd322, 32'd274, 32'd262, 32'd259},
+      weight_w: WEIGHT_W,
+      frames_w: FRAMES_W
   };
 
   // Proof size: 8-bit keys, fan-out 3, two levels, four VRFs.
@@ -122,7 +128,9 @@ package hem_pkg;
       counter_w: 8,
       ptr_w: 4,
       depth4: {32'd0, 32'd0, 32'd0, 32'd0, 32'd0, 32'd0, 32'd12, 32'd6},
-      depth6: {32'd0, 32'd0, 32'd0, 32'd0, 32'd0, 32'd0, 32'd12, 32'd6}
+      depth6: {32'd0, 32'd0, 32'd0, 32'd0, 32'd0, 32'd0, 32'd12, 32'd6},
+      weight_w: 2,
+      frames_w: 2
   };
 
   // LANE TIMING

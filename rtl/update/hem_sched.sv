@@ -25,26 +25,33 @@ module hem_sched
 );
 
   // WIDTHS AND BOUNDS
-  // Deficits stay within [DEFICIT_MIN, DEFICIT_MAX]. A grant needs a positive
-  // deficit and a step costs at most 4,095 frames times a weight of 255, so a
-  // deficit never drops below -1,044,224. A fast-forward of 2^k rounds stays
-  // below twice the rounds that the neediest eligible partition lacked,
-  // which keeps every advanced deficit below 2^20. Both limits also
-  // saturate, so a largest weight set below a weight cannot wrap them.
+  // Weights are held in CFG.weight_w bits and step frames in CFG.frames_w
+  // bits, and wider inputs saturate. Deficits stay within [DEFICIT_MIN,
+  // DEFICIT_MAX]. A grant needs a positive deficit and a step is charged at
+  // most FRAMES_MAX * WEIGHT_MAX, so a deficit never drops below minus that
+  // charge. A fast-forward of 2^k rounds stays below twice the rounds that
+  // the neediest eligible partition lacked, which keeps every advanced
+  // deficit below 2^CHARGE_W. Both limits also saturate, so a largest weight
+  // set below a weight cannot wrap them.
   localparam int unsigned IDX_W = (P > 1) ? $clog2(P) : 1;
-  localparam int unsigned CHARGE_W = FRAMES_W + WEIGHT_W;
+  localparam int unsigned WEIGHT_BITS = CFG.weight_w;
+  localparam int unsigned FRAME_BITS = CFG.frames_w;
+  localparam int unsigned WEIGHT_MAX = 2 ** WEIGHT_BITS - 1;
+  localparam int unsigned FRAMES_MAX = 2 ** FRAME_BITS - 1;
+  localparam int unsigned CHARGE_W = FRAME_BITS + WEIGHT_BITS;
   localparam int unsigned DEFICIT_W = CHARGE_W + 2;
   localparam int unsigned NEED_W = CHARGE_W + 1;
   localparam int unsigned MSB_W = $clog2(NEED_W);
   localparam int unsigned SHIFT_W = $clog2(NEED_W + 1);
-  localparam int unsigned SUM_W = WEIGHT_W + NEED_W + 2;
+  localparam int unsigned SUM_W = WEIGHT_BITS + NEED_W + 2;
   localparam int unsigned FAST_FORWARD_STAGES = 4;  // settle cycles before a fast-forward
   localparam int unsigned SETTLE_W = $clog2(FAST_FORWARD_STAGES + 1);
 
   typedef logic signed [DEFICIT_W-1:0] deficit_t;
   typedef logic signed [SUM_W-1:0] sum_t;
   typedef logic [IDX_W-1:0] idx_t;
-  typedef logic [WEIGHT_W-1:0] weight_t;
+  typedef logic [WEIGHT_BITS-1:0] weight_t;
+  typedef logic [FRAME_BITS-1:0] frames_t;
   typedef logic [NEED_W-1:0] need_t;
   typedef logic [SHIFT_W-1:0] shift_t;
   typedef logic [RING_IDX_W-1:0] places_t;
@@ -100,7 +107,7 @@ module hem_sched
   function automatic logic [MSB_W-1:0] msb_weight(weight_t value);
     logic [MSB_W-1:0] index;
     index = '0;
-    for (int unsigned i = 0; i < WEIGHT_W; i++) begin
+    for (int unsigned i = 0; i < WEIGHT_BITS; i++) begin
       if (value[i]) begin
         index = MSB_W'(i);
       end
@@ -131,6 +138,20 @@ module hem_sched
     return found_upper ? first_upper : first_any;
   endfunction
 
+  function automatic weight_t hold_weight(logic [WEIGHT_W-1:0] value);
+    if (value > WEIGHT_W'(WEIGHT_MAX)) begin
+      return weight_t'(WEIGHT_MAX);
+    end
+    return weight_t'(value);
+  endfunction
+
+  function automatic frames_t hold_frames(logic [FRAMES_W-1:0] value);
+    if (value > FRAMES_W'(FRAMES_MAX)) begin
+      return frames_t'(FRAMES_MAX);
+    end
+    return frames_t'(value);
+  endfunction
+
   // REGISTERED INPUTS
   weight_t [P-1:0] weight_q;
   weight_t max_weight_q;
@@ -143,7 +164,7 @@ module hem_sched
   // A weight of 0 is taken as 1.
   always_comb begin
     for (int unsigned p = 0; p < P; p++) begin
-      weight_in[p] = (weight_i[p] == '0) ? weight_t'(1) : weight_i[p];
+      weight_in[p] = (weight_i[p] == '0) ? weight_t'(1) : hold_weight(weight_i[p]);
     end
   end
 
@@ -157,7 +178,7 @@ module hem_sched
       cpl_partition_q <= '0;
     end else begin
       weight_q        <= weight_in;
-      max_weight_q    <= max_weight_i;
+      max_weight_q    <= hold_weight(max_weight_i);
       cpl_valid_q     <= cpl_valid_i;
       cpl_partition_q <= idx_t'(cpl_partition_i);
     end
@@ -180,7 +201,7 @@ module hem_sched
 
   logic charge_frames_valid_q;
   idx_t charge_frames_partition_q;
-  logic [FRAMES_W-1:0] charge_frames_q;
+  frames_t charge_frames_q;
   logic charge_amount_valid_q;
   idx_t charge_amount_partition_q;
   logic [CHARGE_W-1:0] charge_amount_q;
@@ -219,7 +240,6 @@ module hem_sched
   logic [P-1:0][MSB_W-1:0] need_msb_q;
   logic [P-1:0][MSB_W-1:0] weight_msb_q;
   shift_t [P-1:0] shift_q;
-  logic [P-1:0] shift_valid_q;
   shift_t shift_min_q;
   logic shift_min_valid_q;
   deficit_t [P-1:0] advanced_q;
@@ -262,7 +282,7 @@ module hem_sched
     for (int unsigned v = 0; v <= NEED_W; v++) begin
       shift_at_most[v] = 1'b0;
       for (int unsigned p = 0; p < P; p++) begin
-        if (elig_q[p] && shift_valid_q[p] && shift_q[p] <= shift_t'(v)) begin
+        if (elig_q[p] && shift_q[p] <= shift_t'(v)) begin
           shift_at_most[v] = 1'b1;
         end
       end
@@ -284,7 +304,6 @@ module hem_sched
       need_msb_q           <= '0;
       weight_msb_q         <= '0;
       shift_q              <= '0;
-      shift_valid_q        <= '0;
       shift_min_q          <= '0;
       shift_min_valid_q    <= 1'b0;
       advanced_q           <= '0;
@@ -298,7 +317,6 @@ module hem_sched
         need_msb_q[p]           <= msb_need(need[p]);
         weight_msb_q[p]         <= msb_weight(weight_q[p]);
         shift_q[p]              <= shift[p];
-        shift_valid_q[p]        <= weight_q[p] != '0;
         advanced_q[p]           <= advanced[p];
         advanced_positive_q[p]  <= advanced[p] > 0;
       end
@@ -316,17 +334,16 @@ module hem_sched
   // Grant bound: with C the largest step cost in frames and M the largest
   // weight, a partition p that stays eligible is picked within
   // ceil((1 - d_p) / w_p) <= ceil(C * M / w_p) round starts, where d_p is its
-  // deficit when it turned eligible. A round gives every other partition at
-  // most one step, so it lasts at most (P - 1) * C engine frames, which is
-  // below the sum over the others of (w_q + C) in frames of quantum. The
-  // bound needs every step charged its real frames, which holds up to the
-  // 1,712 frames derived at FRAMES_W. With SCRUB_PERIOD = 1 a step can run
-  // past 4,095 frames and is charged 4,095, so the bound is not kept. Rounds
-  // in which no eligible partition would turn positive are skipped by the
-  // fast-forward, which costs FAST_FORWARD_STAGES + 1 cycles. A fast-forward
-  // that would leave no eligible partition positive is held back, because
-  // its shift was found for a set that has changed since, and the pipeline
-  // gives a fresh shift in the next cycle.
+  // deficit when it turned eligible. Debt kept from an earlier step is less
+  // than one charge, so -d_p < C * M still holds. A round gives every other
+  // partition at most one step, so it lasts at most (P - 1) * C engine
+  // frames. The bound needs every step charged its real frames, which
+  // FRAMES_W holds at every legal scrub period (1,284 frames at most, at a
+  // period of 2). Rounds in which no eligible partition would turn positive
+  // are skipped by the fast-forward, which costs FAST_FORWARD_STAGES + 1
+  // cycles. A fast-forward that would leave no eligible partition positive is
+  // held back, because its shift was found for a set that has changed since,
+  // and the pipeline gives a fresh shift in the next cycle.
   logic [P-1:0] cand_round;
   logic charge_busy;
   logic start_normal;
@@ -381,20 +398,28 @@ module hem_sched
   // GRANT HANDSHAKE
   logic handshake;
   logic first_grant;
-  logic load_cancel;
+  logic [P-1:0] queue_pop_q;
 
   assign handshake = state_q == S_GRANT && grant_ready_i;
   assign first_grant = handshake && !grant_q.ctx.valid;
-  assign load_cancel = state_q == S_LOAD && !susp_q[pick_q] && !queue_valid_i[pick_q];
   assign grant_valid_o = state_q == S_GRANT;
   assign grant_o = grant_q;
 
-  always_comb begin
-    queue_pop_o = '0;
-    if (first_grant) begin
-      queue_pop_o[grant_idx] = 1'b1;
+  // The pop leaves one cycle after the first grant, so that grant_ready_i
+  // does not reach the queue. The command is in grant_q by then and its
+  // partition is active, so the head seen for that extra cycle is not used.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queue_pop_q <= '0;
+    end else begin
+      queue_pop_q <= '0;
+      if (first_grant) begin
+        queue_pop_q[grant_idx] <= 1'b1;
+      end
     end
   end
+
+  assign queue_pop_o = queue_pop_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -412,19 +437,15 @@ module hem_sched
           end
         end
         S_LOAD: begin
-          if (load_cancel) begin
-            state_q <= S_PICK;
+          grant_q.partition <= PART_W'(pick_q);
+          if (susp_q[pick_q]) begin
+            grant_q.cmd <= ctx_rdata.cmd;
+            grant_q.ctx <= ctx_rdata.ctx;
           end else begin
-            grant_q.partition <= PART_W'(pick_q);
-            if (susp_q[pick_q]) begin
-              grant_q.cmd <= ctx_rdata.cmd;
-              grant_q.ctx <= ctx_rdata.ctx;
-            end else begin
-              grant_q.cmd <= queue_head_i[pick_q];
-              grant_q.ctx <= '0;
-            end
-            state_q <= S_GRANT;
+            grant_q.cmd <= queue_head_i[pick_q];
+            grant_q.ctx <= '0;
           end
+          state_q <= S_GRANT;
         end
         S_GRANT: begin
           if (grant_ready_i) begin
@@ -538,7 +559,7 @@ module hem_sched
     end else begin
       charge_frames_valid_q <= step_fire;
       charge_frames_partition_q <= idx_t'(step_i.partition);
-      charge_frames_q <= step_i.frames;
+      charge_frames_q <= hold_frames(step_i.frames);
       charge_amount_valid_q <= charge_frames_valid_q;
       charge_amount_partition_q <= charge_frames_partition_q;
       charge_amount_q <= charge_frames_q * max_weight_q;
@@ -546,13 +567,23 @@ module hem_sched
   end
 
   // DEFICITS
+  // A partition that is not eligible keeps its debt, and every round start
+  // credits it with as many weights as the round start gives the eligible
+  // ones, up to zero. A partition whose queue runs dry loses its positive
+  // credit.
   logic deficit_change;
+  deficit_t [P-1:0] repaid;
 
   always_comb begin
     deficit_change = round_start || charge_amount_valid_q || weight_change;
     for (int unsigned p = 0; p < P; p++) begin
-      if (idle[p] && deficit_q[p] != '0) begin
+      if (idle[p] && deficit_q[p] > 0) begin
         deficit_change = 1'b1;
+      end
+      if (start_normal) begin
+        repaid[p] = one_round_positive_q[p] ? '0 : one_round_q[p];
+      end else begin
+        repaid[p] = advanced_positive_q[p] ? '0 : advanced_q[p];
       end
     end
   end
@@ -567,7 +598,9 @@ module hem_sched
           deficit_q[p] <= start_normal ? one_round_q[p] : advanced_q[p];
         end else if (charge_amount_valid_q && charge_amount_partition_q == idx_t'(p)) begin
           deficit_q[p] <= charge(deficit_q[p], charge_amount_q);
-        end else if (idle[p]) begin
+        end else if (round_start && deficit_q[p] < 0) begin
+          deficit_q[p] <= repaid[p];
+        end else if (idle[p] && deficit_q[p] > 0) begin
           deficit_q[p] <= '0;
         end
       end
@@ -610,13 +643,20 @@ module hem_sched
   assert property (@(posedge clk) disable iff (!rst_n) state_q != S_STEP |=> !others_wait_o)
   else $error("hem_sched: others wait flag outside a step");
 
-  // Pops only at the first grant of a command.
+  // Pops only in the cycle after the first grant of a command.
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(queue_pop_o))
   else $error("hem_sched: more than one pop");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      queue_pop_o != '0 |-> handshake && !grant_q.ctx.valid && !susp_q[grant_idx]
-      && !active_q[grant_idx])
+      first_grant |-> !susp_q[grant_idx] && !active_q[grant_idx])
+  else $error("hem_sched: first grant to partition %0d with a command running", grant_idx);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      first_grant |=> queue_pop_o == P'(1) << $past(grant_idx))
+  else $error("hem_sched: first grant without its pop");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !first_grant |=> queue_pop_o == '0)
   else $error("hem_sched: pop outside a first grant");
 
   // Eligibility at the grant, checked against the inputs. A completion taken
@@ -644,6 +684,12 @@ module hem_sched
     assert property (@(posedge clk) disable iff (!rst_n)
         deficit_q[p] >= DEFICIT_MIN && deficit_q[p] <= DEFICIT_MAX)
     else $error("hem_sched: deficit of partition %0d out of bounds: %0d", p, deficit_q[p]);
+
+    // Debt is repaid up to zero and never turns into credit.
+    assert property (@(posedge clk) disable iff (!rst_n)
+        round_start && !elig_q[p] && deficit_q[p] < 0 |=> deficit_q[p] <= 0
+        && deficit_q[p] >= $past(deficit_q[p]))
+    else $error("hem_sched: debt of partition %0d repaid past zero", p);
 
     // Grant bound as a bounded liveness check. While p stays eligible and
     // unpicked, the round starts r it sees satisfy (r - 1) * w_p < need, and

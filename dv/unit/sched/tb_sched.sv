@@ -117,11 +117,13 @@ module tb;
   int unsigned q_tail[P];
   int unsigned push_budget[P];  // commands still to push
   int unsigned push_gap[P];  // cycles between pushes, 0 keeps the queue full
+  bit one_at_a_time[P];  // push push_gap cycles after the last command finished
   int unsigned push_wait[P];
   int unsigned push_cycle[P][int unsigned];
   int unsigned free_since[P];  // cycle at which the last command finished
 
   int unsigned cycle;
+  int pop_due;  // partition whose pop is due in this cycle, -1 for none
 
   always_comb begin
     for (int p = 0; p < P; p++) begin
@@ -167,8 +169,11 @@ module tb;
   int unsigned idle_worst;
   bit idle_check;
   int unsigned cmax;  // largest step cost in frames of the current phase
-  bit fresh[P];  // no grant since reset or since it was without commands
+  bit fresh[P];  // holds no credit and no debt
   int unsigned empty_cycles[P];  // cycles without a queued or running command
+  int unsigned others_grants[P];  // grants to other partitions since its last step
+  bit [P-1:0] others_granted[P];  // those partitions
+  int unsigned debt_rounds[P];  // rounds that repay its last step at most
 
   function automatic bit model_eligible(int p);
     return out_susp[p] || (!out_valid[p] && q_tail[p] != q_head[p]
@@ -203,6 +208,7 @@ module tb;
       engine_part   <= 0;
       engine_frames <= 0;
       cpl_rr        <= 0;
+      pop_due       <= -1;
       for (int p = 0; p < P; p++) begin
         q_head[p] <= 0;
         q_tail[p] <= 0;
@@ -222,6 +228,9 @@ module tb;
         free_since[p] <= 0;
         fresh[p] <= 1'b1;
         empty_cycles[p] <= 0;
+        others_grants[p] <= 0;
+        others_granted[p] <= '0;
+        debt_rounds[p] <= 0;
       end
     end else begin
       int started_delta[P];
@@ -239,7 +248,8 @@ module tb;
       for (int p = 0; p < P; p++) begin
         if (push_wait[p] != 0) begin
           push_wait[p] <= push_wait[p] - 1;
-        end else if (push_budget[p] != 0 && q_tail[p] - q_head[p] < QCAP) begin
+        end else if (push_budget[p] != 0 && q_tail[p] - q_head[p] < QCAP
+                     && !(one_at_a_time[p] && (q_tail[p] != q_head[p] || out_valid[p]))) begin
           push_cycle[p][q_tail[p]] = cycle + 1;
           q_tail[p] <= q_tail[p] + 1;
           push_budget[p] <= push_budget[p] - 1;
@@ -247,13 +257,16 @@ module tb;
         end
       end
 
-      // pops
+      // pops, one cycle after each first grant
+      check(queue_pop == ((pop_due >= 0) ? P'(1) << pop_due : '0), $sformatf(
+            "pops %b, model expects partition %0d", queue_pop, pop_due));
       for (int p = 0; p < P; p++) begin
         if (queue_pop[p]) begin
           check(q_tail[p] != q_head[p], $sformatf("pop of empty queue %0d", p));
           q_head[p] <= q_head[p] + 1;
         end
       end
+      pop_due <= (grant_valid && grant_ready && !grant.ctx.valid) ? int'(grant.partition) : -1;
 
       // grants
       grant_ready <= ($urandom % 100) < ready_percent;
@@ -270,7 +283,6 @@ module tb;
           check(!out_valid[p], $sformatf("partition %0d started a command out of order", p));
           check(grant.cmd == make_cmd(p, q_head[p]), $sformatf(
                 "partition %0d granted a command that is not its head", p));
-          check(queue_pop[p], $sformatf("first grant of partition %0d without a pop", p));
           check(started[p] < ring_cap[p] - ring_used[p], $sformatf(
                 "partition %0d started without a completion place", p));
           out_valid[p] <= 1'b1;
@@ -290,7 +302,6 @@ module tb;
                 "partition %0d resumed at the wrong cursor", p));
           check(grant.ctx.value == '{len: CODE_W'(p), next_hop: NH_W'(out_cursor[p])}, $sformatf(
                 "partition %0d resumed with the wrong walk value", p));
-          check(queue_pop == '0, "pop at a resume");
         end
         out_susp[p] <= 1'b0;
         if (idle_check && cycle - last_step_end > idle_worst) begin
@@ -310,8 +321,6 @@ module tb;
                 ));
           end
         end
-      end else begin
-        check(queue_pop == '0, "pop without a grant");
       end
 
       // waiting counts
@@ -323,7 +332,12 @@ module tb;
         end
       end
 
-      // credit known to be zero
+      // Credit known to be zero. A partition without commands loses its
+      // credit and keeps its debt, and every round start repays at least one
+      // weight of it. Each round gives every other partition one grant at
+      // most, so once the others granted since have had one grant each for
+      // every round the last charge needs, and one more round, the debt is
+      // gone.
       for (int p = 0; p < P; p++) begin
         if (out_valid[p] || q_tail[p] != q_head[p] || (engine_busy && int'(engine_part) == p)) begin
           empty_cycles[p] <= 0;
@@ -332,8 +346,18 @@ module tb;
         end
         if (handshake && gp == p) begin
           fresh[p] <= 1'b0;
-        end else if (empty_cycles[p] >= EMPTY_CYCLES) begin
-          fresh[p] <= 1'b1;
+          others_grants[p] <= 0;
+          others_granted[p] <= '0;
+        end else begin
+          if (handshake && others_grants[p] < 1000000) begin
+            others_grants[p] <= others_grants[p] + 1;
+            others_granted[p][gp] <= 1'b1;
+          end
+          if (empty_cycles[p] >= EMPTY_CYCLES
+              && (debt_rounds[p] == 0 || others_grants[p] >= ((others_granted[p] == '0) ? 1
+                  : $countones(others_granted[p])) * (debt_rounds[p] + 1))) begin
+            fresh[p] <= 1'b1;
+          end
         end
       end
 
@@ -356,12 +380,14 @@ module tb;
               value: '{len: CODE_W'(p), next_hop: NH_W'(cursor_of(p, out_seq[p], out_step[p] + 1))}
           };
           out_cursor[p] <= cursor_of(p, out_seq[p], out_step[p] + 1);
+          debt_rounds[p] <= ceil_ratio(engine_frames * max_weight, (weight[p] == 0) ? 1 : weight[p]);
           out_step[p] <= out_step[p] + 1;
           frames_served[p] <= frames_served[p] + engine_frames;
           if (finished) begin
             out_valid[p] <= 1'b0;
             pending_delta[p] += 1;
             free_since[p] <= cycle + 1;
+            if (one_at_a_time[p]) push_wait[p] <= push_gap[p];
           end else begin
             out_susp[p] <= 1'b1;
           end
@@ -516,6 +542,7 @@ module tb;
       max_frames[p] = 4;
       push_budget[p] = 0;
       push_gap[p] = 0;
+      one_at_a_time[p] = 0;
       ring_cap[p] = 64;
       drain_on[p] = 1'b1;
       worst_wait_steps[p] = 0;
@@ -674,9 +701,13 @@ module tb;
   endtask
 
   // One partition floods at ten times its share, another sends single
-  // commands. The victim never waits longer than the stated bound.
+  // commands within its own share: its debt from one command is repaid
+  // before the next arrives, so it never waits longer than the stated bound.
+  // The share of a step is the time the flooder takes for the rounds that
+  // repay its charge, one flooder step for every flood_weight / victim_weight.
   task automatic phase_flood(int unsigned flood_weight, int unsigned victim_weight, bit flooding);
     int unsigned bound;
+    int unsigned share;
     start_phase(
         $sformatf(
         "victim weight %0d, flooder weight %0d, flood %0d", victim_weight, flood_weight, flooding));
@@ -688,8 +719,9 @@ module tb;
     cmax = 4;
     ready_percent = 100;
     push_budget[0] = flooding ? 100000 : 0;
+    share = (ceil_ratio(flood_weight, victim_weight) + 3) * (cmax * FRAME + OVERHEAD);
     push_budget[1] = 60;
-    push_gap[1] = 200;
+    push_gap[1] = share > 400 ? share : 400;
     release_reset();
     run_until_victim();
     // at most two steps of the flooder, each with its scheduling overhead
@@ -703,11 +735,63 @@ module tb;
   task automatic run_until_victim();
     int unsigned n;
     n = 0;
-    while ((push_budget[1] != 0 || q_tail[1] != q_head[1] || out_valid[1]) && n < 200000) begin
+    while ((push_budget[1] != 0 || q_tail[1] != q_head[1] || out_valid[1]) && n < 1000000) begin
       @(posedge clk);
       n++;
     end
-    check(n < 200000, "victim finished");
+    check(n < 1000000, "victim finished");
+  endtask
+
+  // DEBT MODEL
+  // Under weighted fair sharing a partition's service in rounds (frames
+  // times the largest weight over its weight) stays within a lag of every
+  // backlogged partition's. The lag is that of the share phase: a deficit
+  // lies within one step charge either side, and one more round covers a
+  // step in flight.
+  function automatic real share_lag(int unsigned wmin);
+    return 2.0 * (2.0 * real'(cmax) * real'(max_weight) / real'(wmin) + 3.0);
+  endfunction
+
+  function automatic real rounds_served(int p);
+    return real'(frames_served[p]) * real'(max_weight) / real'(weight[p]);
+  endfunction
+
+  // A partition that posts one command at a time, each a short while after
+  // the last has finished, asks for more than its share against a flooder.
+  // It is without commands in between but keeps the debt of each step, so it
+  // is held to its weight, and it is not starved either.
+  task automatic phase_debt(int unsigned flood_weight, int unsigned victim_weight);
+    real lag;
+    real flood_rounds;
+    real victim_rounds;
+    start_phase($sformatf("one command at a time at weight %0d against a flooder at %0d",
+                          victim_weight, flood_weight));
+    max_weight = 8'(flood_weight > victim_weight ? flood_weight : victim_weight);
+    weight[0] = 8'(flood_weight);
+    weight[1] = 8'(victim_weight);
+    fixed_frames = 4;
+    frame_cycles = FRAME;
+    cmax = 4;
+    ready_percent = 100;
+    push_budget[0] = 100000;
+    push_budget[1] = 100000;
+    push_gap[1] = 30;
+    one_at_a_time[1] = 1'b1;
+    release_reset();
+    repeat (60000) @(posedge clk);
+    lag = share_lag(flood_weight < victim_weight ? flood_weight : victim_weight);
+    flood_rounds = rounds_served(0);
+    victim_rounds = rounds_served(1);
+    $display("   flooder %0d frames in %0d steps, single commands %0d frames in %0d steps",
+             frames_served[0], grants[0], frames_served[1], grants[1]);
+    $display("   service %0.1f and %0.1f rounds, allowed lag %0.1f", flood_rounds, victim_rounds,
+             lag);
+    check(flood_rounds > 4.0 * lag, "enough rounds for a share check");
+    check(victim_rounds <= flood_rounds + lag, "single commands held to their weight");
+    check(victim_rounds >= flood_rounds - lag - real'(push_gap[1] * grants[1]) / real'(cmax * FRAME)
+          * real'(max_weight) / real'(victim_weight), "single commands keep their share");
+    for (int p = 0; p < P; p++) push_budget[p] = 0;
+    run_until_done(100000);
   endtask
 
   // Two partitions run six-step commands, as two walks would, and then a
@@ -725,8 +809,8 @@ module tb;
     pair_check = 1;
     repeat (3000) @(posedge clk);
     pair_check = 0;
-    push_budget[2] = 4;
-    push_gap[2] = 400;
+    push_budget[2] = 6;
+    push_gap[2] = 1000;
     run_until_done(100000);
     $display("   steps of the pair: %0d with the flag clear, %0d with it set", pair_steps[0],
              pair_steps[1]);
@@ -822,6 +906,10 @@ module tb;
     phase_flood(160, 16, 1);
     phase_flood(255, 1, 1);
     phase_flood(1, 255, 1);
+    phase_flood(16, 1, 1);
+    phase_debt(16, 1);
+    phase_debt(4, 1);
+    phase_debt(255, 8);
     phase_ring_full();
     phase_walk_pair();
     phase_random();

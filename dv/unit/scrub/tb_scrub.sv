@@ -33,7 +33,9 @@ module tb;
       counter_w: 48,
       ptr_w: 15,
       depth4: {32'd9, 32'd5, 32'd4, 32'd3, 32'd3, 32'd3, 32'd0, 32'd0},
-      depth6: {32'd9, 32'd5, 32'd4, 32'd3, 32'd3, 32'd3, 32'd3, 32'd3}
+      depth6: {32'd9, 32'd5, 32'd4, 32'd3, 32'd3, 32'd3, 32'd3, 32'd3},
+      weight_w: WEIGHT_W,
+      frames_w: FRAMES_W
   };
 `endif
   localparam int unsigned SLOT_W = $clog2(CFG.frame_len);
