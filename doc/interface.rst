@@ -462,13 +462,64 @@ is made.
 Update bandwidth is shared among partitions by deficit round robin. Each
 partition has a weight (``WEIGHT``, 1 to 255) and ``MAX_WEIGHT`` must be
 set to the largest weight in use. A command runs as one step, or as several
-steps when it rewrites a long range. A step that held the update engine for
-``f`` frames costs ``f`` times ``MAX_WEIGHT``, and every visit of the
-arbiter adds the partition's weight to its credit. A partition with a queued
-or suspended command is served at most ``ceil(C / w)`` rounds after it
-becomes eligible, where ``C`` is the cost of the longest step in frames (see
-the Longest step table below) and ``w`` its weight, and a round lasts at
-most the sum over the other partitions of their weight plus ``C`` frames.
+steps when it rewrites a long range. A partition is eligible while it has a
+suspended command, or a queued command with none of its own running and a
+completion place (see below). A step that held the update engine for ``f``
+frames costs ``f`` times ``MAX_WEIGHT``, which is taken from the
+partition's deficit after the step.
+
+The arbiter works in rounds. A round start credits every eligible partition
+with its weight, and the round then grants one step to each eligible
+partition whose deficit became positive, in rotating order. A partition
+that becomes eligible during a round joins the next one. When one round
+would leave no eligible partition positive, a single round start credits
+``2^k`` rounds at once, with ``k`` the smallest that makes one of them
+positive. This fast-forward counts as ``2^k`` rounds. No round starts while
+no partition is eligible.
+
+A partition whose queue runs dry loses a positive deficit, but it keeps a
+negative one, its debt. Every round start credits each partition that is
+not eligible and in debt with its weight once for every round it counts,
+up to zero and never above. The debt is therefore repaid in the rounds
+that the partition's share would have taken, whether or not it has a
+command waiting. A partition that posts one command at a time faster than
+its share is held to its weight, and one that stays within its share finds
+its debt repaid when its next command arrives. The debt is always less
+than one step's charge, so it does not change the grant bound.
+
+The grant bound holds while the weights are unchanged. We use these terms:
+
+.. list-table:: Terms of the grant bound
+   :header-rows: 1
+
+   * - Term
+     - Meaning
+   * - ``C_N``
+     - the longest step in frames at ``SCRUB_PERIOD`` = N, scrubber frames
+       included (see Longest step below)
+   * - ``M``
+     - ``MAX_WEIGHT``
+   * - ``w``
+     - the weight of the waiting partition
+   * - ``Q``
+     - the number of other partitions that have commands while it waits,
+       at most the number of partitions minus 1
+   * - ``R``
+     - ``ceil(C_N * M / w)``, the round starts that repay a deficit of
+       minus one step's charge
+
+A partition that becomes eligible is granted its next step within ``R``
+round starts. Each round start lets every other partition run at most one
+step, and one more round may be in progress when the partition becomes
+eligible, so at most ``Q * (R + 1) + 1`` steps of other partitions run
+before its grant, the step running at that moment included. The grant
+therefore comes within ``(Q * (R + 1) + 1) * (C_N + 1)`` frames of the
+cycle in which the partition becomes eligible, where the added frame per
+step is the arbiter's idle time between steps (below). The partition's own
+step then takes at most ``C_N`` frames more. For example, with two
+partitions at weight 1, ``MAX_WEIGHT`` = 1, B = 16 and no uncorrectable
+word, ``C`` = 124, ``C_2`` = 375 and ``R`` = 375, so the grant comes within
+377 * 376 = 141,752 frames at ``SCRUB_PERIOD`` = 2.
 
 A step that runs no walk holds the update engine for at most
 ``4 + 36 p`` frames, where ``p`` is the number of probes it makes, plus
@@ -535,36 +586,58 @@ around one (see Command reads), of which a pass makes at most two. A resumed
 step starts its walk within the frames of its grant, so it is bounded by the
 same rows.
 
-The frames of a step are counted in 12 bits and charged in full up to
-4,095. We bound the longest step as follows:
+Without the scrubber's frames, a step holds the engine for at most ``C``
+frames, which the rows above give as ``max(B + 84, 124)`` plus 4 for each
+probe or read made again around an uncorrectable word. Those add at most
+88 frames (two probes in each of three passes and 16 probes or reads in
+the last path of a walk), so ``C`` is at most 427 at B = 255.
 
-- The rows above give 339 frames at B = 255.
-- Probes and reads made again around uncorrectable words add at most 88
-  frames (two probes in each of three passes and 16 probes or reads in the
-  last path of a walk).
-- With ``SCRUB_PERIOD`` of 2 or more the scrubber is served first in one
-  frame of every two that bring no write-back, and every write-back follows
-  a read taken in such a frame or in one that the engine left idle. A step
-  then holds at most three frames of other sources for each of its own, plus
-  4, so it stays within 4 * 427 + 4 = 1,712 frames.
+The scrubber takes a slot from a step that offers a wave in two cases only:
+in the scrubber's own frame, one of every N = ``SCRUB_PERIOD`` frames, and
+with a write-back, which goes first in any frame and starts a new period.
+Each own frame of the scrubber follows N - 1 frames of the step that hold
+neither an own frame nor a write-back. Each write-back needs a read taken
+after the previous write-back, either in an own frame of the scrubber or in
+a frame that the step left idle. Counting both, with up to three frames
+that started before the step, a step holds the engine for at most ``C_N``
+frames:
 
-With ``SCRUB_PERIOD`` = 1 the scrubber is served first in every frame and
-can hold the engine off for as long as it reads one node memory. Such a step
-can pass 4,095 frames. Its count then stops at 4,095, the partition is
-charged less than it held, and the grant bound above is not kept.
+.. list-table:: Longest step with the scrubber
+   :header-rows: 1
+
+   * - ``SCRUB_PERIOD``
+     - ``C_N``
+     - at ``C`` = 124 (B = 16)
+     - at ``C`` = 427
+   * - 0
+     - ``2 C + 1``
+     - 249
+     - 855
+   * - 2
+     - ``3 C + 3``
+     - 375
+     - 1,284
+   * - 3 to 255
+     - ``2 C + 3``
+     - 251
+     - 857
+
+A write of 1 to ``SCRUB_PERIOD`` is stored as 2, so these are every legal
+period. The frames of a step are counted in 12 bits and charged in full up
+to 4,095, above every ``C_N``, so every step is charged the frames it held.
 
 While a partition is eligible and the weights are unchanged, the arbiter
 never leaves the update engine for more than one frame without a step
-running or a grant offered. That frame is part of the weight term of the
-round length above.
+running or a grant offered. That frame is the added frame per step in the
+grant bound above.
 
 A walk chunk ends at its next node boundary while another partition can
 take the next grant (see Range walks). A partition can take it when it is
 eligible and one more visit of the arbiter leaves its credit positive. A
-partition that holds no command keeps no credit, so one that becomes
-eligible during a walk always counts. One that still owes for its own last
-step does not count, because ending the chunk would not bring its turn
-forward. ``C`` still takes the longest step, because a step that started
+partition that holds no command keeps no positive credit, so one that
+becomes eligible during a walk counts unless it is still in debt for its
+own last step. One in debt does not count, because ending the chunk would
+not bring its turn forward. ``C`` still takes the longest step, because a step that started
 while no other partition could take the grant may have held the engine that
 long and is charged for it.
 
@@ -839,8 +912,9 @@ The software view is ``include/hem_regs.h``.
      - RW
      - 16
      - bits 7:0, the scrubber is served first in one frame of every this
-       many. 0 gives the scrubber only the frames the engine leaves idle.
-       A scrubber write-back is always served first
+       many. A write of 1 is stored as 2 and reads back as 2. 0 gives the
+       scrubber only the frames the engine leaves idle. A scrubber
+       write-back is always served first
    * - 0x020
      - ``MAP_VRF``
      - RW

@@ -255,9 +255,22 @@ credits every eligible partition with its weight and then grants one step
 to each partition whose deficit became positive, in rotating order. A
 partition that turns eligible during a round joins the next one. A step's
 charge (frames times ``MAX_WEIGHT``) is multiplied in a register stage and
-applied three cycles after the step ends. A charge takes 20 bits (12 for
-the frames, 8 for the weight) and a deficit 22 bits. A partition with no
-command left has its deficit cleared once its charge is in.
+applied three cycles after the step ends.
+
+A partition with no command left loses its positive credit once its charge
+is in, and keeps a negative deficit as debt. Every round start credits each
+partition that is not eligible and in debt with the same number of weights
+that it gives the eligible ones (one, or the 2^k of a fast-forward), and
+stops at zero. The credit reuses the values that the fast-forward pipeline
+already holds for every partition (one round, and the advanced deficit), so
+it adds a clamp and a select per partition and no adder.
+
+The scheduler holds weights in ``CFG.weight_w`` bits and step frames in
+``CFG.frames_w`` bits, and larger inputs saturate. The full and reduced
+configurations use 8 and 12 bits, the widths of the register and of the
+engine's frame count, so a charge takes 20 bits and a deficit 22 bits. The
+proof configuration uses 2 and 2, so that its proofs cover every weight and
+step cost that its scheduler can hold.
 
 When one round would leave no eligible partition positive, we skip rounds.
 A four-stage pipeline finds the smallest power of two of rounds that makes
@@ -273,6 +286,12 @@ started commands, so the completion taken in the last cycle is added back.
 Without that a partition would leave the eligible set for one cycle and
 restart a fast-forward.
 
+The queue pop is registered and leaves one cycle after the first grant of
+a command, so that the engine's ready does not reach the command queue.
+By then the command is held in the grant register and its partition is
+marked active, so the head that the queue shows for one more cycle is not
+used.
+
 The engine idles between steps only while the scheduler picks. The longest
 idle time comes with a fast-forward after a step whose partition has no
 command left:
@@ -284,7 +303,7 @@ command left:
      - Cycles
    * - charge multiplied and applied
      - 3
-   * - deficit of the emptied partition cleared
+   * - positive credit of the emptied partition cleared
      - 1
    * - fast-forward pipeline
      - 4

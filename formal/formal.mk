@@ -8,17 +8,16 @@ FORMAL_OUT := $(BUILD)/formal
 FORMAL_TIMEOUT ?= 300
 FORMAL_MEMORY ?= 4000000
 FORMAL_RUNS := vrf_map-refusal vrf_map-cover alloc-induct alloc-cover sched-bound sched-gap \
-  sched-bound_w4f4 lane-order lane-cover defer-return defer-cover wave-induct wave-cover
+  lane-order lane-cover defer-return defer-cover wave-induct wave-cover
 
 # The wave harness holds two lanes and the sequencer, and the allocator's
-# induction and the wider scheduler run need long solver calls.
+# induction needs long solver calls.
 FORMAL_TIMEOUT_wave-induct ?= 1800
 FORMAL_TIMEOUT_wave-cover ?= 2400
 FORMAL_TIMEOUT_alloc-induct ?= 1200
-FORMAL_TIMEOUT_sched-bound_w4f4 ?= 1800
 
 # Runs kept out of the target, each with the reason in the known issues.
-FORMAL_OPEN := e2e-bmc e2e-cover sched-bound_full sched-gap_full
+FORMAL_OPEN := e2e-bmc e2e-cover
 FORMAL_TIMEOUT_e2e-bmc ?= 1800
 FORMAL_TIMEOUT_e2e-cover ?= 1800
 

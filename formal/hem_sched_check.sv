@@ -9,7 +9,7 @@ module hem_sched_check
     parameter int unsigned WAIT_W = 17,  // grant and credit counts of a waiting partition
     localparam int unsigned P = CFG.partitions,
     localparam int unsigned IDX_W = (P > 1) ? $clog2(P) : 1,
-    localparam int unsigned DEFICIT_W = FRAMES_W + WEIGHT_W + 2
+    localparam int unsigned DEFICIT_W = CFG.frames_w + CFG.weight_w + 2
 ) (
     input logic                                      clk,
     input logic                                      rst_n,
@@ -42,13 +42,13 @@ module hem_sched_check
     input logic       [   IDX_W-1:0]                 dut_pick_i,
     input logic                                      dut_charge_frames_valid_i,
     input logic       [   IDX_W-1:0]                 dut_charge_frames_partition_i,
-    input logic       [  FRAMES_W-1:0]               dut_charge_frames_i,
+    input logic       [CFG.frames_w-1:0]             dut_charge_frames_i,
     input logic                                      dut_charge_amount_valid_i,
     input logic       [   IDX_W-1:0]                 dut_charge_amount_partition_i,
     input logic       [DEFICIT_W-3:0]                dut_charge_amount_i
 );
 
-  localparam int unsigned CHARGE_W = FRAMES_W + WEIGHT_W;
+  localparam int unsigned CHARGE_W = CFG.frames_w + CFG.weight_w;
 
   typedef logic [IDX_W-1:0] idx_t;
   typedef logic [WAIT_W-1:0] count_t;
@@ -67,6 +67,8 @@ module hem_sched_check
   count_t [P-1:0] done_q;  // finished and not completed
   logic [P-1:0] queue_valid_q;
   logic [P-1:0] queue_pop_q;
+  logic first_grant_q;
+  idx_t grant_idx_q;
 
   assign handshake   = grant_valid_o && grant_ready_i;
   assign first_grant = handshake && !grant_o.ctx.valid;
@@ -83,9 +85,13 @@ module hem_sched_check
       done_q            <= '0;
       queue_valid_q     <= '0;
       queue_pop_q       <= '0;
+      first_grant_q     <= 1'b0;
+      grant_idx_q       <= '0;
     end else begin
       queue_valid_q <= queue_valid_i;
       queue_pop_q   <= queue_pop_o;
+      first_grant_q <= first_grant;
+      grant_idx_q   <= grant_idx;
       if (handshake) begin
         outstanding_q       <= 1'b1;
         outstanding_idx_q   <= grant_idx;
@@ -267,6 +273,49 @@ module hem_sched_check
     end
   end
 
+  // DEBT
+  // A partition that is not eligible keeps its debt, gets no credit above
+  // zero, and at every round start is repaid one weight at least, up to zero.
+  logic [P-1:0][DEFICIT_W-1:0] deficit_last_q;
+  logic [P-1:0] elig_last_q;
+  logic round_start_last_q;
+  logic last_valid_q;
+  logic debt_ok;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      deficit_last_q     <= '0;
+      elig_last_q        <= '0;
+      round_start_last_q <= 1'b0;
+      last_valid_q       <= 1'b0;
+    end else begin
+      deficit_last_q     <= dut_deficit_i;
+      elig_last_q        <= dut_elig_i;
+      round_start_last_q <= dut_round_start_i;
+      last_valid_q       <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    debt_ok = 1'b1;
+    for (int unsigned p = 0; p < P; p++) begin
+      int last;
+      int now;
+      int repaid;
+      last = int'($signed(deficit_last_q[p]));
+      now = int'($signed(dut_deficit_i[p]));
+      repaid = (last + int'(weight_i[p]) > 0) ? 0 : last + int'(weight_i[p]);
+      if (last_valid_q && !elig_last_q[p] && last <= 0) begin
+        if (now > 0 || (last < 0 && now < last)) begin
+          debt_ok = 1'b0;
+        end
+        if (round_start_last_q && last < 0 && now < repaid) begin
+          debt_ok = 1'b0;
+        end
+      end
+    end
+  end
+
   // CREDIT INVARIANTS
   // Every deficit stays above minus the largest charge, because a step is
   // granted only on a positive deficit and charged at most that much. A
@@ -353,6 +402,9 @@ module hem_sched_check
   assert property (@(posedge clk) !rst_n || wait_ok)
   else $error("hem_sched_check: waiting partition's credit does not match the grants of others");
 
+  assert property (@(posedge clk) !rst_n || debt_ok)
+  else $error("hem_sched_check: debt of a partition that is not eligible lost or not repaid");
+
   if (CHECK_RULES) begin : g_rules
     assert property (@(posedge clk) !rst_n || rule_step)
     else $error("hem_sched_check: step without an outstanding grant of its partition");
@@ -373,10 +425,10 @@ module hem_sched_check
     assert property (@(posedge clk) !rst_n || !(grant_valid_o && outstanding_q))
     else $error("hem_sched_check: grant while a step is outstanding");
 
-    // Pops only at a first grant, and every first grant pops
+    // Pops only in the cycle after a first grant, and every first grant pops
     assert property (@(posedge clk) !rst_n
-        || queue_pop_o == (first_grant ? (P)'(1) << grant_idx : '0))
-    else $error("hem_sched_check: pop %b outside a first grant", queue_pop_o);
+        || queue_pop_o == (first_grant_q ? (P)'(1) << grant_idx_q : '0))
+    else $error("hem_sched_check: pop %b outside the cycle after a first grant", queue_pop_o);
 
     assert property (@(posedge clk) !rst_n || !first_grant || !active_q[grant_idx])
     else $error("hem_sched_check: new command of partition %0d while one runs", grant_idx);

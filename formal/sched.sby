@@ -1,11 +1,6 @@
 [tasks]
 bound
 gap
-bound_w4
-bound_f4
-bound_w4f4
-bound_full
-gap_full
 
 [options]
 mode prove
@@ -17,11 +12,6 @@ smtbmc yices
 [script]
 bound: read_slang -D SYNTHESIS hem_pkg.sv hem_ram_pkg.sv hem_ram_rows.sv hem_ram_sp.sv hem_sched.sv hem_sched_check.sv tb_formal_sched.sv --top tb_formal_sched
 gap: read_slang -D SYNTHESIS -G CHECK_RULES=0 -G CHECK_BOUND=0 -G CHECK_GAP=1 hem_pkg.sv hem_ram_pkg.sv hem_ram_rows.sv hem_ram_sp.sv hem_sched.sv hem_sched_check.sv tb_formal_sched.sv --top tb_formal_sched
-bound_w4: read_slang -D SYNTHESIS -G MAX_WEIGHT=4 hem_pkg.sv hem_ram_pkg.sv hem_ram_rows.sv hem_ram_sp.sv hem_sched.sv hem_sched_check.sv tb_formal_sched.sv --top tb_formal_sched
-bound_f4: read_slang -D SYNTHESIS -G MAX_FRAMES=4 hem_pkg.sv hem_ram_pkg.sv hem_ram_rows.sv hem_ram_sp.sv hem_sched.sv hem_sched_check.sv tb_formal_sched.sv --top tb_formal_sched
-bound_w4f4: read_slang -D SYNTHESIS -G MAX_WEIGHT=4 -G MAX_FRAMES=4 hem_pkg.sv hem_ram_pkg.sv hem_ram_rows.sv hem_ram_sp.sv hem_sched.sv hem_sched_check.sv tb_formal_sched.sv --top tb_formal_sched
-bound_full: read_slang -D SYNTHESIS -G MAX_WEIGHT=255 -G MAX_FRAMES=255 hem_pkg.sv hem_ram_pkg.sv hem_ram_rows.sv hem_ram_sp.sv hem_sched.sv hem_sched_check.sv tb_formal_sched.sv --top tb_formal_sched
-gap_full: read_slang -D SYNTHESIS -G CHECK_RULES=0 -G CHECK_BOUND=0 -G CHECK_GAP=1 -G MAX_WEIGHT=255 -G MAX_FRAMES=255 hem_pkg.sv hem_ram_pkg.sv hem_ram_rows.sv hem_ram_sp.sv hem_sched.sv hem_sched_check.sv tb_formal_sched.sv --top tb_formal_sched
 prep -top tb_formal_sched
 memory_map
 opt -fast

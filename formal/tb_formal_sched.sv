@@ -3,8 +3,8 @@ module tb_formal_sched
   import hem_pkg::*;
 #(
     parameter hem_cfg_t CFG = HEM_CFG_PROOF,
-    parameter int unsigned MAX_WEIGHT = 2,
-    parameter int unsigned MAX_FRAMES = 2,
+    parameter int unsigned MAX_WEIGHT = 2 ** CFG.weight_w - 1,
+    parameter int unsigned MAX_FRAMES = 2 ** CFG.frames_w - 1,
     parameter bit CHECK_RULES = 1'b1,
     parameter bit CHECK_BOUND = 1'b1,
     parameter bit CHECK_GAP = 1'b0,

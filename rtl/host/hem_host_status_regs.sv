@@ -93,6 +93,11 @@ module hem_host_status_regs
   end
 
   assign global_new = merge_bytes(global_old, wdata_i, wstrb_i);
+
+  // A period of 1 would give the scrubber every frame, so it is stored as 2.
+  function automatic logic [7:0] scrub_period(logic [7:0] value);
+    return (value == 8'd1) ? 8'd2 : value;
+  endfunction
   assign irq_clear = (write_i && write_offset_i == REG_IRQ_STATUS && wstrb_i[0])
       ? wdata_i[IRQ_W-1:0] : '0;
 
@@ -112,7 +117,7 @@ module hem_host_status_regs
         case (write_offset_i)
           REG_IRQ_ENABLE:   irq_enable_q <= global_new[IRQ_W-1:0];
           REG_MAX_WEIGHT:   max_weight_q <= global_new[WEIGHT_W-1:0];
-          REG_SCRUB_PERIOD: scrub_period_q <= global_new[7:0];
+          REG_SCRUB_PERIOD: scrub_period_q <= scrub_period(global_new[7:0]);
           REG_MAP_VRF:      map_vrf_q <= global_new[VRF_W-1:0];
           default:          ;
         endcase
@@ -208,6 +213,9 @@ module hem_host_status_regs
 
   assert property (@(posedge clk) disable iff (!rst_n) (irq_set & ~irq_clear) != '0 |=> irq_status_q != '0)
   else $error("hem_host_status_regs: status event lost");
+
+  assert property (@(posedge clk) disable iff (!rst_n) scrub_period_q != 8'd1)
+  else $error("hem_host_status_regs: scrub period of 1 stored");
 `endif
   // verilator lint_on SYNCASYNCNET
 

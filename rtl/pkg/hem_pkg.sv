@@ -129,8 +129,8 @@ package hem_pkg;
       ptr_w: 4,
       depth4: {32'd0, 32'd0, 32'd0, 32'd0, 32'd0, 32'd0, 32'd12, 32'd6},
       depth6: {32'd0, 32'd0, 32'd0, 32'd0, 32'd0, 32'd0, 32'd12, 32'd6},
-      weight_w: 2,
-      frames_w: 2
+      weight_w: 3,
+      frames_w: 3
   };
 
   // LANE TIMING

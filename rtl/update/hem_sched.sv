@@ -138,18 +138,17 @@ module hem_sched
     return found_upper ? first_upper : first_any;
   endfunction
 
+  // Inputs wider than the held widths saturate.
   function automatic weight_t hold_weight(logic [WEIGHT_W-1:0] value);
-    if (value > WEIGHT_W'(WEIGHT_MAX)) begin
-      return weight_t'(WEIGHT_MAX);
-    end
-    return weight_t'(value);
+    logic [WEIGHT_W-1:0] upper;
+    upper = value >> WEIGHT_BITS;
+    return (upper != '0) ? weight_t'(WEIGHT_MAX) : weight_t'(value);
   endfunction
 
   function automatic frames_t hold_frames(logic [FRAMES_W-1:0] value);
-    if (value > FRAMES_W'(FRAMES_MAX)) begin
-      return frames_t'(FRAMES_MAX);
-    end
-    return frames_t'(value);
+    logic [FRAMES_W-1:0] upper;
+    upper = value >> FRAME_BITS;
+    return (upper != '0) ? frames_t'(FRAMES_MAX) : frames_t'(value);
   endfunction
 
   // REGISTERED INPUTS

@@ -767,6 +767,7 @@ module tb;
     start_phase($sformatf("one command at a time at weight %0d against a flooder at %0d",
                           victim_weight, flood_weight));
     max_weight = 8'(flood_weight > victim_weight ? flood_weight : victim_weight);
+    for (int p = 2; p < P; p++) weight[p] = max_weight;
     weight[0] = 8'(flood_weight);
     weight[1] = 8'(victim_weight);
     fixed_frames = 4;
