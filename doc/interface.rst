@@ -521,6 +521,15 @@ partitions at weight 1, ``MAX_WEIGHT`` = 1, B = 16 and no uncorrectable
 word, ``C`` = 124, ``C_2`` = 375 and ``R`` = 375, so the grant comes within
 377 * 376 = 141,752 frames at ``SCRUB_PERIOD`` = 2.
 
+The bound in steps is proved by k-induction at the proof size, where the
+scheduler holds weights and step costs in 3 bits, for every weight, largest
+weight and step cost from 1 to 7 and with debts kept. There the scheduler
+is the same logic with two partitions and narrower registers, and the bound
+depends on the widths only through ``C_N * M / w``. At the full widths (8-bit weights, 12-bit step
+costs) ``R`` reaches 1,284 * 255 = 327,420 round starts at weight 1, and a
+deficit (22 bits) holds minus the largest charge and the credit of any
+fast-forward without saturating.
+
 A step that runs no walk holds the update engine for at most
 ``4 + 36 p`` frames, where ``p`` is the number of probes it makes, plus
 every frame in which the engine offered a wave that the sequencer gave to

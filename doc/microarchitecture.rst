@@ -269,8 +269,8 @@ The scheduler holds weights in ``CFG.weight_w`` bits and step frames in
 ``CFG.frames_w`` bits, and larger inputs saturate. The full and reduced
 configurations use 8 and 12 bits, the widths of the register and of the
 engine's frame count, so a charge takes 20 bits and a deficit 22 bits. The
-proof configuration uses 2 and 2, so that its proofs cover every weight and
-step cost that its scheduler can hold.
+proof configuration uses 3 and 3, so that its proofs cover every weight and
+step cost that its scheduler can hold (1 to 7 each).
 
 When one round would leave no eligible partition positive, we skip rounds.
 A four-stage pipeline finds the smallest power of two of rounds that makes

@@ -138,18 +138,32 @@ module hem_sched
     return found_upper ? first_upper : first_any;
   endfunction
 
+  // HELD WIDTHS
   // Inputs wider than the held widths saturate.
-  function automatic weight_t hold_weight(logic [WEIGHT_W-1:0] value);
-    logic [WEIGHT_W-1:0] upper;
-    upper = value >> WEIGHT_BITS;
-    return (upper != '0) ? weight_t'(WEIGHT_MAX) : weight_t'(value);
-  endfunction
+  weight_t [P-1:0] weight_held;
+  weight_t max_weight_held;
+  frames_t step_frames_held;
 
-  function automatic frames_t hold_frames(logic [FRAMES_W-1:0] value);
-    logic [FRAMES_W-1:0] upper;
-    upper = value >> FRAME_BITS;
-    return (upper != '0) ? frames_t'(FRAMES_MAX) : frames_t'(value);
-  endfunction
+  if (WEIGHT_BITS < WEIGHT_W) begin : g_weight_narrow
+    always_comb begin
+      for (int unsigned p = 0; p < P; p++) begin
+        weight_held[p] = (weight_i[p][WEIGHT_W-1:WEIGHT_BITS] != '0) ? weight_t'(WEIGHT_MAX)
+            : weight_i[p][WEIGHT_BITS-1:0];
+      end
+      max_weight_held = (max_weight_i[WEIGHT_W-1:WEIGHT_BITS] != '0) ? weight_t'(WEIGHT_MAX)
+          : max_weight_i[WEIGHT_BITS-1:0];
+    end
+  end else begin : g_weight_full
+    assign weight_held = weight_i;
+    assign max_weight_held = max_weight_i;
+  end
+
+  if (FRAME_BITS < FRAMES_W) begin : g_frames_narrow
+    assign step_frames_held = (step_i.frames[FRAMES_W-1:FRAME_BITS] != '0) ? frames_t'(FRAMES_MAX)
+        : step_i.frames[FRAME_BITS-1:0];
+  end else begin : g_frames_full
+    assign step_frames_held = step_i.frames;
+  end
 
   // REGISTERED INPUTS
   weight_t [P-1:0] weight_q;
@@ -163,7 +177,7 @@ module hem_sched
   // A weight of 0 is taken as 1.
   always_comb begin
     for (int unsigned p = 0; p < P; p++) begin
-      weight_in[p] = (weight_i[p] == '0) ? weight_t'(1) : hold_weight(weight_i[p]);
+      weight_in[p] = (weight_held[p] == '0) ? weight_t'(1) : weight_held[p];
     end
   end
 
@@ -177,7 +191,7 @@ module hem_sched
       cpl_partition_q <= '0;
     end else begin
       weight_q        <= weight_in;
-      max_weight_q    <= hold_weight(max_weight_i);
+      max_weight_q    <= max_weight_held;
       cpl_valid_q     <= cpl_valid_i;
       cpl_partition_q <= idx_t'(cpl_partition_i);
     end
@@ -558,7 +572,7 @@ module hem_sched
     end else begin
       charge_frames_valid_q <= step_fire;
       charge_frames_partition_q <= idx_t'(step_i.partition);
-      charge_frames_q <= hold_frames(step_i.frames);
+      charge_frames_q <= step_frames_held;
       charge_amount_valid_q <= charge_frames_valid_q;
       charge_amount_partition_q <= charge_frames_partition_q;
       charge_amount_q <= charge_frames_q * max_weight_q;
@@ -651,11 +665,12 @@ module hem_sched
   else $error("hem_sched: first grant to partition %0d with a command running", grant_idx);
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      first_grant |=> queue_pop_o == P'(1) << $past(grant_idx))
+      first_grant |=> queue_pop_o == P'(1) << $past(
+      grant_idx
+  ))
   else $error("hem_sched: first grant without its pop");
 
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !first_grant |=> queue_pop_o == '0)
+  assert property (@(posedge clk) disable iff (!rst_n) !first_grant |=> queue_pop_o == '0)
   else $error("hem_sched: pop outside a first grant");
 
   // Eligibility at the grant, checked against the inputs. A completion taken
@@ -687,7 +702,9 @@ module hem_sched
     // Debt is repaid up to zero and never turns into credit.
     assert property (@(posedge clk) disable iff (!rst_n)
         round_start && !elig_q[p] && deficit_q[p] < 0 |=> deficit_q[p] <= 0
-        && deficit_q[p] >= $past(deficit_q[p]))
+        && deficit_q[p] >= $past(
+        deficit_q[p]
+    ))
     else $error("hem_sched: debt of partition %0d repaid past zero", p);
 
     // Grant bound as a bounded liveness check. While p stays eligible and
