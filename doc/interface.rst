@@ -525,10 +525,10 @@ The bound in steps is proved by k-induction at the proof size, where the
 scheduler holds weights and step costs in 3 bits, for every weight, largest
 weight and step cost from 1 to 7 and with debts kept. There the scheduler
 is the same logic with two partitions and narrower registers, and the bound
-depends on the widths only through ``C_N * M / w``. At the full widths (8-bit weights, 12-bit step
-costs) ``R`` reaches 1,284 * 255 = 327,420 round starts at weight 1, and a
-deficit (22 bits) holds minus the largest charge and the credit of any
-fast-forward without saturating.
+depends on the widths only through ``C_N * M / w``. At the full widths
+(8-bit weights, 12-bit step costs) ``R`` reaches 1,284 * 255 = 327,420
+round starts at weight 1, and a deficit (22 bits) holds minus the largest
+charge and the credit of any fast-forward without saturating.
 
 A step that runs no walk holds the update engine for at most
 ``4 + 36 p`` frames, where ``p`` is the number of probes it makes, plus
@@ -607,9 +607,12 @@ with a write-back, which goes first in any frame and starts a new period.
 Each own frame of the scrubber follows N - 1 frames of the step that hold
 neither an own frame nor a write-back. Each write-back needs a read taken
 after the previous write-back, either in an own frame of the scrubber or in
-a frame that the step left idle. Counting both, with up to three frames
-that started before the step, a step holds the engine for at most ``C_N``
-frames:
+a frame that the step left idle. The scrubber therefore takes at most two
+frames (an own frame and a write-back) for every N - 1 frames of the step,
+or one write-back for every idle frame of the step. That is at most two
+frames per frame of the step at N = 2, and one otherwise. With up to three
+frames that started before the step, a step holds the engine for at most
+``C_N`` frames:
 
 .. list-table:: Longest step with the scrubber
    :header-rows: 1
@@ -646,9 +649,9 @@ eligible and one more visit of the arbiter leaves its credit positive. A
 partition that holds no command keeps no positive credit, so one that
 becomes eligible during a walk counts unless it is still in debt for its
 own last step. One in debt does not count, because ending the chunk would
-not bring its turn forward. ``C`` still takes the longest step, because a step that started
-while no other partition could take the grant may have held the engine that
-long and is charged for it.
+not bring its turn forward. ``C_N`` still takes the longest step, because a
+step that started while no other partition could take the grant may have
+held the engine that long and is charged for it.
 
 A partition is eligible only while its completion ring has room for a
 completion of every command it has started. A partition whose software
