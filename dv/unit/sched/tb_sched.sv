@@ -380,7 +380,8 @@ module tb;
               value: '{len: CODE_W'(p), next_hop: NH_W'(cursor_of(p, out_seq[p], out_step[p] + 1))}
           };
           out_cursor[p] <= cursor_of(p, out_seq[p], out_step[p] + 1);
-          debt_rounds[p] <= ceil_ratio(engine_frames * max_weight, (weight[p] == 0) ? 1 : weight[p]);
+          debt_rounds[p] <= ceil_ratio(engine_frames * max_weight,
+                                       (weight[p] == 0) ? 1 : int'(weight[p]));
           out_step[p] <= out_step[p] + 1;
           frames_served[p] <= frames_served[p] + engine_frames;
           if (finished) begin
