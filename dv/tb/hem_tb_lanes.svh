@@ -136,7 +136,117 @@
     end
   end
 
+  // COMPLETIONS ON THE PORT
+  // A command's window closes at the first edge that carries its
+  // completion beat on the W channel, which can come several cycles before
+  // the host memory stores the write (an address handshake held back, or a
+  // burst of several completions). A lookup accepted at a later edge must
+  // see the command's outcome: applied when the beat says success, not
+  // applied for a status that writes nothing, and either table for partly
+  // applied. The entry is tied to the fetch it belongs to, so a command
+  // that software writes again is judged afresh.
+  typedef struct {
+    longint unsigned cycle;       // edge of the first beat seen
+    longint unsigned data_cycle;  // read data of the command it belongs to
+    int              status;
+  } cpl_sighting_t;
+
+  cpl_sighting_t   cpl_seen[longint unsigned];  // by cookie
+  longint unsigned port_decided = 0;  // lookups judged with a posted command decided
+
+  function automatic hem_ref_cmd submitted_record(longint unsigned cookie);
+    for (int p = 0; p < PARTS; p++) begin
+      for (int i = 0; i < submitted[p].size(); i++) begin
+        if (submitted[p][i].cmd.cookie == cookie) return submitted[p][i];
+      end
+    end
+    return null;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && m_axi_wvalid) begin
+      automatic hem_cpl_t cpl = hem_cpl_t'(m_axi_wdata);
+      automatic hem_ref_cmd record = submitted_record(cpl.cookie);
+      if (record != null && record.read_ok &&
+          (!cpl_seen.exists(cpl.cookie) || cpl_seen[cpl.cookie].data_cycle != record.data_cycle)) begin
+        cpl_seen[cpl.cookie] = '{cycle: cyc, data_cycle: record.data_cycle, status: int'(cpl.status)};
+      end
+    end
+  end
+
+  // Status of a pending command whose completion was on the port before
+  // the given edge, or -1.
+  function automatic int posted_status(hem_cmd_t cmd, longint unsigned edge_cycle);
+    hem_ref_cmd record;
+    if (!cpl_seen.exists(cmd.cookie) || cpl_seen[cmd.cookie].cycle >= edge_cycle) return -1;
+    record = submitted_record(cmd.cookie);
+    if (record == null || cpl_seen[cmd.cookie].data_cycle != record.data_cycle) return -1;
+    return cpl_seen[cmd.cookie].status;
+  endfunction
+
+  // The model's answer set, with the posted commands taken as decided: a
+  // success is applied in every answer, and a status that writes nothing is
+  // left out. The others stay optional, in order, as the model takes them.
+  function automatic void port_answer_set(int unsigned vrf, logic family, logic [KEY_W-1:0] key,
+                                          hem_cmd_t pending[$], longint unsigned edge_cycle,
+                                          ref answer_t answers[$]);
+    logic [NH_W-1:0] base[route_key_t];
+    bit removable[route_key_t];
+    hem_cmd_t relevant[$];
+    bit forced[$];
+    int optional[$];
+    addr_t address = to_addr(family, key);
+    int unsigned combos;
+    bit decided = 1'b0;
+
+    foreach (pending[i]) if (posted_status(pending[i], edge_cycle) >= 0) decided = 1'b1;
+    if (!decided || vrf >= VRFS) begin
+      model.answer_set(vrf, family, key, pending, answers);
+      return;
+    end
+
+    port_decided++;
+    answers.delete();
+    foreach (pending[i]) begin
+      int status = posted_status(pending[i], edge_cycle);
+      if (!contains(to_addr(family, pending[i].prefix), int'(pending[i].len), address)) continue;
+      if (status >= 0 && status != ST_SUCCESS && status != ST_PARTIAL) continue;
+      relevant.push_back(pending[i]);
+      forced.push_back(status == ST_SUCCESS);
+      if (status != ST_SUCCESS) optional.push_back(relevant.size() - 1);
+      if (pending[i].opcode != OP_INSERT) begin
+        removable[{pending[i].len, address & len_mask(int'(pending[i].len))}] = 1'b1;
+      end
+    end
+    if (model.tables.exists(model.table_id(vrf, family))) begin
+      model.tables[model.table_id(vrf, family)].longest_matching(address, base, removable);
+    end
+
+    combos = (optional.size() <= 6) ? (1 << optional.size()) : optional.size() + 1;
+    for (int unsigned c = 0; c < combos; c++) begin
+      logic [NH_W-1:0] trial[route_key_t];
+      bit chosen[$] = forced;
+      answer_t answer;
+      bit seen = 1'b0;
+      foreach (optional[k]) chosen[optional[k]] = (optional.size() <= 6) ? c[k] : (k < c);
+      trial = base;
+      foreach (relevant[i]) begin
+        route_key_t key_i;
+        if (!chosen[i]) continue;
+        key_i = {relevant[i].len, address & len_mask(int'(relevant[i].len))};
+        if (relevant[i].opcode == OP_INSERT) trial[key_i] = relevant[i].next_hop;
+        else if (trial.exists(key_i)) trial.delete(key_i);
+      end
+      answer = best_answer(trial);
+      foreach (answers[j]) if (answers[j] == answer) seen = 1'b1;
+      if (!seen) answers.push_back(answer);
+    end
+  endfunction
+
   // ACCEPT AND RESPONSE CHECKS
+  // A command's window opens when the read of its ring entry is accepted
+  // on the AXI4 port, because no write wave of it can be taken earlier. A
+  // lookup accepted before that edge gets the committed table only.
   function automatic void lane_accepts();
     for (int l = 0; l < LANES; l++) begin
       hem_ref_lookup lookup;
@@ -144,8 +254,8 @@
       if (!sample_accept[l]) continue;
       lookup = new(sample_req[l], sample_cycle);
       collect_pending(int'(sample_req[l].vrf), sample_req[l].family, pending);
-      model.answer_set(int'(sample_req[l].vrf), sample_req[l].family, sample_req[l].key, pending,
-                       lookup.answers);
+      port_answer_set(int'(sample_req[l].vrf), sample_req[l].family, sample_req[l].key, pending,
+                      sample_cycle, lookup.answers);
       expected[l].push_back(lookup);
     end
   endfunction
@@ -226,6 +336,7 @@
       lane_q[l].delete();
       expected[l].delete();
     end
+    cpl_seen.delete();
   endfunction
 
   task automatic measure_start();
