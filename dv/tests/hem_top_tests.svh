@@ -1392,6 +1392,7 @@
     if (refusal_number(name) != 0) test_go = refusal_number(name);
     if (cov_number(name) != 0) test_go = cov_number(name);
     if (review_number(name) != 0) test_go = review_number(name);
+    if (update_number(name) != 0) test_go = update_number(name);
     if (test_go == 0) finish_fail({"unknown test ", name});
     wait (test_go == 0);
     final_checks();
