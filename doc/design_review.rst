@@ -181,6 +181,37 @@ and runs under ``make test`` unless the row says otherwise.
      - Top-level ``walk_latency`` checks the median and 99th percentile of
        covering inserts and deletes on a random table against the update
        target, and fails when either is missed.
+   * - R12
+     - An insert whose start entry and boundary fall in two leaves under one
+       full parent needs both paths before admission, but lane 1 carries a
+       sibling probe. The second path is lost, or admission works from one
+       path and a refusal comes after a write. Walk probes and ECC
+       re-probes need lane 1 as well.
+     - serious
+     - The sibling probe rides lane 1 only on a delete's probe where lane 1
+       has no other job. Elsewhere the sibling is read in a wave.
+     - Top-level ``delete_sibling``: per family, at two and three levels,
+       deletes that borrow from the right sibling, from the left sibling
+       and that merge, mixed with inserts over two full leaves under a
+       parent one short of full (the root at two levels) and with covering
+       inserts and deletes that walk, both lanes at full rate and every
+       answer checked. ``tree_two_leaf`` and ``tree_shared_parent`` run
+       unchanged.
+   * - R13
+     - The sibling is read from the replica of lane 1 only. A sibling with
+       a double-bit error there and clean in the other replica ends the
+       delete with an ECC error that the two copies do not have, or is
+       merged under fresh check bits.
+     - serious
+     - A sibling or parent word that lane 1 reads as uncorrectable counts as
+       a missing sibling and is read again in a wave that returns both
+       replicas.
+     - Top-level ``ecc_sibling_replica``: per family, a delete that merges
+       at the leaf with two flips in one replica of the sibling, and one
+       with them in one replica of the parent, for lane 1 and for lane 0.
+       The delete completes as success, lookups that read the bad replica
+       answer error and every other answer is checked, and the error count
+       and log hold the lookups' errors only.
    * - S1
      - An AXI error during a suspended insert drops it. The host sends it
        again, the engine sees the start entry and treats it as a replace,

@@ -121,14 +121,27 @@ Lookup checks
   late or missing response and a wrong tag each fail the test.
 - ``req_ready_o`` is equal on both lanes, low during reset and init, and
   after init low in exactly one cycle of every ten.
-- While a command is in progress (from the read of its ring entry until its
-  completion is stored) a lookup on its VRF and family may see the old or
-  the new table. The checker computes the answer under the committed table
-  with every subset of the commands in progress applied in ring order
+- While a command is in progress a lookup on its VRF and family may see the
+  old or the new table. The checker computes the answer under the committed
+  table with every subset of the commands in progress applied in ring order
   (prefixes only past six commands that contain the key) and accepts any of
   them. Otherwise exactly one answer is accepted.
-- A completion stored in the same cycle as a lookup is accepted still
-  counts as in progress for that lookup.
+- A command is in progress from the edge at which the read of its ring
+  entry is accepted on the AXI4 port. No write wave of the command can be
+  taken before that edge, so a lookup accepted earlier must see the table
+  before it. The testbench cannot see the cycle in which the first wave is
+  taken, so lookups between the read and that wave are allowed either
+  table.
+- A command stops being in progress at the first edge at which its
+  completion beat is valid on the W channel, which can come several cycles
+  before the host memory stores the write (an address or data handshake
+  held back, or a burst of several completions). A lookup accepted at a
+  later edge must see the command as its status says: applied for success,
+  not applied for a status that writes nothing, and either table for
+  partly applied. A lookup accepted at that edge still counts the command
+  as in progress. The beat is matched to its command by cookie and by the
+  read that fetched it, so a command that software writes again is judged
+  afresh.
 
 Host checks
 ~~~~~~~~~~~
@@ -732,6 +745,70 @@ word accounts at the end of each test.
        back at its init count once deferred free has drained, after each
        emptying; merges, borrows and root shrinks seen in both families
 
+Sibling probes, replica errors and the map rule
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These tests live in ``dv/tests/hem_top_update_tests.svh``. A delete under
+test removes a route of two addresses that sits between two entries of a
+leaf held one over its minimum, so that it leaves the leaf one under and
+needs no walk. The leaf is its parent's first child, whose only sibling is
+the right one, or its last child, whose only sibling is the left one, so
+the sibling does not depend on which one the repair rule prefers. The
+sibling is held at the minimum for a merge and two over it for a borrow.
+Leaf counts are set in steps of known size (a filler pair, a host route, the
+delete of a route whose boundary is shared, the delete of a route with both
+entries in the leaf). The repair is read back from the change of the tree's
+shape and must be the planned one.
+
+.. list-table:: Update path tests
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Checks and cover points
+   * - ``delete_sibling``
+     - per family, a tree grown in address order to two levels with four
+       root entries; deletes that borrow from the right sibling, from the
+       left sibling and that merge on either side, mixed with a covering
+       insert and its delete that walk; the root grown to one short of full
+       and a route over one of its separators inserted into two full
+       leaves, so that both leaves and the root split; at three levels the
+       same mix with a second two-leaf insert under the rightmost parent
+       one short of full, and merges that leave that parent under its
+       minimum. Both lanes look up at full rate throughout, half of them on
+       the route under test, its leaf and its sibling. Completion writes
+       are held back at random on the address and data channels
+     - every answer from the table before or after each command; success of
+       every command; tree, values and word accounts after each phase;
+       lowest node fill per stage; the count of each kind of delete under
+       test and of every leaf repair seen in the tree copy, and a cover
+       point per family for borrow right, borrow left and merge
+   * - ``ecc_sibling_replica``
+     - per family, for the replica of lane 1 and then of lane 0, a delete
+       that merges at the leaf with two flips in that replica of the
+       sibling (a first child, whose sibling is the right one), and one
+       with the flips in that replica of the root above a last child
+     - success; one leaf fewer; lookups on the damaged lane whose search
+       reads the word answer error outside the delete's window, and at
+       least one does; every other answer from the model;
+       ``ECC_UNCORRECTABLE`` equal to the lookups that answered error, the
+       log naming the lane, the memory and the word, ``IRQ_STATUS.ECC`` set,
+       and no faulted VRF
+   * - ``map_partial``
+     - per family, a route whose start entry and boundary fall in two
+       leaves with a whole leaf between them, which holds flips in both
+       replicas, so that the insert stops in its walk after its first
+       write; the testbench then takes its flips back out through the
+       RAM's port, clears the fault and deletes every route of the model;
+       a map write of the VRF to partition 1; then a map write of an empty
+       VRF there and back
+     - partly applied with the VRF faulted and the interrupt; every delete
+       a success; the model empty and the root still valid; the map write
+       refused with ``MAP_STATUS.REFUSED`` and ``IRQ_STATUS.MAP_REFUSED``,
+       ``MAP_PARTITION`` unchanged, every ``ACCT_USED`` of partitions 0
+       and 1 unchanged, no new faulted VRF, and the empty VRF's map writes
+       taken
+
 Design review cases
 -------------------
 
@@ -749,7 +826,8 @@ Design review cases
    * - R3 full completion ring
      - ``cpl_full``
    * - R4 map refusal
-     - ``map``
+     - ``map``, and ``map_partial`` for a VRF with no route whose tree still
+       holds words
    * - R5 uncorrectable error after the first write
      - ``tree_ecc_partial``, and ``ecc_command``, ``ecc_delete_borrow``,
        ``ecc_delete_merge`` and ``ecc_replace_default`` before the first
@@ -772,6 +850,12 @@ Design review cases
    * - R11 walk cost
      - ``cmd_latency`` checks the single-node case and ``walk_latency``
        covering routes on a random table against the update target
+   * - R12 lane 1 wanted by a sibling probe and by a second path
+     - ``delete_sibling``, with ``tree_two_leaf`` and ``tree_shared_parent``
+       unchanged
+   * - R13 sibling or parent uncorrectable in the replica of lane 1
+     - ``ecc_sibling_replica``, and ``ecc_delete_merge`` and
+       ``ecc_delete_borrow`` for the sibling of a middle child
 
 .. list-table:: Cases concerning ports
    :header-rows: 1
