@@ -36,6 +36,7 @@
   } repair_case_t;
 
   int unsigned repairs_made[2][4];  // deletes under test, by family and kind
+  int          repair_latency[2][2][$];  // doorbell to completion, by family, borrow or merge
 
   function automatic string repair_name(repair_kind_e kind);
     case (kind)
@@ -242,6 +243,7 @@
     walk_traffic_on = 1'b0;
     traffic_on = was_on;
     if (!last_ok()) return;
+    repair_latency[f][repair_merge(kind)].push_back(cpl_latency[CASE_PART][$]);
 
     case (kind)
       REPAIR_BORROW_RIGHT: seen = ev_borrow_right[f][LAST_STAGE] != borrows_right;
@@ -497,6 +499,7 @@
     u_mem.aw_ready_pct = 40;
     u_mem.w_ready_pct = 60;
     foreach (repairs_made[f, k]) repairs_made[f][k] = 0;
+    foreach (repair_latency[f, m]) repair_latency[f][m].delete();
     sibling_family(FAM_V4, SIBLING_VRF);
     sibling_family(FAM_V6, SIBLING_VRF + 1);
     traffic_on = 1'b0;
@@ -513,6 +516,10 @@
       $display("DELETES %s, every leaf repair of the test in the tree copy: borrow right %0d, borrow left %0d, merge %0d",
                family_name(family), ev_borrow_right[f][LAST_STAGE],
                ev_borrow_left[f][LAST_STAGE], ev_merge[f][LAST_STAGE]);
+      latency_report($sformatf("%s deletes under test that borrow, doorbell to completion",
+                               family_name(family)), repair_latency[f][0]);
+      latency_report($sformatf("%s deletes under test that merge, doorbell to completion",
+                               family_name(family)), repair_latency[f][1]);
       expect_cover($sformatf("%s delete borrowing from the right sibling", family_name(family)),
                    repairs_made[f][REPAIR_BORROW_RIGHT]);
       expect_cover($sformatf("%s delete borrowing from the left sibling", family_name(family)),
