@@ -186,7 +186,7 @@
       end
       n = int'(at.leaf_node.count);
       if (n < 2 || n + 2 > max_entries(CFG, family)) continue;
-      if (!pair_filler(vrf, family, at, 1, int'(n) - 1, $urandom_range(1), rc.start, rc.len)) begin
+      if (!pair_filler(vrf, family, at, 1, int'(n) - 1, 1'($urandom_range(1)), rc.start, rc.len)) begin
         continue;
       end
       strict_command(route_cmd(OP_INSERT, family, vrf, rc.start, rc.len, 20'(20'h7C000 + rc.len)),
@@ -714,7 +714,10 @@
   `define HEM_HEAL_RAM(l, s, f) dut.g_lane[l].u_lane.g_stage[s].g_used.u_stage.g_family[f].g_mem.u_mem.u_ram
 
   // The word is written back through the RAM port with the flips of the
-  // last injection undone, while no lookup, command or scrub uses it.
+  // last injection undone, while no lookup, command or scrub uses it. The
+  // flip buffer and the pointer are wider than the port, so the forces
+  // truncate on purpose.
+  /* verilator lint_off WIDTHTRUNC */
   for (genvar l = 0; l < LANES; l++) begin : g_heal
     for (genvar s = 0; s < CFG.stages; s++) begin : g_stage
       for (genvar f = 0; f < 2; f++) begin : g_family
@@ -743,6 +746,8 @@
       end
     end
   end
+
+  /* verilator lint_on WIDTHTRUNC */
 
   `undef HEM_HEAL_RAM
 
