@@ -195,8 +195,10 @@ and runs under ``make test`` unless the row says otherwise.
        and that merge, mixed with inserts over two full leaves under a
        parent one short of full (the root at two levels) and with covering
        inserts and deletes that walk, both lanes at full rate and every
-       answer checked. ``tree_two_leaf`` and ``tree_shared_parent`` run
-       unchanged.
+       answer checked. Each of those inserts is first refused whole with
+       the partition's cap one leaf word short, and again one parent word
+       short, with the tree and the accounts unchanged. ``tree_two_leaf``
+       and ``tree_shared_parent`` run unchanged.
    * - R13
      - The sibling is read from the replica of lane 1 only. A sibling with
        a double-bit error there and clean in the other replica ends the

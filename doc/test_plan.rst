@@ -772,17 +772,23 @@ shape and must be the planned one.
        left sibling and that merge on either side, mixed with a covering
        insert and its delete that walk; the root grown to one short of full
        and a route over one of its separators inserted into two full
-       leaves, so that both leaves and the root split; at three levels the
+       leaves, first with the partition's cap of the leaves one word short
+       of the two new leaves and then with its cap of the parents at the
+       words in use, then with the caps restored, so that both leaves and
+       the root split; at three levels the
        same mix with a second two-leaf insert under the rightmost parent
        one short of full, and merges that leave that parent under its
        minimum. Both lanes look up at full rate throughout, half of them on
        the route under test, its leaf and its sibling. Completion writes
        are held back at random on the address and data channels
-     - every answer from the table before or after each command; success of
-       every command; tree, values and word accounts after each phase;
+     - every answer from the table before or after each command; the two
+       inserts at a cap refused as cap exceeded with ``ACCT_USED`` and the
+       tree unchanged; success of every other command; tree, values and
+       word accounts after each phase;
        lowest node fill per stage; the count of each kind of delete under
        test and of every leaf repair seen in the tree copy, and a cover
-       point per family for borrow right, borrow left and merge
+       point per family for borrow right, borrow left, merge and a two-leaf
+       insert refused at a cap
    * - ``ecc_sibling_replica``
      - per family, for the replica of lane 1 and then of lane 0, a delete
        that merges at the leaf with two flips in that replica of the

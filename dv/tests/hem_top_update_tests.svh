@@ -37,6 +37,7 @@
 
   int unsigned repairs_made[2][4];  // deletes under test, by family and kind
   int          repair_latency[2][2][$];  // doorbell to completion, by family, borrow or merge
+  int unsigned two_leaf_refusals[2];  // two-leaf inserts refused whole at a cap
 
   function automatic string repair_name(repair_kind_e kind);
     case (kind)
@@ -322,6 +323,11 @@
     route_key_t  key;
     tree_addr_t  start;
     int unsigned len;
+    // A covering route may have gone already as a step of a leaf set-up
+    while (covering.size() != 0 &&
+           !model.route_exists(vrf, family, covering[0][127:0], route_length(covering[0]))) begin
+      void'(covering.pop_front());
+    end
     if (covering.size() == 0) return;
     key   = covering.pop_front();
     start = route_start(family, key);
@@ -412,6 +418,39 @@
     end
     note($sformatf("vrf %0d %s: two-leaf insert %s, both leaves full, parent of %0d entries", vrf,
                    family_name(family), route_text(family, start, len), full - 1));
+
+    // Refused whole with the partition's cap one word short, first of the
+    // leaves (two new ones) and then of the parents (one new one)
+    for (int c = 0; c < 2; c++) begin
+      int unsigned class_id = class_of(family, (c == 0) ? LAST_STAGE : LAST_PARENT);
+      int unsigned used;
+      int unsigned cap;
+      tree_shape_t after;
+      hem_cmd_t    cmd = route_cmd(OP_INSERT, family, vrf, start, len, 20'(20'h7E200 + len));
+      string       what = $sformatf("vrf %0d %s: two-leaf insert %s at the cap of class %0d", vrf,
+                                    family_name(family), route_text(family, start, len),
+                                    class_id);
+      acct_read(CASE_PART, class_id, REG_ACCOUNT_USED, used);
+      acct_read(CASE_PART, class_id, REG_ACCOUNT_CAP, cap);
+      acct_write(CASE_PART, class_id, REG_ACCOUNT_CAP, used + ((c == 0) ? 1 : 0), 1'b0);
+      expect_status(cmd, ST_CAP_EXCEEDED);
+      submit(CASE_PART, cmd);
+      wait_stored(CASE_PART);
+      expect_used(CASE_PART, class_id, used, what);
+      check_tree(vrf, family, after);
+      if (after.entries != shape.entries ||
+          after.nodes[LAST_STAGE].size() != shape.nodes[LAST_STAGE].size() ||
+          after.nodes[LAST_PARENT].size() != shape.nodes[LAST_PARENT].size()) begin
+        fail($sformatf("%s: the tree changed (%0d entries, %0d before)", what, after.entries,
+                       shape.entries));
+      end else begin
+        pass();
+        two_leaf_refusals[family]++;
+      end
+      check_values(vrf, family);
+      acct_write(CASE_PART, class_id, REG_ACCOUNT_CAP, cap, 1'b0);
+    end
+
     prior = shape;
     strict_command(route_cmd(OP_INSERT, family, vrf, start, len, 20'(20'h7E100 + len)), shape);
     if (!last_ok()) return;
@@ -500,6 +539,7 @@
     u_mem.w_ready_pct = 60;
     foreach (repairs_made[f, k]) repairs_made[f][k] = 0;
     foreach (repair_latency[f, m]) repair_latency[f][m].delete();
+    two_leaf_refusals = '{0, 0};
     sibling_family(FAM_V4, SIBLING_VRF);
     sibling_family(FAM_V6, SIBLING_VRF + 1);
     traffic_on = 1'b0;
@@ -524,6 +564,8 @@
                    repairs_made[f][REPAIR_BORROW_RIGHT]);
       expect_cover($sformatf("%s delete borrowing from the left sibling", family_name(family)),
                    repairs_made[f][REPAIR_BORROW_LEFT]);
+      expect_cover($sformatf("%s two-leaf insert refused whole at a cap", family_name(family)),
+                   two_leaf_refusals[f]);
       expect_cover($sformatf("%s delete merging", family_name(family)),
                    repairs_made[f][REPAIR_MERGE_RIGHT] + repairs_made[f][REPAIR_MERGE_LEFT]);
     end
