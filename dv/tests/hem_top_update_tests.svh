@@ -698,8 +698,8 @@
     end
     maint_clean_checks(vrf, faulted, what);
 
-    // The command took the word from its clean copy, which is neither
-    // counted nor logged, so the count and log are the lookups' own
+    // The command took the word from its clean copy, which is not counted,
+    // so the count is the lookups' own, and a lookup met the word first
     reg_read(REG_ECC_UNCORRECTABLE, count);
     if (longint'(count) != longint'(lookup_errors() - errors_before)) begin
       fail($sformatf("%s: ECC_UNCORRECTABLE %0d, %0d lookups answered error", what, count,
