@@ -379,6 +379,8 @@ package hem_ref_pkg;
     longint unsigned cycle;
     logic [127:0]    data;
     logic [15:0]     strb;
+    int unsigned     id;
+    int              error_beat;  // first beat answered with an error, -1 for none
   } mem_event_t;
 
   // COMMAND AND LOOKUP RECORDS

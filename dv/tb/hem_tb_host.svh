@@ -45,6 +45,7 @@
   int last_status[PARTS];  // of the latest completion stored
   hem_cmd_t left_out[$];  // status 9, not in the latency figures
   int unsigned stored_count[PARTS];  // completions stored since the ring was set up
+  longint unsigned done_cycles[PARTS][$];  // cycle of every completion stored
   longint unsigned completions_seen = 0;
   logic [63:0] last_read_error_addr;
   longint unsigned read_errors_seen = 0;
@@ -171,7 +172,9 @@
       unread[p].delete();
       ring_on[p]  = 1'b0;
       hold_cpl[p] = 1'b0;
+      done_cycles[p].delete();
     end
+    reads_clear();
   endfunction
 
   // COMMANDS
@@ -413,10 +416,56 @@
     end
   endfunction
 
+  // Reads in flight per AXI ID. Every partition fetches under an ID of its
+  // own, so reads open at once under one ID all belong to one ring.
+  typedef struct {
+    int unsigned first;  // first command index
+    int unsigned beats;
+    int unsigned id;
+    longint unsigned cycle;
+  } fetch_t;
+
+  // The check is on where a test asks for it, and fails a test once.
+  bit id_check_on = 1'b0;
+  int unsigned id_shared = 0;  // reads under an ID open for another partition
+  int unsigned id_open[int unsigned];
+  int id_partition[int unsigned];
+  fetch_t fetches[PARTS][$];  // read addresses seen, in order
+
+  function automatic void reads_clear();
+    id_open.delete();
+    id_partition.delete();
+    for (int p = 0; p < PARTS; p++) fetches[p].delete();
+  endfunction
+
+  function automatic void on_read_id(mem_event_t ev, int p);
+    if (ev.kind == EV_READ_ADDR) begin
+      if (id_open.exists(ev.id) && id_open[ev.id] != 0 && id_partition[ev.id] != p) begin
+        if (id_check_on && id_shared == 0) begin
+          fail($sformatf(
+               "partition %0d reads under AXI ID %0d while partition %0d has a read open under it",
+               p,
+               ev.id,
+               id_partition[ev.id]
+               ));
+        end
+        id_shared++;
+      end
+      if (!id_open.exists(ev.id)) id_open[ev.id] = 0;
+      id_open[ev.id]++;
+      id_partition[ev.id] = p;
+      fetches[p].push_back('{first: int'((ev.addr - cmd_base[p]) >> 5), beats: ev.beats,
+                           id: ev.id, cycle: ev.cycle});
+    end else if (id_open.exists(ev.id) && id_open[ev.id] != 0) begin
+      id_open[ev.id]--;
+    end
+  endfunction
+
   function automatic void on_read(mem_event_t ev);
     int p = cmd_ring_of(ev.addr);
     int unsigned first;
     int unsigned last;
+    logic [63:0] error_addr;
     if (p < 0) begin
       fail($sformatf("read of 0x%016h outside every enabled command ring", ev.addr));
       return;
@@ -439,15 +488,22 @@
            ev.resp
            ));
     end
+    on_read_id(ev, p);
+
+    // A command is read whole when its beats and every beat ahead of them in
+    // the burst were OKAY.
+    error_addr = ev.addr + 64'(16 * ev.beats);
     if (ev.kind == EV_READ_DONE && ev.resp != 2'd0) begin
       read_errors_seen++;
-      last_read_error_addr = ev.addr;
+      error_addr = ev.addr + 64'(16 * ((ev.error_beat > 0) ? ev.error_beat : 0));
+      last_read_error_addr = error_addr;
     end
     for (int i = 0; i < submitted[p].size(); i++) begin
       hem_ref_cmd record = submitted[p][i];
+      logic [63:0] record_end = cmd_base[p] + 64'(32 * record.index + 32);
       if (record.index < first || record.index > last) continue;
       if (ev.kind == EV_READ_ADDR) record.fetched = 1'b1;
-      if (ev.kind == EV_READ_DONE && ev.resp == 2'd0 && !record.read_ok) begin
+      if (ev.kind == EV_READ_DONE && record_end <= error_addr && !record.read_ok) begin
         record.read_ok = 1'b1;
         record.data_cycle = ev.cycle;
       end
@@ -477,7 +533,6 @@
     index = int'((ev.addr - cpl_base[p]) >> 4);
     if (trace_host)
       note($sformatf("partition %0d: completion 0x%016h at %0d", p, cpl.cookie, index));
-    if (ev.beats != 1) fail($sformatf("partition %0d: completion burst of %0d beats", p, ev.beats));
     if (ev.strb != '1) fail($sformatf("partition %0d: completion strobes 0x%04h", p, ev.strb));
     if (index != hw_cpl_index[p]) begin
       fail($sformatf(
@@ -552,6 +607,7 @@
     end
     unread[p].push_back(record);
     stored_count[p]++;
+    done_cycles[p].push_back(ev.cycle);
     completions_seen++;
     hw_cpl_index[p] = (hw_cpl_index[p] + 1) % cpl_size[p];
     if (hw_cpl_index[p] == 0) hw_phase[p] = !hw_phase[p];

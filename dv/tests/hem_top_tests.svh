@@ -1357,7 +1357,11 @@
     gen.traffic_vrfs.delete();
     lane_gap_pct = '{0, 0};
     u_mem.set_backpressure(100, 2, 2);
+    u_mem.plusarg_settings();
     u_mem.read_err_armed = 1'b0;
+    u_mem.beat_err_armed = 1'b0;
+    id_check_on = 1'b0;
+    id_shared = 0;
     u_mem.write_err_armed = 1'b0;
     u_axil.delay_pct = 30;
     flood_on = 1'b0;
@@ -1392,6 +1396,7 @@
     if (refusal_number(name) != 0) test_go = refusal_number(name);
     if (cov_number(name) != 0) test_go = cov_number(name);
     if (review_number(name) != 0) test_go = review_number(name);
+    if (host_number(name) != 0) test_go = host_number(name);
     if (test_go == 0) finish_fail({"unknown test ", name});
     wait (test_go == 0);
     final_checks();
