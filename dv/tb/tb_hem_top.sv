@@ -25,6 +25,7 @@ module tb_hem_top;
   `include "hem_top_refusal_tests.svh"
   `include "hem_top_cov_tests.svh"
   `include "hem_top_review_tests.svh"
+  `include "hem_top_host_tests.svh"
 
   // MAIN
   initial begin
