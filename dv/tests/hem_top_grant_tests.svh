@@ -1,37 +1,70 @@
-  // GRANT BOUND WITH THE SCRUBBER FIRST IN EVERY FRAME
-  // SCRUB_PERIOD is 1 and the scrubber runs over clean memories, so it has
-  // a word to read in every frame. Partitions 1 and 2 each send one
-  // command at a time, an insert and then the delete of a /24 in a VRF of
-  // their own, timed from doorbell to completion. Weights and MAX_WEIGHT
-  // keep their reset value of 1, so a step of f frames is repaid in f
-  // visits and the bound's ceil(C / w) rounds need no reading of the
-  // units. C is the longest step of the specification at B = 16,
-  // max(B + 84, 124) frames. The specification states no allowance for the
-  // frames the scrubber takes at SCRUB_PERIOD = 1, so none is added: a
-  // command that misses the bound has been held off by the scrubber for
-  // longer than every step of the other partition could take.
+  // GRANT BOUND AT THE SHORTEST SCRUB PERIOD AND AT 0
+  // A write of 1 to SCRUB_PERIOD is stored as 2, the shortest legal period,
+  // and 0 leaves the scrubber the idle frames only. At each, with the
+  // scrubber on, partitions 1 and 2 each send one command at a time, an
+  // insert and then the delete of a /24 in a VRF of their own, timed from
+  // doorbell to completion, and every command is held to the grant bound
+  // of grant_bound_cycles below. Weights and MAX_WEIGHT keep their reset
+  // value of 1.
   localparam int unsigned REG_SCRUB_PASS_FRAMES = 'h098;
   localparam int unsigned GRANT_SCRUB_VRF = 160;
   localparam int unsigned GRANT_SCRUB_CHUNK = 16;  // WALK_CHUNK.FRAMES after reset
-  localparam int unsigned GRANT_SCRUB_RUN = 600000;  // cycles of the streams
+  localparam int unsigned GRANT_SCRUB_RUN = 600000;  // cycles of the streams, per period
   localparam int unsigned GRANT_SCRUB_COMMANDS = 8;  // per partition, when all end sooner
-  localparam int unsigned GRANT_HOST_CYCLES = 300;  // doorbell, fetch and completion write
   localparam int unsigned GRANT_SCRUB_PARTS[2] = '{1, 2};
+  localparam int unsigned GRANT_SCRUB_WEIGHT = 1;
+  localparam int unsigned GRANT_PERIOD_WRITTEN[2] = '{1, 0};
+  localparam int unsigned GRANT_PERIOD_STORED[2] = '{2, 0};
+
+  // Terms of the bound
+  localparam int unsigned GRANT_STEP_NO_WALK = 124;  // longest step without a walk, frames
+  localparam int unsigned GRANT_STEP_AFTER_WALK = 84;  // a delete's frames besides its walk
+  localparam int unsigned GRANT_IDLE_FRAMES = 1;  // frames the arbiter leaves idle per grant
+  localparam int unsigned GRANT_WRITEBACKS_PER_READ = 1;
+  localparam int unsigned GRANT_SCRUB_TURN = 1 + GRANT_WRITEBACKS_PER_READ;  // frames of a turn
+  localparam int unsigned GRANT_HOST_CYCLES = 300;  // doorbell, fetch and completion write
 
   bit grant_on = 1'b0;
   int grant_latency[PARTS][$];
 
+  // C, the longest step at chunk bound B: max(B + 84, 124) frames
   function automatic int unsigned grant_step_frames(int unsigned chunk);
     int unsigned b = (chunk == 0) ? 1 : chunk;
-    return (b + 84 > 124) ? b + 84 : 124;
+    return (b + GRANT_STEP_AFTER_WALK > GRANT_STEP_NO_WALK) ? b + GRANT_STEP_AFTER_WALK :
+        GRANT_STEP_NO_WALK;
   endfunction
 
-  // Longest doorbell-to-completion time of one command of partition p: its
-  // wait of C rounds at weight 1, each round one step and one visit of
-  // every other active partition, then its own step.
-  function automatic longint unsigned grant_scrub_bound(int unsigned others);
-    longint unsigned c = grant_step_frames(GRANT_SCRUB_CHUNK);
-    return FRAME * (c * others * (1 + c) + c) + GRANT_HOST_CYCLES;
+  // Longest doorbell-to-completion time of a command of a partition of
+  // weight w_p, with the other eligible partitions' weights w_q.
+  // - Engine frames: ceil(C / w_p) rounds, each the sum over the others of
+  //   (w_q + C), then the partition's own step of at most C.
+  // - The arbiter leaves at most one idle frame per grant, and a scrubber
+  //   read in an idle frame brings at most one write-back, which is served
+  //   ahead of the engine.
+  // - At SCRUB_PERIOD N of 2 or more, the scrubber also goes first in one
+  //   frame of every N. That read and its write-back make a turn of 2
+  //   frames, and the next frame of its own comes N frames after the
+  //   write-back, so every N + 1 frames hold at most one turn. At N = 0 it
+  //   has no frame of its own.
+  function automatic longint unsigned grant_bound_cycles(int unsigned period,
+                                                         int unsigned weight,
+                                                         int unsigned others[$]);
+    longint unsigned step = grant_step_frames(GRANT_SCRUB_CHUNK);
+    longint unsigned w = (weight == 0) ? 1 : weight;
+    longint unsigned rounds = (step + w - 1) / w;
+    longint unsigned round_frames = 0;
+    longint unsigned engine;
+    longint unsigned grants;
+    longint unsigned frames;
+    foreach (others[i]) round_frames += others[i] + step;
+    engine = rounds * round_frames + step;
+    grants = rounds * others.size() + 1;
+    frames = engine + grants * GRANT_IDLE_FRAMES * GRANT_WRITEBACKS_PER_READ;
+    if (period != 0) begin
+      frames = ((frames + GRANT_SCRUB_TURN) * (period + 1) + period - GRANT_SCRUB_TURN) /
+          (period + 1 - GRANT_SCRUB_TURN);
+    end
+    return FRAME * frames + GRANT_HOST_CYCLES;
   endfunction
 
   task automatic grant_stream(int unsigned p, int unsigned vrf);
@@ -42,8 +75,8 @@
       if (i % 2 == 0) submit(p, gen.make_cmd(OP_INSERT, FAM_V4, vrf, prefix, 24, 20'(i + 7)));
       else submit(p, gen.make_cmd(OP_DELETE, FAM_V4, vrf, prefix, 24, 20'h0));
 
-      // The scrubber may hold every command off for longer than the
-      // watchdog allows, and the test ends the wait itself
+      // The scrubber may hold a command off for longer than the watchdog
+      // allows, and the test ends the wait itself
       while (sw_queue[p].size() != 0 || submitted[p].size() != 0) begin
         @(posedge clk);
         kick();
@@ -54,26 +87,29 @@
     end
   endtask
 
-  task automatic test_scrub_grant();
-    longint unsigned bound = grant_scrub_bound($size(GRANT_SCRUB_PARTS) - 1);
+  task automatic scrub_grant_period(int unsigned written, int unsigned stored);
+    int unsigned others[$];
+    longint unsigned bound;
     longint unsigned start;
     longint unsigned waited[PARTS];
     logic     [31:0] passes;
     logic     [31:0] frames;
-    int unsigned     vrfs[$];
+    logic     [31:0] corrected;
+    logic     [31:0] dropped;
     bit              enough;
 
-    start_test();
+    foreach (GRANT_SCRUB_PARTS[i]) if (i != 0) others.push_back(GRANT_SCRUB_WEIGHT);
+    bound = grant_bound_cycles(stored, GRANT_SCRUB_WEIGHT, others);
+    reg_write(REG_SCRUB_PERIOD, written);
+    reg_expect(REG_SCRUB_PERIOD, stored, 32'hFF, $sformatf("SCRUB_PERIOD after a write of %0d",
+                                                           written));
     foreach (GRANT_SCRUB_PARTS[i]) begin
-      map_vrf(GRANT_SCRUB_VRF + i, GRANT_SCRUB_PARTS[i], 1'b1);
-      vrfs.push_back(GRANT_SCRUB_VRF + i);
       grant_latency[GRANT_SCRUB_PARTS[i]].delete();
       waited[GRANT_SCRUB_PARTS[i]] = 0;
     end
-    reg_write(REG_SCRUB_PERIOD, 1);
     reg_write(REG_SCRUB_CTRL, SCRUB_ENABLE);
-    note($sformatf("grant bound %0d cycles (C = %0d frames, %0d other partition)", bound,
-                   grant_step_frames(GRANT_SCRUB_CHUNK), $size(GRANT_SCRUB_PARTS) - 1));
+    note($sformatf("SCRUB_PERIOD written %0d, specified as %0d: grant bound %0d cycles (C = %0d frames, %0d other partition)",
+                   written, stored, bound, grant_step_frames(GRANT_SCRUB_CHUNK), others.size()));
 
     // Streams until each partition has its commands or the run is over
     grant_on = 1'b1;
@@ -97,11 +133,16 @@
     // A command still waiting has waited at least this long
     foreach (GRANT_SCRUB_PARTS[i]) begin
       automatic int unsigned p = GRANT_SCRUB_PARTS[i];
-      if (submitted[p].size() != 0 && submitted[p][0].rung) waited[p] = cyc - submitted[p][0].doorbell_cycle;
+      if (submitted[p].size() != 0 && submitted[p][0].rung) begin
+        waited[p] = cyc - submitted[p][0].doorbell_cycle;
+      end
     end
     reg_read(REG_SCRUB_PASSES, passes);
     reg_read(REG_SCRUB_PASS_FRAMES, frames);
-    note($sformatf("scrubber: %0d passes, the last in %0d frames", passes, frames));
+    reg_read(REG_SCRUB_CORRECTED, corrected);
+    reg_read(REG_SCRUB_DROPPED, dropped);
+    note($sformatf("scrubber: %0d passes, the last in %0d frames, %0d copies corrected, %0d write-backs dropped",
+                   passes, frames, corrected, dropped));
 
     // The rest completes once the scrubber stops
     reg_write(REG_SCRUB_CTRL, 32'h0);
@@ -112,14 +153,31 @@
       automatic int unsigned over = 0;
       foreach (values[k]) if (values[k] > bound) over++;
       if (waited[p] > bound) over++;
-      $display("MEASURE scrub_grant: partition %0d, %0d commands, longest %0d cycles, median %0d, still waiting %0d cycles at the end, bound %0d, %0d over",
-               p, values.size(), (values.size() != 0) ? percentile(values, 100) : 0,
+      $display("MEASURE scrub_grant: SCRUB_PERIOD %0d, partition %0d, %0d commands, longest %0d cycles, median %0d, still waiting %0d cycles at the end, bound %0d, %0d over",
+               stored, p, values.size(), (values.size() != 0) ? percentile(values, 100) : 0,
                (values.size() != 0) ? percentile(values, 50) : 0, waited[p], bound, over);
-      $display("TARGET scrub_grant partition %0d: every command within the grant bound at SCRUB_PERIOD 1 (%s)",
-               p, target_text(over == 0 && values.size() != 0));
-      if (values.size() == 0) fail($sformatf("partition %0d: no command completed in %0d cycles", p, cyc - start));
-      else if (over != 0) fail($sformatf("partition %0d: %0d commands past the grant bound of %0d cycles", p, over, bound));
-      else pass();
+      $display("TARGET scrub_grant SCRUB_PERIOD %0d partition %0d: every command within the grant bound (%s)",
+               stored, p, target_text(over == 0 && values.size() != 0));
+      if (values.size() == 0) begin
+        fail($sformatf("SCRUB_PERIOD %0d, partition %0d: no command completed in %0d cycles",
+                       stored, p, cyc - start));
+      end else if (over != 0) begin
+        fail($sformatf("SCRUB_PERIOD %0d, partition %0d: %0d commands past the grant bound of %0d cycles",
+                       stored, p, over, bound));
+      end else begin
+        pass();
+      end
     end
+  endtask
+
+  task automatic test_scrub_grant();
+    int unsigned vrfs[$];
+    start_test();
+    foreach (GRANT_SCRUB_PARTS[i]) begin
+      map_vrf(GRANT_SCRUB_VRF + i, GRANT_SCRUB_PARTS[i], 1'b1);
+      vrfs.push_back(GRANT_SCRUB_VRF + i);
+    end
+    foreach (GRANT_PERIOD_WRITTEN[i]) scrub_grant_period(GRANT_PERIOD_WRITTEN[i],
+                                                         GRANT_PERIOD_STORED[i]);
     quiet_sweep(vrfs, 8);
   endtask
