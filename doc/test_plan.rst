@@ -24,7 +24,9 @@ Testbench
    * - Host memory
      - ``dv/tb/hem_tb_axi_mem.sv``
      - AXI4 subordinate holding both rings of every partition, with random
-       ready, random read and write latency and SLVERR injection
+       ready and response gaps, read and write latency with jitter, read
+       data of different IDs out of order and interleaved, and SLVERR on a
+       whole burst or on one beat
    * - Stimulus
      - ``dv/tb/hem_tb_pkg.sv``
      - commands, lookup keys on and around route ends, random routes from
@@ -73,6 +75,20 @@ prints its reason and the same count line, and ends in ``$fatal``.
      - off
      - prints every ring read, command write, ``CMD_CONS`` read and
        completion
+   * - ``+AXI_RD_LAT=n``, ``+AXI_WR_LAT=n``
+     - 2 and 1
+     - host memory read and write latency in cycles, set for every test
+       (the write latency is the read latency when only that is given)
+   * - ``+AXI_JITTER=n``
+     - 0
+     - each latency spread evenly over plus or minus ``n`` cycles
+   * - ``+AXI_MIX_PCT=n``
+     - 50 with ``+AXI_RD_LAT``, else 0
+     - chance that a later read of another ID goes first, and of a switch
+       to another read between beats
+   * - ``+AXI_READY_PCT=n``
+     - 100
+     - chance of ready on AR, AW and W and of a response beat on R and B
 
 Software runs as threads inside the testbench. Register accesses are queued
 to one thread that drives the AXI4-Lite port, so accesses from parallel
@@ -134,8 +150,13 @@ Host checks
 ~~~~~~~~~~~
 
 - Reads fall inside an enabled command ring and do not run past its end.
-  Writes fall inside an enabled completion ring, one beat with every strobe,
-  at the next index, with the right phase, partition and zero reserved bits.
+  Writes fall inside an enabled completion ring, every beat with every
+  strobe, at the next index, with the right phase, partition and zero
+  reserved bits. Completions of one ring may share a burst.
+- A command counts as read once its two beats and every beat ahead of them
+  in the burst were OKAY.
+- Where a test asks for it, reads open at once under one AXI ID all belong
+  to one partition.
 - Completions of a partition come in ring order, one per command, and only
   for commands that were rung and read. A completion is never written into
   a full ring (the check uses the last ``CPL_CONS`` software wrote).
@@ -145,8 +166,10 @@ Host checks
   entry as soon as ``CMD_CONS`` has passed it, so a command that the block
   reads again later shows up as a lost or out-of-order completion.
 - The memory checks INCR bursts of 16-byte beats, no 4 KB crossing,
-  ``AxCACHE`` and ``AxPROT`` of 0, ``WLAST`` on the last beat, and that
-  every valid holds with a stable payload until its handshake.
+  ``AxCACHE`` and ``AxPROT`` of 0, ``WLAST`` on the last beat, that every
+  valid holds with a stable payload until its handshake, and that no
+  manager valid is high in reset. It returns the data of one ID in request
+  order and holds its own R and B payloads until their handshakes.
 
 Reset checks
 ~~~~~~~~~~~~
@@ -347,6 +370,64 @@ node, so none of these commands may complete with status 9.
      - a full overflow table (64 routes at the reduced configuration), one
        more, a replace, a delete and the insert again
      - overflow full exactly at the 65th route, a replace still succeeds
+
+Host path at memory latency and the scheduler's debt
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These tests live in ``dv/tests/hem_top_host_tests.svh``. The long round
+trip is 200 cycles plus or minus 50 for reads and for write responses, with
+reads of different IDs out of order and interleaved.
+
+.. list-table:: Host path and debt
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Checks and cover points
+   * - ``host_rate``
+     - partition 0 alone streams 192 inserts of /16 routes, six per VRF so
+       that no command splits, first at a round trip of 2 cycles and then
+       at the long one
+     - completions per 1,000 cycles after the first 16, both printed; the
+       long round trip reaches at least 90% of the short one's rate; reads
+       of the ring by length printed
+   * - ``isolation_latency``
+     - ``isolation`` at weights 16 and 16 with the long round trip, the
+       victim timed alone and under the flood
+     - victim median under the flood at most twice the unloaded median,
+       both lanes accepting in 9 cycles of 10
+   * - ``axi_read_burst_error``
+     - partition 1 with an 8-entry ring is given four commands with one
+       doorbell, and one beat of the first, the second, the third or the
+       last of them is answered with SLVERR, then the last command before
+       and the first after the ring's end; partitions 2 and 3 flood; ready
+       and response gaps of 20% (design review R16)
+     - the four commands in one read, split only at the ring's end;
+       ``RING_STOPPED``, ``STATUS`` and ``IRQ_STATUS.RING_ERROR``; only the
+       commands ahead of the bad one complete before the restart;
+       ``CMD_CONS`` at the bad command; partitions 2 and 3 complete
+       commands while partition 1 is stopped; after ``RESTART`` every
+       command completes once and in ring order; no two partitions read
+       under one AXI ID at once
+   * - ``reset_latency``
+     - reset with at least two reads open at the long round trip, a
+       register access in the first cycle after it, every ring set up and
+       partition 0's rung during init
+     - no command read before init ends, every command after the reset
+       succeeds, tables empty of the commands before it
+   * - ``debt_weight``
+     - partition 1 at weight 1 posts its next command as soon as the last
+       completes, against partition 2 at weight 16 (``MAX_WEIGHT`` 16)
+       flooding the same kind of command (design review R14)
+     - over 320 completions of partition 2, partition 1 completes at least
+       one and at most (1/16) (n2 + 2) 3/2 + 5/2 commands, the bound the
+       test derives from the deficit limits with steps of the two
+       partitions within 3/2 of each other
+   * - ``debt_victim``
+     - partition 2 at weight 1 sends a command every 2,000 to 2,500 cycles
+       after the last completion, alone and then against partition 1
+       flooding at weight 16 (design review R14)
+     - median under the flood at most twice the median alone
 
 .. list-table:: Tree growth and shrinkage
    :header-rows: 1
@@ -1118,10 +1199,14 @@ success nothing is faulted.
        copies with ``IRQ_STATUS.SCRUB``; the repaired leaves then read clean
        on both lanes and the lost one answers error
    * - ``scrub_grant``
-     - ``SCRUB_PERIOD`` 1 with the scrubber on, and partitions 1 and 2 at
-       weight 1 each timing one command at a time for up to 600,000 cycles
-     - every command completes within the grant bound of the longest step
-       at a chunk of 16 (124 frames), with no allowance for scrubber frames
+     - ``SCRUB_PERIOD`` written 1 and then 0, with the scrubber on and
+       partitions 1 and 2 at weight 1 each timing one command at a time for
+       up to 600,000 cycles at each
+     - ``SCRUB_PERIOD`` reads 2 after the write of 1 and 0 after the write
+       of 0 (design review R15); every command completes within the grant
+       bound for its period, computed with the scrubber's reads and
+       write-backs in one function of the test; scrubber passes, corrected
+       copies and dropped write-backs printed
    * - ``ecc_sibling_partial``
      - a delete whose walk has written and whose borrow or merge then
        reads a left sibling with two flips in both copies, IPv4 and IPv6

@@ -41,7 +41,7 @@
   function automatic void fetch_report(int unsigned p, longint unsigned since);
     int unsigned by_beats[int unsigned];
     string text = "";
-    foreach (fetches[p][i]) begin
+    for (int i = 0; i < fetches[p].size(); i++) begin
       if (fetches[p][i].cycle < since) continue;
       if (!by_beats.exists(fetches[p][i].beats)) by_beats[fetches[p][i].beats] = 0;
       by_beats[fetches[p][i].beats]++;
