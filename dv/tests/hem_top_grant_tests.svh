@@ -49,6 +49,7 @@
   function automatic longint unsigned grant_bound_cycles(int unsigned period,
                                                          int unsigned weight,
                                                          int unsigned others[$]);
+    longint unsigned n = (period == 1) ? 2 : period;  // a write of 1 is stored as 2
     longint unsigned step = grant_step_frames(GRANT_SCRUB_CHUNK);
     longint unsigned w = (weight == 0) ? 1 : weight;
     longint unsigned rounds = (step + w - 1) / w;
@@ -60,9 +61,9 @@
     engine = rounds * round_frames + step;
     grants = rounds * others.size() + 1;
     frames = engine + grants * GRANT_IDLE_FRAMES * GRANT_WRITEBACKS_PER_READ;
-    if (period != 0) begin
-      frames = ((frames + GRANT_SCRUB_TURN) * (period + 1) + period - GRANT_SCRUB_TURN) /
-          (period + 1 - GRANT_SCRUB_TURN);
+    if (n != 0) begin
+      frames = ((frames + GRANT_SCRUB_TURN) * (n + 1) + n - GRANT_SCRUB_TURN) /
+          (n + 1 - GRANT_SCRUB_TURN);
     end
     return FRAME * frames + GRANT_HOST_CYCLES;
   endfunction
