@@ -467,6 +467,7 @@
     longint unsigned first_read = 0;
     longint unsigned released;
     int unsigned success_before;
+    int success_code = ST_SUCCESS;
     int unsigned vrfs[$];
     start_test(5, 5);
     host_long_latency(1'b1);
@@ -493,7 +494,7 @@
     apply_reset(3, 40);
     released = cyc;
     first_cycle_access();
-    success_before = status_count[ST_SUCCESS];
+    success_before = status_count[success_code];
 
     // Rings set up in init, and partition 0's rung, whose VRF needs no map
     reg_write(REG_MAX_WEIGHT, 1);
@@ -518,9 +519,9 @@
     end else begin
       pass();
     end
-    if (status_count[ST_SUCCESS] - success_before != 4 * PARTS) begin
+    if (status_count[success_code] - success_before != 4 * PARTS) begin
       fail($sformatf("%0d commands succeeded after the reset, expected %0d",
-                     status_count[ST_SUCCESS] - success_before, 4 * PARTS));
+                     status_count[success_code] - success_before, 4 * PARTS));
     end else begin
       pass();
     end
