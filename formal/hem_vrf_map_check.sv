@@ -17,6 +17,11 @@ module hem_vrf_map_check
     input hem_map_rsp_t                     map_wr_o,
     // verilator lint_on UNUSEDSIGNAL
     input hem_route_delta_t                 route_delta_i,
+    input logic                             init_done_i,
+    // Only the valid flag of a written root is part of the rule.
+    // verilator lint_off UNUSEDSIGNAL
+    input hem_mnt_root_t                    mnt_root_i,
+    // verilator lint_on UNUSEDSIGNAL
     input hem_vrf_use_t     [P-1:0][QD-1:0] queue_vrf_i,
     input hem_vrf_use_t     [P-1:0]         suspended_vrf_i,
     input hem_vrf_use_t                     engine_vrf_i
@@ -40,6 +45,19 @@ module hem_vrf_map_check
       end else begin
         routes_q[VRF_IDX_W'(route_delta_i.vrf)] <= routes_q[VRF_IDX_W'(route_delta_i.vrf)] + 1'b1;
       end
+    end
+  end
+
+  // SHADOW TREE FLAGS
+  // A tree holds a word exactly while its root is valid. Every root-table
+  // write after init is taken at once.
+  logic [V-1:0][1:0] trees_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trees_q <= '0;
+    end else if (init_done_i && mnt_root_i.op == MNT_WRITE) begin
+      trees_q[VRF_IDX_W'(mnt_root_i.vrf)][mnt_root_i.family] <= mnt_root_i.root.valid;
     end
   end
 
@@ -102,7 +120,8 @@ module hem_vrf_map_check
         end
       end
     end
-    clear   = pend_q && !in_use && routes_q[VRF_IDX_W'(pend_vrf_q)] == '0;
+    clear   = pend_q && !in_use && routes_q[VRF_IDX_W'(pend_vrf_q)] == '0
+        && trees_q[VRF_IDX_W'(pend_vrf_q)] == '0;
     settled = clear && quiet_q == 5'(QUIET);
   end
 
@@ -123,8 +142,12 @@ module hem_vrf_map_check
   // INPUT RULES
   // A route count changes only when a command completes, so the engine
   // still holds its VRF in that cycle. A write is held until its answer.
+  // Root writes name a VRF of the configuration.
   logic rule_delta;
   logic rule_hold;
+  logic rule_root;
+
+  assign rule_root = !(init_done_i && mnt_root_i.op == MNT_WRITE) || int'(mnt_root_i.vrf) < V;
 
   assign rule_delta = !route_delta_i.valid
       || (engine_vrf_i.valid && engine_vrf_i.vrf == route_delta_i.vrf
@@ -141,11 +164,14 @@ module hem_vrf_map_check
   assert property (@(posedge clk) !rst_n || rule_hold)
   else $error("hem_vrf_map_check: map write dropped or changed before its answer");
 
+  assert property (@(posedge clk) !rst_n || rule_root)
+  else $error("hem_vrf_map_check: root write of VRF %0d out of range", mnt_root_i.vrf);
+
   // Refusal rule
   assert property (@(posedge clk) !rst_n || !(map_wr_o.valid && map_wr_o.ok) || clear_q)
   else
     $error(
-        "hem_vrf_map_check: map write of VRF %0d taken while it held routes or was in use",
+        "hem_vrf_map_check: map write of VRF %0d taken while it held routes or a tree, or was in use",
         pend_vrf_q
     );
 
@@ -157,5 +183,19 @@ module hem_vrf_map_check
 
   cover property (@(posedge clk) rst_n && map_wr_o.valid && map_wr_o.ok);
   cover property (@(posedge clk) rst_n && map_wr_o.valid && !map_wr_o.ok);
+
+  // A write refused for a tree alone, with no route counted
+  logic tree_only_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tree_only_q <= 1'b0;
+    end else begin
+      tree_only_q <= pend_q && !in_use && routes_q[VRF_IDX_W'(pend_vrf_q)] == '0
+          && trees_q[VRF_IDX_W'(pend_vrf_q)] != '0;
+    end
+  end
+
+  cover property (@(posedge clk) rst_n && map_wr_o.valid && !map_wr_o.ok && tree_only_q);
 
 endmodule

@@ -14,6 +14,8 @@ module tb_formal_vrf_map
     input hem_map_req_t                     map_rd_i,
     input hem_map_req_t                     part_query_i,
     input hem_route_delta_t                 route_delta_i,
+    input logic                             init_done_i,
+    input hem_mnt_root_t                    mnt_root_i,
     input hem_vrf_use_t     [P-1:0][QD-1:0] queue_vrf_i,
     input hem_vrf_use_t     [P-1:0]         suspended_vrf_i,
     input hem_vrf_use_t                     engine_vrf_i
@@ -39,6 +41,8 @@ module tb_formal_vrf_map
       .part_query_i   (part_query_i),
       .part_answer_o  (),
       .route_delta_i  (route_delta_i),
+      .init_done_i    (init_done_i),
+      .mnt_root_i     (mnt_root_i),
       .queue_vrf_i    (queue_vrf_i),
       .suspended_vrf_i(suspended_vrf_i),
       .engine_vrf_i   (engine_vrf_i),
@@ -61,6 +65,8 @@ module tb_formal_vrf_map
       .map_wr_i       (map_wr_i),
       .map_wr_o       (map_wr_o),
       .route_delta_i  (route_delta_i),
+      .init_done_i    (init_done_i),
+      .mnt_root_i     (mnt_root_i),
       .queue_vrf_i    (queue_vrf_i),
       .suspended_vrf_i(suspended_vrf_i),
       .engine_vrf_i   (engine_vrf_i)
@@ -78,12 +84,38 @@ module tb_formal_vrf_map
   // verilator lint_on PROCASSINIT
 
   // ENVIRONMENT
+  // Block init ends after the map's own walk and stays ended. Route deltas
+  // and root writes never arrive faster than the delta queue drains.
+  logic init_seen_q;
+  logic root_write;
+  int unsigned delta_room;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      init_seen_q <= 1'b0;
+    end else if (init_done_i) begin
+      init_seen_q <= 1'b1;
+    end
+  end
+
+  assign root_write = init_done_i && mnt_root_i.op == MNT_WRITE;
+
+  always_comb begin
+    delta_room = int'(u_dut.delta_pop);
+    for (int unsigned d = 0; d < 4; d++) begin
+      delta_room += int'(!u_dut.delta_slot_valid[d]);
+    end
+  end
+
   always_comb begin
     assume (rst_n == started_q);
+    assume (!init_done_i || !u_dut.init_q);
+    assume (!init_seen_q || init_done_i);
+    assume (int'(route_delta_i.valid) + int'(root_write) <= delta_room);
+    assume (u_check.rule_root);
     assume (!map_wr_i.valid || (int'(map_wr_i.vrf) < V && int'(map_wr_i.partition) < P));
     assume (!map_rd_i.valid || int'(map_rd_i.vrf) < V);
     assume (!part_query_i.valid || int'(part_query_i.vrf) < V);
-    assume (!route_delta_i.valid || !u_dut.delta_slot_valid[3] || u_dut.delta_pop);
     assume (u_check.rule_delta);
     assume (!route_delta_i.valid || !u_dut.init_q);
     assume (u_check.rule_hold);
@@ -93,10 +125,16 @@ module tb_formal_vrf_map
 
   // INDUCTION HELPERS
   // Map word counts equal the shadow counts less the deltas still queued,
-  // and the pipeline registers agree with the requests they carry.
+  // the tree flags of the map words, overlaid by the newest queued root
+  // writes, equal the shadow flags, and the pipeline registers agree with
+  // the requests they carry. A map word is {partition, routes, trees}.
   localparam int unsigned VRF_IDX_W = (V > 1) ? $clog2(V) : 1;
+  localparam int unsigned TREES_LSB = 0;
+  localparam int unsigned ROUTES_LSB = 2;
 
   logic [V-1:0] count_match;
+  logic [V-1:0] tree_match;
+  logic [V-1:0][1:0] trees_seen;
   logic slots_ok;
   logic [19:0] slot_sum[V];
 
@@ -110,6 +148,8 @@ module tb_formal_vrf_map
         if (int'(u_dut.delta_slot[d].vrf) >= V) begin
           slots_ok = 1'b0;
         end
+      end
+      if (u_dut.delta_slot_valid[d] && !u_dut.delta_slot[d].tree) begin
         if (u_dut.delta_slot[d].decrement) begin
           slot_sum[VRF_IDX_W'(u_dut.delta_slot[d].vrf)] =
               slot_sum[VRF_IDX_W'(u_dut.delta_slot[d].vrf)] + 1'b1;
@@ -123,11 +163,24 @@ module tb_formal_vrf_map
       end
     end
     for (int unsigned v = 0; v < V; v++) begin
+      trees_seen[v] = u_dut.u_map_ram.g_flops.mem[v][TREES_LSB+:2];
+    end
+    for (int unsigned d = 0; d < 4; d++) begin
+      if (u_dut.delta_slot_valid[d] && u_dut.delta_slot[d].tree) begin
+        trees_seen[VRF_IDX_W'(u_dut.delta_slot[d].vrf)][u_dut.delta_slot[d].family] =
+            u_dut.delta_slot[d].root_valid;
+      end
+    end
+    for (int unsigned v = 0; v < V; v++) begin
       if (u_dut.init_q) begin
         count_match[v] = u_check.routes_q[v] == '0
-            && (v >= int'(u_dut.init_idx_q) || u_dut.u_map_ram.g_flops.mem[v][19:0] == '0);
+            && (v >= int'(u_dut.init_idx_q)
+            || u_dut.u_map_ram.g_flops.mem[v][ROUTES_LSB+:20] == '0);
+        tree_match[v] = u_check.trees_q[v] == '0
+            && (v >= int'(u_dut.init_idx_q) || u_dut.u_map_ram.g_flops.mem[v][TREES_LSB+:2] == '0);
       end else begin
-        count_match[v] = u_dut.u_map_ram.g_flops.mem[v][19:0] == slot_sum[v];
+        count_match[v] = u_dut.u_map_ram.g_flops.mem[v][ROUTES_LSB+:20] == slot_sum[v];
+        tree_match[v]  = trees_seen[v] == u_check.trees_q[v];
       end
     end
   end
@@ -137,6 +190,7 @@ module tb_formal_vrf_map
   always_ff @(posedge clk) begin
     if (rst_n) begin
       assert (count_match == '1);
+      assert (tree_match == '1);
       assert (slots_ok);
       assert (!u_dut.init_q || u_dut.delta_slot_valid == '0);
       assert (!u_dut.delta_issued_q || u_dut.delta_slot_valid[0]);

@@ -537,6 +537,8 @@ module hem_top
       .part_query_i    (part_query),
       .part_answer_o   (part_answer),
       .route_delta_i   (route_delta),
+      .init_done_i     (init_done),
+      .mnt_root_i      (mnt_root),
       .queue_vrf_i     (queue_vrf),
       .suspended_vrf_i (suspended_vrf),
       .engine_vrf_i    (engine_vrf),

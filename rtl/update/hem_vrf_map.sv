@@ -1,4 +1,4 @@
-// VRF to partition map with per-VRF route counts and faulted flags.
+// VRF to partition map with per-VRF route counts, tree flags and faulted flags.
 module hem_vrf_map
   import hem_pkg::*;
 #(
@@ -17,6 +17,11 @@ module hem_vrf_map
     // verilator lint_on UNUSEDSIGNAL
     output hem_map_rsp_t                                      part_answer_o,
     input  hem_route_delta_t                                  route_delta_i,
+    input  logic                                              init_done_i,
+    // Only the valid flag of a written root matters here.
+    // verilator lint_off UNUSEDSIGNAL
+    input  hem_mnt_root_t                                     mnt_root_i,
+    // verilator lint_on UNUSEDSIGNAL
     input  hem_vrf_use_t     [    P-1:0][CFG.queue_depth-1:0] queue_vrf_i,
     input  hem_vrf_use_t     [    P-1:0]                      suspended_vrf_i,
     input  hem_vrf_use_t                                      engine_vrf_i,
@@ -38,12 +43,18 @@ module hem_vrf_map
   typedef struct packed {
     logic [PART_W-1:0]   partition;
     logic [ROUTES_W-1:0] routes;
+    logic [1:0]          trees;  // root valid, per family
   } map_word_t;
 
   localparam int unsigned WORD_W = $bits(map_word_t);
 
+  // A delta changes the route count, or copies a root-table write into the
+  // tree flag of its family.
   typedef struct packed {
     logic [VRF_W-1:0] vrf;
+    logic             tree;
+    logic             family;
+    logic             root_valid;
     logic             decrement;
   } delta_t;
 
@@ -121,17 +132,22 @@ module hem_vrf_map
     end
   end
 
-  // ROUTE DELTAS
-  // Deltas wait in a short queue until their write, and every waiting one
-  // counts as a use of its VRF for the map write check.
+  // ROUTE AND TREE DELTAS
+  // Deltas wait in a short queue until their read-modify-write. A waiting
+  // count change counts as a use of its VRF for the map write check, and the
+  // newest waiting root write stands for the tree flag of its family. Root
+  // writes of the init sequence are left out, because the init walk below
+  // clears every flag.
   logic [DELTA_DEPTH-1:0] delta_slot_valid;
   delta_t [DELTA_DEPTH-1:0] delta_slot;
   logic delta_pop;
   logic delta_valid;
   delta_t delta_head;
+  logic root_write;
 
   assign delta_valid = delta_slot_valid[0];
   assign delta_head  = delta_slot[0];
+  assign root_write  = init_done_i && mnt_root_i.op == MNT_WRITE;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -141,6 +157,7 @@ module hem_vrf_map
       logic [DELTA_DEPTH-1:0] valid_next;
       delta_t [DELTA_DEPTH-1:0] slot_next;
       logic placed;
+      logic root_placed;
       valid_next = delta_slot_valid;
       slot_next  = delta_slot;
       if (delta_pop) begin
@@ -152,11 +169,28 @@ module hem_vrf_map
         slot_next[DELTA_DEPTH-1]  = '0;
       end
       placed = 1'b0;
+      root_placed = 1'b0;
       for (int unsigned d = 0; d < DELTA_DEPTH; d++) begin
         if (route_delta_i.valid && !valid_next[d] && !placed) begin
           valid_next[d] = 1'b1;
-          slot_next[d]  = '{vrf: route_delta_i.vrf, decrement: route_delta_i.decrement};
+          slot_next[d]  = '{
+              vrf: route_delta_i.vrf,
+              tree: 1'b0,
+              family: 1'b0,
+              root_valid: 1'b0,
+              decrement: route_delta_i.decrement
+          };
           placed        = 1'b1;
+        end else if (root_write && !valid_next[d] && !root_placed) begin
+          valid_next[d] = 1'b1;
+          slot_next[d] = '{
+              vrf: mnt_root_i.vrf,
+              tree: 1'b1,
+              family: mnt_root_i.family,
+              root_valid: mnt_root_i.root.valid,
+              decrement: 1'b0
+          };
+          root_placed = 1'b1;
         end
       end
       delta_slot_valid <= valid_next;
@@ -224,10 +258,15 @@ module hem_vrf_map
     end
   end
 
+  map_word_t ram_rdata;
+
   // MAP WRITE CHECK
-  // The VRF must hold no route and have no command queued, suspended or on
-  // the engine, and no count change waiting.
+  // The VRF must hold no route and no tree word, and have no command queued,
+  // suspended or on the engine, and no count change waiting. A root is valid
+  // exactly while its tree holds a word, so the tree flags catch the words
+  // that a partly applied command leaves without a route count.
   logic vrf_busy;
+  logic [1:0] op_trees;
 
   always_comb begin
     vrf_busy = engine_vrf_i.valid && engine_vrf_i.vrf == op_vrf_q;
@@ -242,8 +281,18 @@ module hem_vrf_map
       end
     end
     for (int unsigned d = 0; d < DELTA_DEPTH; d++) begin
-      if (delta_slot_valid[d] && delta_slot[d].vrf == op_vrf_q) begin
+      if (delta_slot_valid[d] && !delta_slot[d].tree && delta_slot[d].vrf == op_vrf_q) begin
         vrf_busy = 1'b1;
+      end
+    end
+  end
+
+  // Later slots hold newer root writes.
+  always_comb begin
+    op_trees = ram_rdata.trees;
+    for (int unsigned d = 0; d < DELTA_DEPTH; d++) begin
+      if (delta_slot_valid[d] && delta_slot[d].tree && delta_slot[d].vrf == op_vrf_q) begin
+        op_trees[delta_slot[d].family] = delta_slot[d].root_valid;
       end
     end
   end
@@ -253,7 +302,6 @@ module hem_vrf_map
   logic ram_write;
   logic [VRF_IDX_W-1:0] ram_addr;
   map_word_t ram_wdata;
-  map_word_t ram_rdata;
   logic write_ok;
 
   // A VRF or partition beyond the configuration would alias onto another one.
@@ -261,7 +309,7 @@ module hem_vrf_map
 
   assign op_in_range = 32'(op_vrf_q) < V && 32'(write_partition_q) < P;
   assign write_ok    = op_valid_q && op_src_q == SOURCE_WRITE && ram_rdata.routes == '0 && !vrf_busy
-      && op_in_range;
+      && op_trees == '0 && op_in_range;
   assign delta_pop = op_valid_q && op_src_q == SOURCE_DELTA;
   assign query_done = op_valid_q && op_src_q == SOURCE_QUERY;
   assign read_done = op_valid_q && op_src_q == SOURCE_READ;
@@ -280,11 +328,13 @@ module hem_vrf_map
     end else if (write_ok) begin
       ram_en    = 1'b1;
       ram_write = 1'b1;
-      ram_wdata = '{partition: write_partition_q, routes: '0};
+      ram_wdata = '{partition: write_partition_q, routes: '0, trees: '0};
     end else if (delta_pop) begin
       ram_en    = 1'b1;
       ram_write = 1'b1;
-      if (delta_head.decrement) begin
+      if (delta_head.tree) begin
+        ram_wdata.trees[delta_head.family] = delta_head.root_valid;
+      end else if (delta_head.decrement) begin
         ram_wdata.routes = ram_rdata.routes - 1'b1;
       end else begin
         ram_wdata.routes = ram_rdata.routes + 1'b1;
@@ -380,9 +430,28 @@ module hem_vrf_map
   // The lint reads the reset in disable iff as a synchronous use of rst_n.
   // verilator lint_off SYNCASYNCNET
 `ifndef SYNTHESIS
+  int unsigned delta_room;
+
+  always_comb begin
+    delta_room = int'(delta_pop);
+    for (int unsigned d = 0; d < DELTA_DEPTH; d++) begin
+      delta_room += int'(!delta_slot_valid[d]);
+    end
+  end
+
   assert property (@(posedge clk) disable iff (!rst_n)
-      route_delta_i.valid |-> !delta_slot_valid[DELTA_DEPTH-1] || delta_pop)
-  else $error("hem_vrf_map: route delta queue overflow");
+      int'(route_delta_i.valid) + int'(root_write) <= delta_room)
+  else $error("hem_vrf_map: delta queue overflow");
+
+  assert property (@(posedge clk) disable iff (!rst_n) root_write |-> !init_q)
+  else $error("hem_vrf_map: root write of VRF %0d during the init walk", mnt_root_i.vrf);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      root_write |-> int'(mnt_root_i.vrf) < V)
+  else $error("hem_vrf_map: root write of VRF %0d out of range", mnt_root_i.vrf);
+
+  assert property (@(posedge clk) disable iff (!rst_n) write_ok |-> op_trees == '0)
+  else $error("hem_vrf_map: map write of VRF %0d taken with a tree", op_vrf_q);
 
   assert property (@(posedge clk) disable iff (!rst_n)
       part_query_i.valid |-> int'(part_query_i.vrf) < V)
@@ -394,11 +463,11 @@ module hem_vrf_map
   else $error("hem_vrf_map: map write out of range not refused");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      delta_pop && delta_head.decrement |-> ram_rdata.routes != '0)
+      delta_pop && !delta_head.tree && delta_head.decrement |-> ram_rdata.routes != '0)
   else $error("hem_vrf_map: route count of VRF %0d below zero", op_vrf_q);
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      delta_pop && !delta_head.decrement |-> ram_rdata.routes != '1)
+      delta_pop && !delta_head.tree && !delta_head.decrement |-> ram_rdata.routes != '1)
   else $error("hem_vrf_map: route count of VRF %0d overflows", op_vrf_q);
 
   assert property (@(posedge clk) disable iff (!rst_n) op_rmw |-> !issue)

@@ -28,6 +28,8 @@ module tb;
   hem_map_req_t query = '0;
   hem_map_rsp_t answer;
   hem_route_delta_t delta = '0;
+  logic init_done = 1'b0;
+  hem_mnt_root_t mnt_root = '0;
   hem_vrf_use_t [P-1:0][QD-1:0] queue_vrf = '0;
   hem_vrf_use_t [P-1:0] suspended_vrf = '0;
   hem_vrf_use_t engine_vrf = '0;
@@ -50,6 +52,8 @@ module tb;
       .part_query_i   (query),
       .part_answer_o  (answer),
       .route_delta_i  (delta),
+      .init_done_i    (init_done),
+      .mnt_root_i     (mnt_root),
       .queue_vrf_i    (queue_vrf),
       .suspended_vrf_i(suspended_vrf),
       .engine_vrf_i   (engine_vrf),
@@ -75,10 +79,19 @@ module tb;
   endfunction
 
   // MODEL
+  // A map write is taken only when the VRF has no route, neither of its
+  // roots is valid, and no command for it is queued, suspended or running.
+  // A root write counts from the cycle after the sequencer presents it.
   bit last_faulted;  // faulted flag of the last read or query answer
   int part_of[int];
   int routes[int];
+  bit trees[int][2];  // root valid per family
   int last_delta[int];  // cycle of the last delta handed over per VRF
+  int last_root[int];  // cycle of the last root write per VRF
+
+  function automatic bit has_tree(int vrf);
+    return trees[vrf][0] || trees[vrf][1];
+  endfunction
   int cycle = 0;
 
   always @(posedge clk) cycle <= cycle + 1;
@@ -151,16 +164,45 @@ module tb;
     engine_lock.put(1);
   endtask
 
+  // SEQUENCER
+  // A root-table write of the maintenance sequencer, one cycle long. The
+  // root table is written at most once per frame.
+  task automatic do_root(int vrf, bit family, bit valid);
+    @(negedge clk);
+    mnt_root = '0;
+    mnt_root.op = MNT_WRITE;
+    mnt_root.family = family;
+    mnt_root.vrf = VRF_W'(vrf);
+    mnt_root.root.valid = valid;
+    if (init_done) begin
+      trees[vrf][family] = valid;
+      last_root[vrf] = cycle;
+    end
+    @(negedge clk);
+    mnt_root = '0;
+  endtask
+
   task automatic reset_all();
     rst_n = 1'b0;
+    init_done = 1'b0;
+    mnt_root = '0;
     for (int v = 0; v < V; v++) begin
       part_of[v] = 0;
       routes[v] = 0;
+      trees[v][0] = 0;
+      trees[v][1] = 0;
       last_delta[v] = -1000;
+      last_root[v] = -1000;
     end
     repeat (3) @(posedge clk);
     @(negedge clk);
     rst_n = 1'b1;
+  endtask
+
+  // Block init ends long after the map's own walk.
+  task automatic finish_init();
+    repeat (V + 2) @(negedge clk);
+    init_done = 1'b1;
   endtask
 
   // TESTS
@@ -190,7 +232,11 @@ module tb;
     int v;
     $display("-- map write rules");
     reset_all();
+    // Root writes of the sequencer's init are not counted.
     repeat (V + 2) @(negedge clk);
+    do_root(V - 2, 1'b0, 1'b1);
+    do_root(V - 2, 1'b1, 1'b1);
+    init_done = 1'b1;
     v = V - 2;
 
     // empty and idle: taken
@@ -269,6 +315,74 @@ module tb;
     check(ok, "write taken once idle");
     do_read(v, partition);
     check(partition == 1, "final partition");
+    test_tree_rules(v);
+  endtask
+
+  // A tree without a counted route: the start entry of a two-leaf insert
+  // was never written, its boundary stayed, and every counted route has
+  // been deleted since.
+  task automatic test_tree_rules(int v);
+    int partition;
+    bit ok;
+    for (int family = 0; family < 2; family++) begin
+      do_delta(v, 0);
+      do_root(v, 1'(family), 1'b1);
+      repeat (12) @(negedge clk);
+      do_delta(v, 1);
+      repeat (12) @(negedge clk);
+      do_write(v, 0, ok);
+      check(!ok, $sformatf("write refused with a family %0d tree and no route", family));
+      do_read(v, partition);
+      check(partition == part_of[v], "refused write for a tree left the map");
+      do_root(v, 1'(family), 1'b0);
+      repeat (12) @(negedge clk);
+      do_write(v, 0, ok);
+      check(ok, $sformatf("write taken once the family %0d root is invalid", family));
+      do_write(v, 1, ok);
+      check(ok, "write back taken");
+    end
+
+    // both trees, cleared one at a time
+    do_root(v, 1'b0, 1'b1);
+    repeat (10) @(negedge clk);
+    do_root(v, 1'b1, 1'b1);
+    repeat (10) @(negedge clk);
+    do_root(v, 1'b0, 1'b0);
+    repeat (10) @(negedge clk);
+    do_write(v, 0, ok);
+    check(!ok, "write refused while the second tree remains");
+    do_root(v, 1'b1, 1'b0);
+    repeat (10) @(negedge clk);
+    do_write(v, 0, ok);
+    check(ok, "write taken once both roots are invalid");
+
+    // a root write still queued counts, in both directions
+    do_root(v, 1'b1, 1'b1);
+    do_write(v, 1, ok);
+    check(!ok, "write right after a root became valid refused");
+    do_root(v, 1'b1, 1'b0);
+    do_write(v, 1, ok);
+    check(ok, "write right after the root became invalid taken");
+
+    // a rewrite of the same valid root, as a scrubber repair makes it
+    do_root(v, 1'b0, 1'b1);
+    repeat (10) @(negedge clk);
+    do_root(v, 1'b0, 1'b1);
+    repeat (10) @(negedge clk);
+    do_write(v, 0, ok);
+    check(!ok, "write refused after a root rewrite");
+    do_root(v, 1'b0, 1'b0);
+    repeat (10) @(negedge clk);
+
+    // another VRF's tree does not block
+    do_root((v + 1) % V, 1'b0, 1'b1);
+    repeat (10) @(negedge clk);
+    do_write(v, 0, ok);
+    check(ok, "another VRF's tree does not block");
+    do_root((v + 1) % V, 1'b0, 1'b0);
+    repeat (10) @(negedge clk);
+    do_read(v, partition);
+    check(partition == 0, "final partition after the tree rules");
   endtask
 
   // Every requester at once, with route deltas, against the model.
@@ -317,10 +431,12 @@ module tb;
         check(!ok, "random write to a busy VRF refused");
         engine_vrf = '0;
         engine_lock.put(1);
-      end else if (last_delta[v] >= start) begin
-        // a delta handed over during the write may land on either side
+      end else if (last_delta[v] >= start || last_root[v] >= start) begin
+        // a delta or root write during the write may land on either side
       end else if (routes[v] != 0) begin
         check(!ok, $sformatf("random write to VRF %0d with %0d routes refused", v, routes[v]));
+      end else if (has_tree(v)) begin
+        check(!ok, $sformatf("random write to VRF %0d with a tree refused", v));
       end else if (cycle - last_delta[v] > 20) begin
         check(ok, $sformatf("random write to empty idle VRF %0d taken", v));
       end
@@ -328,19 +444,32 @@ module tb;
     end
   endtask
 
+  // Route deltas, and root writes spaced by at least a frame, share the
+  // delta queue, so each is followed by its own gap.
   task automatic random_deltas();
     int v;
     while (!stop_random) begin
       v = $urandom % V;
-      if (routes[v] > 0 && $urandom % 2 == 0) do_delta(v, 1);
-      else if ($urandom % 3 == 0) do_delta(v, 0);
-      repeat (DELTA_GAP + $urandom % 6) @(negedge clk);
+      if ($urandom % 4 == 0) begin
+        do_root(v, 1'($urandom % 2), 1'($urandom % 3 == 0));
+        repeat (DELTA_GAP + 4 + $urandom % 6) @(negedge clk);
+      end else begin
+        if (routes[v] > 0 && $urandom % 2 == 0) do_delta(v, 1);
+        else if ($urandom % 3 == 0) do_delta(v, 0);
+        repeat (DELTA_GAP + $urandom % 6) @(negedge clk);
+      end
     end
     // leave every VRF empty
     for (int k = 0; k < V; k++) begin
       while (routes[k] > 0) begin
         do_delta(k, 1);
         repeat (DELTA_GAP) @(negedge clk);
+      end
+      for (int family = 0; family < 2; family++) begin
+        if (trees[k][family]) begin
+          do_root(k, 1'(family), 1'b0);
+          repeat (DELTA_GAP + 4) @(negedge clk);
+        end
       end
     end
   endtask
@@ -349,7 +478,7 @@ module tb;
     bit ok;
     $display("-- every requester at once");
     reset_all();
-    repeat (V + 2) @(negedge clk);
+    finish_init();
     stop_random = 0;
     answers = '{0, 0, 0};
     fork
@@ -367,7 +496,7 @@ module tb;
     repeat (10) @(negedge clk);
     for (int v = 0; v < V; v++) begin
       do_write(v, (v + 1) % P, ok);
-      check(ok, $sformatf("VRF %0d empty again after its deltas", v));
+      check(ok, $sformatf("VRF %0d empty again after its deltas and root writes", v));
     end
   endtask
 
@@ -420,7 +549,7 @@ module tb;
     reset_all();
     for (int v = 0; v < V; v++) faulted_model[v] = 0;
     fault_events = 0;
-    repeat (V + 2) @(negedge clk);
+    finish_init();
     check_flags("after reset");
 
     // first set of a VRF raises an event, a repeated set does not
