@@ -38,6 +38,7 @@ rtl/update/hem_decision.sv
 rtl/update/hem_pass_seq.sv
 rtl/update/hem_pop_seq.sv
 rtl/update/hem_split_plan.sv
+rtl/update/hem_node_halves.sv
 rtl/update/hem_node_split.sv
 rtl/update/hem_merge_plan.sv
 rtl/update/hem_sibling_read.sv

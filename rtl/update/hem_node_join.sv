@@ -114,11 +114,29 @@ module hem_node_join
   end
 
   // STAGE 2: MERGED NODE OR TWO HALVES
-  pos_t left_count;
-  pos_t right_count;
+  // A merge keeps every entry in the first node and stores no second one.
+  pos_t       left_count;
+  pos_t       right_count;
+  hem_node_t  left_half;
+  hem_node_t  right_half;
+  hem_entry_t median;
 
   assign left_count  = borrow_q ? (wide_count_q - 1'b1) >> 1 : wide_count_q;
   assign right_count = wide_count_q - 1'b1 - left_count;
+
+  hem_node_halves #(
+      .WIDE         (WIDE),
+      .WIDE_CHILDREN(WIDE_CHILDREN),
+      .POS_W        (POS_W)
+  ) u_halves (
+      .entries_i    (wide_entries_q),
+      .children_i   (wide_children_q),
+      .left_count_i (left_count),
+      .right_count_i(right_count),
+      .left_o       (left_half),
+      .right_o      (right_half),
+      .median_o     (median)
+  );
 
   hem_entry_t median_q;
   logic       borrow_out_q;
@@ -127,36 +145,9 @@ module hem_node_join
 
   always_ff @(posedge clk) begin
     if (wide_valid_q) begin
-      first_o.count <= left_count[COUNT_W-1:0];
-      second_o.count <= borrow_q ? right_count[COUNT_W-1:0] : '0;
-      median_q <= '0;
-      for (int unsigned j = 0; j < WIDE; j++) begin
-        if (pos_t'(j) == left_count) begin
-          median_q <= wide_entries_q[j];
-        end
-      end
-      for (int unsigned j = 0; j < MAX_ENTRIES; j++) begin
-        hem_entry_t right_entry;
-        right_entry = '0;
-        for (int unsigned k = 0; k < WIDE; k++) begin
-          if (pos_t'(k) == pos_t'(j) + left_count + 1'b1) begin
-            right_entry = wide_entries_q[k];
-          end
-        end
-        first_o.entries[j]  <= pos_t'(j) < left_count ? wide_entries_q[j] : '0;
-        second_o.entries[j] <= borrow_q && pos_t'(j) < right_count ? right_entry : '0;
-      end
-      for (int unsigned j = 0; j < MAX_CHILDREN; j++) begin
-        logic [PTR_W-1:0] right_child;
-        right_child = '0;
-        for (int unsigned k = 0; k < WIDE_CHILDREN; k++) begin
-          if (pos_t'(k) == pos_t'(j) + left_count + 1'b1) begin
-            right_child = wide_children_q[k];
-          end
-        end
-        first_o.children[j]  <= pos_t'(j) <= left_count ? wide_children_q[j] : '0;
-        second_o.children[j] <= borrow_q && pos_t'(j) <= right_count ? right_child : '0;
-      end
+      first_o         <= left_half;
+      second_o        <= borrow_q ? right_half : '0;
+      median_q        <= median;
       borrow_out_q    <= borrow_q;
       separator_out_q <= separator_index_q;
       parent_held_q   <= parent_q;

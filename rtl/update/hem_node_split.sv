@@ -95,11 +95,28 @@ module hem_node_split
   // STAGE 2: SPLIT
   // The left half takes floor((n - 1) / 2) entries, so both halves of a node
   // one or two over full hold at least the minimum fill.
-  pos_t left_count;
-  pos_t right_count;
+  pos_t       left_count;
+  pos_t       right_count;
+  hem_node_t  left_half;
+  hem_node_t  right_half;
+  hem_entry_t median;
 
   assign left_count  = (wide_count_q - 1'b1) >> 1;
   assign right_count = wide_count_q - 1'b1 - left_count;
+
+  hem_node_halves #(
+      .WIDE         (WIDE),
+      .WIDE_CHILDREN(WIDE_CHILDREN),
+      .POS_W        (POS_W)
+  ) u_halves (
+      .entries_i    (wide_entries_q),
+      .children_i   (wide_children_q),
+      .left_count_i (left_count),
+      .right_count_i(right_count),
+      .left_o       (left_half),
+      .right_o      (right_half),
+      .median_o     (median)
+  );
 
   always_ff @(posedge clk) begin
     if (wide_valid_q) begin
@@ -113,36 +130,9 @@ module hem_node_split
         whole_o.children[j] <= wide_children_q[j];
       end
 
-      left_o.count  <= left_count[COUNT_W-1:0];
-      right_o.count <= right_count[COUNT_W-1:0];
-      median_o      <= '0;
-      for (int unsigned j = 0; j < WIDE; j++) begin
-        if (pos_t'(j) == left_count) begin
-          median_o <= wide_entries_q[j];
-        end
-      end
-      for (int unsigned j = 0; j < MAX_ENTRIES; j++) begin
-        hem_entry_t right_entry;
-        right_entry = '0;
-        for (int unsigned k = 0; k < WIDE; k++) begin
-          if (pos_t'(k) == pos_t'(j) + left_count + 1'b1) begin
-            right_entry = wide_entries_q[k];
-          end
-        end
-        left_o.entries[j]  <= pos_t'(j) < left_count ? wide_entries_q[j] : '0;
-        right_o.entries[j] <= pos_t'(j) < right_count ? right_entry : '0;
-      end
-      for (int unsigned j = 0; j < MAX_CHILDREN; j++) begin
-        logic [PTR_W-1:0] right_child;
-        right_child = '0;
-        for (int unsigned k = 0; k < WIDE_CHILDREN; k++) begin
-          if (pos_t'(k) == pos_t'(j) + left_count + 1'b1) begin
-            right_child = wide_children_q[k];
-          end
-        end
-        left_o.children[j]  <= pos_t'(j) <= left_count ? wide_children_q[j] : '0;
-        right_o.children[j] <= pos_t'(j) <= right_count ? right_child : '0;
-      end
+      left_o   <= left_half;
+      right_o  <= right_half;
+      median_o <= median;
     end
   end
 
