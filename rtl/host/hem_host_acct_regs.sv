@@ -3,7 +3,7 @@ module hem_host_acct_regs
   import hem_pkg::*;
   import hem_host_regs_pkg::*;
 #(
-    parameter int unsigned ACCT_W = 17
+    parameter int unsigned ACCT_W = ALLOC_WORD_W
 ) (
     input  logic                    clk,
     input  logic                    rst_n,

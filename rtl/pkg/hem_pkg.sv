@@ -10,6 +10,7 @@ package hem_pkg;
   localparam int unsigned LEN_W = 8;  // route length at the ports (0..128)
   localparam int unsigned NH_W = 20;
   localparam int unsigned PTR_W = 17;  // widest node pointer of any configuration
+  localparam int unsigned ALLOC_WORD_W = 17;  // allocator word counts and account fields
   localparam int unsigned MAX_STAGES = 8;
   localparam int unsigned STAGE_W = 3;
   localparam int unsigned MAX_ENTRIES = 15;

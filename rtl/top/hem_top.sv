@@ -80,7 +80,6 @@ module hem_top
   localparam int unsigned P = CFG.partitions;
   localparam int unsigned SLOT_W = $clog2(CFG.frame_len);
   localparam int unsigned CTR_W = CFG.counter_w;
-  localparam int unsigned ACCT_W = 17;  // account register fields
 
   // RESET AND FRAME
   logic              rst_sync_n;
@@ -275,16 +274,16 @@ module hem_top
   logic             [        31:0]               acct_write_value;
   logic                                          acct_write_done;
   logic                                          acct_write_refused;
-  logic             [  ACCT_W-1:0]               acct_reservation;
-  logic             [  ACCT_W-1:0]               acct_cap;
-  logic             [  ACCT_W-1:0]               acct_used;
-  logic             [  ACCT_W-1:0]               class_free;
-  logic             [  ACCT_W-1:0]               class_deferred;
+  logic             [ALLOC_WORD_W-1:0]               acct_reservation;
+  logic             [ALLOC_WORD_W-1:0]               acct_cap;
+  logic             [ALLOC_WORD_W-1:0]               acct_used;
+  logic             [ALLOC_WORD_W-1:0]               class_free;
+  logic             [ALLOC_WORD_W-1:0]               class_deferred;
 
   hem_host_regs #(
       .CFG   (CFG),
       .ADDR_W(AXIL_ADDR_W),
-      .ACCT_W(ACCT_W)
+      .ACCT_W(ALLOC_WORD_W)
   ) u_host_regs (
       .clk                      (clk),
       .rst_n                    (rst_sync_n),

@@ -4,7 +4,7 @@ module hem_alloc
   import hem_alloc_pkg::*;
 #(
     parameter hem_cfg_t CFG = HEM_CFG_FULL,
-    localparam int unsigned ACCT_W = 17  // account register fields
+    localparam int unsigned ACCT_W = ALLOC_WORD_W
 ) (
     input  logic                       clk,
     input  logic                       rst_n,

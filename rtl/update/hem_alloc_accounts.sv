@@ -1,9 +1,10 @@
 // Partition accounts of the node allocator: reservations, caps and usage per class.
 module hem_alloc_accounts
   import hem_pkg::*;
+  import hem_alloc_pkg::*;
 #(
     parameter hem_cfg_t CFG = HEM_CFG_FULL,
-    parameter int unsigned COUNT_BITS = 17,
+    parameter int unsigned COUNT_BITS = ALLOC_WORD_W,  // word count width
     localparam int unsigned C = NUM_CLASSES,
     localparam int unsigned SUM_W = COUNT_BITS + 1
 ) (
@@ -44,20 +45,6 @@ module hem_alloc_accounts
   typedef logic [COUNT_BITS-1:0] count_t;
   typedef logic [SUM_W-1:0] sum_t;
 
-  function automatic int unsigned class_depth(int unsigned class_id);
-    if (class_id == CLASS_OVF) begin
-      return CFG.ovf_entries;
-    end
-    if (class_id < MAX_STAGES) begin
-      return has_memory(CFG, FAM_V6, class_id) ? depth(CFG, FAM_V6, class_id) : 0;
-    end
-    return has_memory(
-        CFG, FAM_V4, class_id - MAX_STAGES
-    ) ? depth(
-        CFG, FAM_V4, class_id - MAX_STAGES
-    ) : 0;
-  endfunction
-
   // TABLES
   count_t used_q       [P][C];
   count_t reservation_q[P][C];
@@ -69,7 +56,7 @@ module hem_alloc_accounts
         for (int unsigned c = 0; c < C; c++) begin
           used_q[p][c]        <= '0;
           reservation_q[p][c] <= '0;
-          cap_q[p][c]         <= count_t'(class_depth(c));
+          cap_q[p][c]         <= count_t'(alloc_class_depth(CFG, c));
         end
       end
     end else begin

@@ -4,7 +4,7 @@ module hem_alloc_admit
   import hem_alloc_pkg::*;
 #(
     parameter hem_cfg_t CFG = HEM_CFG_FULL,
-    parameter int unsigned COUNT_BITS = 17,  // word count width
+    parameter int unsigned COUNT_BITS = ALLOC_WORD_W,  // word count width
     localparam int unsigned C = NUM_CLASSES,
     localparam int unsigned SUM_W = COUNT_BITS + 1,
     localparam int unsigned RESERVE_W = ALLOC_RESERVE_W

@@ -4,7 +4,7 @@ module hem_alloc_lists
   import hem_alloc_pkg::*;
 #(
     parameter hem_cfg_t CFG = HEM_CFG_FULL,
-    parameter int unsigned COUNT_BITS = 17,  // word count width
+    parameter int unsigned COUNT_BITS = ALLOC_WORD_W,  // word count width
     localparam int unsigned C = NUM_CLASSES,
     localparam int unsigned NODE_PTR_W = CFG.ptr_w
 ) (
