@@ -36,11 +36,11 @@ module tb_formal_alloc
   logic free_ready_o;
   logic acct_write_done_o;
   logic acct_write_refused_o;
-  logic [16:0] acct_reservation_o;
-  logic [16:0] acct_cap_o;
-  logic [16:0] acct_used_o;
-  logic [16:0] class_free_o;
-  logic [16:0] class_deferred_o;
+  logic [ALLOC_WORD_W-1:0] acct_reservation_o;
+  logic [ALLOC_WORD_W-1:0] acct_cap_o;
+  logic [ALLOC_WORD_W-1:0] acct_used_o;
+  logic [ALLOC_WORD_W-1:0] class_free_o;
+  logic [ALLOC_WORD_W-1:0] class_deferred_o;
 
   hem_alloc #(
       .CFG(CFG)
@@ -181,12 +181,15 @@ module tb_formal_alloc
           live[i] = 32'(i) < 32'(u_dut.u_lists.g_class[CLASS_ID].g_list.free_count_q);
           word[i] = u_dut.u_lists.g_class[CLASS_ID].g_list.u_stack.g_flops.mem[i];
         end
+        // A pop reads its word from the slot just above the list's count.
         live[DEPTH] = u_dut.u_lists.pop_read_q && u_dut.u_lists.pop_class_q == CLASS_W'(CLASS_ID);
-        word[DEPTH] = u_dut.u_lists.stack_rdata[CLASS_ID];
+        word[DEPTH] = u_dut.u_lists.g_class[CLASS_ID].g_list.u_stack.g_flops.mem[
+            u_dut.u_lists.g_class[CLASS_ID].g_list.free_count_q];
         live[DEPTH+1] = pop_done_o && u_check.pop_class_q[1] == CLASS_W'(CLASS_ID);
         word[DEPTH+1] = NODE_PTR_W'(pop_ptr_o);
 
         list_ok[list] = 32'(u_dut.u_lists.g_class[CLASS_ID].g_list.free_count_q) <= DEPTH
+            && (!live[DEPTH] || 32'(u_dut.u_lists.g_class[CLASS_ID].g_list.free_count_q) < DEPTH)
             && (!live[DEPTH+1] || pop_ptr_o[PTR_W-1:NODE_PTR_W] == '0)
             && (!u_dut.init_q || 32'(u_dut.u_lists.g_class[CLASS_ID].g_list.free_count_q)
             == ((32'(u_dut.init_idx_q) < DEPTH) ? 32'(u_dut.init_idx_q) : DEPTH));

@@ -36,6 +36,7 @@ module hem_host_acct_regs
   logic [ WORD_W-1:0] select_word;
   logic [ WORD_W-1:0] select_new;
   logic               acct_answer;
+  logic               select_write;
 
   always_comb begin
     select_word                          = '0;
@@ -51,7 +52,7 @@ module hem_host_acct_regs
       acct_class_q     <= '0;
       acct_refused_q   <= 1'b0;
     end else begin
-      if (write_i && write_offset_i == REG_ACCT_SELECT) begin
+      if (select_write) begin
         acct_partition_q <= select_new[PART_W-1:0];
         acct_class_q     <= select_new[ACCT_CLASS_LSB+:CLASS_W];
       end
@@ -61,8 +62,12 @@ module hem_host_acct_regs
     end
   end
 
-  assign acct_partition_o = acct_partition_q;
-  assign acct_class_o     = acct_class_q;
+  // The allocator registers the select itself and its entry once more, so
+  // it gets the select as written, and a read one cycle after the write's
+  // response shows the new entry.
+  assign select_write     = write_i && write_offset_i == REG_ACCT_SELECT;
+  assign acct_partition_o = select_write ? select_new[PART_W-1:0] : acct_partition_q;
+  assign acct_class_o     = select_write ? select_new[ACCT_CLASS_LSB+:CLASS_W] : acct_class_q;
 
   // WRITE REQUEST
   // The response to a reservation or cap write waits for the allocator's
@@ -118,6 +123,12 @@ module hem_host_acct_regs
 `ifndef SYNTHESIS
   assert property (@(posedge clk) disable iff (!rst_n) request_i |-> !acct_wr_valid_q)
   else $error("hem_host_acct_regs: account write while another waits for its answer");
+
+  // The byte merge of a reservation or cap write reads the allocator's
+  // registered entry, which follows a select write two cycles later.
+  assert property (@(posedge clk) disable iff (!rst_n)
+      request_i |-> !$past(select_write, 1) && !$past(select_write, 2))
+  else $error("hem_host_acct_regs: account write before the selected entry is read");
 
   assert property (@(posedge clk) disable iff (!rst_n)
       acct_write_valid_o && !acct_write_done_i |=> acct_write_valid_o && $stable(

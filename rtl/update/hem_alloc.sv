@@ -21,7 +21,7 @@ module hem_alloc
     input  logic                       free_valid_i,
     output logic                       free_ready_o,
     input  hem_free_t                  free_i,
-    input  logic         [ PART_W-1:0] acct_partition_i,
+    input  logic         [ PART_W-1:0] acct_partition_i,  // select as written this cycle
     input  logic         [CLASS_W-1:0] acct_class_i,
     input  logic                       acct_write_valid_i,
     input  logic                       acct_write_cap_i,
@@ -103,6 +103,22 @@ module hem_alloc
 
   assign any_push = |push_fire;
 
+  // ACCOUNT SELECT
+  // The select is registered here, in step with the register file's own
+  // copy, so that the host read below starts from a register.
+  logic [PART_W-1:0] select_partition_q;
+  logic [CLASS_W-1:0] select_class_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      select_partition_q <= '0;
+      select_class_q     <= '0;
+    end else begin
+      select_partition_q <= acct_partition_i;
+      select_class_q     <= acct_class_i;
+    end
+  end
+
   // ACCOUNTS
   logic commit;
   logic set_account;
@@ -152,8 +168,8 @@ module hem_alloc
       .unused_total_o    (unused_total),
       .used_total_o      (used_total),
       .settled_o         (settled),
-      .read_partition_i  (acct_partition_i),
-      .read_class_i      (acct_class_i),
+      .read_partition_i  (select_partition_q),
+      .read_class_i      (select_class_q),
       .read_used_o       (read_used),
       .read_reservation_o(read_reservation),
       .read_cap_o        (read_cap)
@@ -201,8 +217,8 @@ module hem_alloc
       .adm_release_i       (adm_release_i),
       .pop_valid_i         (pop_valid_i),
       .pop_class_i         (pop_class_i),
-      .acct_partition_i    (acct_partition_i),
-      .acct_class_i        (acct_class_i),
+      .acct_partition_i    (select_partition_q),
+      .acct_class_i        (select_class_q),
       .acct_write_valid_i  (acct_write_valid_i),
       .acct_write_cap_i    (acct_write_cap_i),
       .acct_write_value_i  (acct_write_value_i),
@@ -234,16 +250,26 @@ module hem_alloc
   );
 
   // HOST READ
-  always_comb begin
-    acct_reservation_o = ACCT_W'(read_reservation);
-    acct_cap_o         = ACCT_W'(read_cap);
-    acct_used_o        = ACCT_W'(read_used);
-    class_free_o       = '0;
-    class_deferred_o   = '0;
-    for (int unsigned c = 0; c < C; c++) begin
-      if (acct_class_i == CLASS_W'(c)) begin
-        class_free_o     = ACCT_W'(free_q[c]);
-        class_deferred_o = ACCT_W'(deferred_q[c]);
+  // The selected entry is registered, so a read shows it one cycle after
+  // the select register changes.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      acct_reservation_o <= '0;
+      acct_cap_o         <= '0;
+      acct_used_o        <= '0;
+      class_free_o       <= '0;
+      class_deferred_o   <= '0;
+    end else begin
+      acct_reservation_o <= ACCT_W'(read_reservation);
+      acct_cap_o         <= ACCT_W'(read_cap);
+      acct_used_o        <= ACCT_W'(read_used);
+      class_free_o       <= '0;
+      class_deferred_o   <= '0;
+      for (int unsigned c = 0; c < C; c++) begin
+        if (select_class_q == CLASS_W'(c)) begin
+          class_free_o     <= ACCT_W'(free_q[c]);
+          class_deferred_o <= ACCT_W'(deferred_q[c]);
+        end
       end
     end
   end
@@ -326,6 +352,10 @@ module hem_alloc
 
   assert property (@(posedge clk) disable iff (!rst_n) init_done_q |=> init_done_q)
   else $error("hem_alloc: init done dropped");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      acct_write_valid_i |-> acct_partition_i == select_partition_q && acct_class_i == select_class_q)
+  else $error("hem_alloc: account select changed under a reservation or cap write");
 
   // OWNERSHIP
   // Every word of a class is on its free list, deferred, or in the tree from

@@ -27,12 +27,25 @@ module hem_alloc_lists
   typedef logic [NODE_PTR_W-1:0] ptr_t;
 
   // FREE LISTS
-  // Each list is a stack in its own memory. A pop reads the top word and the
-  // pointer leaves one cycle later through a register. A release waits for
-  // a cycle in which its class is not popped.
+  // Each list is a stack in its own memory. A pop is counted in the cycle
+  // it is asked for and reads its word in the next cycle, from the pop
+  // register, so no input reaches a stack macro in its own cycle. The
+  // pointer leaves one cycle later, straight from the macro. A release
+  // waits while its class reads a pop.
   ptr_t stack_rdata[C];
   logic pop_read_q;
   logic [CLASS_W-1:0] pop_class_q;
+  logic [CLASS_W-1:0] answer_class_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pop_read_q <= 1'b0;
+      pop_class_q <= '0;
+    end else begin
+      pop_read_q <= pop_valid_i && !init_i;
+      pop_class_q <= pop_class_i;
+    end
+  end
 
   for (genvar c = 0; c < C; c++) begin : g_class
     localparam int unsigned DEPTH = alloc_class_depth(CFG, c);
@@ -41,15 +54,18 @@ module hem_alloc_lists
       localparam int unsigned STACK_ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
 
       count_t free_count_q;
-      logic pop_fire;
+      logic pop_take;
+      logic pop_fire;  // the stack reads a pop
       logic en;
       logic write;
       logic [STACK_ADDR_W-1:0] addr;
       ptr_t wdata;
 
-      assign pop_fire  = pop_valid_i && pop_class_i == CLASS_W'(c) && !init_i;
+      assign pop_take  = pop_valid_i && pop_class_i == CLASS_W'(c) && !init_i;
+      assign pop_fire  = pop_read_q && pop_class_q == CLASS_W'(c);
       assign push_o[c] = release_valid_i && release_class_i == CLASS_W'(c) && !pop_fire && !init_i;
 
+      // A word pushed in the cycle of a pop of its class is the word popped.
       always_comb begin
         en    = 1'b0;
         write = 1'b0;
@@ -62,7 +78,7 @@ module hem_alloc_lists
           wdata = ptr_t'(init_idx_i);
         end else if (pop_fire) begin
           en   = 1'b1;
-          addr = STACK_ADDR_W'(free_count_q - 1'b1);
+          addr = STACK_ADDR_W'(free_count_q);
         end else if (push_o[c]) begin
           en    = 1'b1;
           write = 1'b1;
@@ -91,10 +107,8 @@ module hem_alloc_lists
           if (int'(init_idx_i) < DEPTH) begin
             free_count_q <= free_count_q + 1'b1;
           end
-        end else if (pop_fire) begin
-          free_count_q <= free_count_q - 1'b1;
-        end else if (push_o[c]) begin
-          free_count_q <= free_count_q + 1'b1;
+        end else begin
+          free_count_q <= free_count_q + count_t'(push_o[c]) - count_t'(pop_take);
         end
       end
 
@@ -109,18 +123,19 @@ module hem_alloc_lists
   // POP ANSWER
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pop_read_q  <= 1'b0;
-      pop_class_q <= '0;
-      pop_done_o  <= 1'b0;
-      pop_ptr_o   <= '0;
+      pop_done_o     <= 1'b0;
+      answer_class_q <= '0;
     end else begin
-      pop_read_q  <= pop_valid_i;
-      pop_class_q <= pop_class_i;
-      pop_done_o  <= pop_read_q;
-      for (int unsigned c = 0; c < C; c++) begin
-        if (pop_read_q && pop_class_q == CLASS_W'(c)) begin
-          pop_ptr_o <= PTR_W'(stack_rdata[c]);
-        end
+      pop_done_o     <= pop_read_q;
+      answer_class_q <= pop_class_q;
+    end
+  end
+
+  always_comb begin
+    pop_ptr_o = '0;
+    for (int unsigned c = 0; c < C; c++) begin
+      if (pop_done_o && answer_class_q == CLASS_W'(c)) begin
+        pop_ptr_o = PTR_W'(stack_rdata[c]);
       end
     end
   end
@@ -129,6 +144,10 @@ module hem_alloc_lists
   // The lint reads the reset in disable iff as a synchronous use of rst_n.
   // verilator lint_off SYNCASYNCNET
 `ifndef SYNTHESIS
+  assert property (@(posedge clk) disable iff (!rst_n) pop_valid_i |-> int'(pop_class_i) < C
+      && alloc_class_depth(CFG, int'(pop_class_i)) != 0)
+  else $error("hem_alloc_lists: pop of class %0d, which has no list", pop_class_i);
+
   for (genvar c = 0; c < C; c++) begin : g_assert
     assert property (@(posedge clk) disable iff (!rst_n)
         push_o[c] |-> int'(free_count_o[c]) < alloc_class_depth(
@@ -137,7 +156,7 @@ module hem_alloc_lists
     else $error("hem_alloc_lists: release into the full list of class %0d", c);
 
     assert property (@(posedge clk) disable iff (!rst_n)
-        pop_valid_i && pop_class_i == CLASS_W'(c) && !init_i |-> free_count_o[c] != '0)
+        pop_valid_i && pop_class_i == CLASS_W'(c) && !init_i |-> free_count_o[c] != '0 || push_o[c])
     else $error("hem_alloc_lists: pop from the empty list of class %0d", c);
   end
 `endif

@@ -37,11 +37,11 @@ module tb;
   logic [31:0] acct_write_value = '0;
   logic acct_write_done;
   logic acct_write_refused;
-  logic [16:0] acct_reservation;
-  logic [16:0] acct_cap;
-  logic [16:0] acct_used;
-  logic [16:0] class_free;
-  logic [16:0] class_deferred;
+  logic [ALLOC_WORD_W-1:0] acct_reservation;
+  logic [ALLOC_WORD_W-1:0] acct_cap;
+  logic [ALLOC_WORD_W-1:0] acct_used;
+  logic [ALLOC_WORD_W-1:0] class_free;
+  logic [ALLOC_WORD_W-1:0] class_deferred;
 
   hem_alloc #(
       .CFG(CFG)
@@ -484,7 +484,7 @@ module tb;
 
   // Cycle of the last rise of CLASS_FREE for the class in acct_class.
   int free_rise = -1;
-  logic [16:0] free_seen = '0;
+  logic [ALLOC_WORD_W-1:0] free_seen = '0;
 
   always @(negedge clk) begin
     if (rst_n && class_free == free_seen + 1'b1) free_rise = cycle;
@@ -492,8 +492,9 @@ module tb;
   end
 
   // Every freed word is counted on its free list a fixed time after its
-  // handover, DELAY cycles plus the release register and the list count.
-  localparam int RETURN_LAG = 2;
+  // handover, DELAY cycles plus the release register and the list count,
+  // and CLASS_FREE shows it one cycle later.
+  localparam int RETURN_LAG = 3;
 
   task automatic test_release_time();
     int c;
@@ -630,10 +631,23 @@ module tb;
 
 
   // ACCOUNT REGISTER ACCESS
-  task automatic account_write(int p, int c, bit cap, int value, output bit refused);
-    @(negedge clk);
+  // The allocator registers the select and then the selected entry, so the
+  // entry is read two cycles after the select changes.
+  localparam int READ_CYCLES = 2;
+
+  task automatic select_entry(int p, int c);
     acct_partition = PART_W'(p);
     acct_class = CLASS_W'(c);
+    repeat (READ_CYCLES) @(posedge clk);
+    #1;
+  endtask
+
+  // The register file sets the select ahead of a reservation or cap write
+  // and holds it until the answer.
+  task automatic account_write(int p, int c, bit cap, int value, output bit refused);
+    @(negedge clk);
+    select_entry(p, c);
+    @(negedge clk);
     acct_write_cap = cap;
     acct_write_value = 32'(value);
     acct_write_valid = 1'b1;
@@ -647,9 +661,7 @@ module tb;
   task automatic account_read(int p, int c, output int reservation, output int cap,
                               output int used);
     @(negedge clk);
-    acct_partition = PART_W'(p);
-    acct_class = CLASS_W'(c);
-    #1;
+    select_entry(p, c);
     reservation = int'(acct_reservation);
     cap = int'(acct_cap);
     used = int'(acct_used);
@@ -719,9 +731,8 @@ module tb;
     pop_word(c);
     wait_pops();
     release_admission();
-    acct_class = CLASS_W'(c);
-    #1;
-    check(class_free == 17'(1), $sformatf("class free %0d, expected 1", class_free));
+    select_entry(int'(acct_partition), c);
+    check(class_free == ALLOC_WORD_W'(1), $sformatf("class free %0d, expected 1", class_free));
 
     // A class with only shadow words is never refused for its cap.
     begin
@@ -912,8 +923,7 @@ module tb;
       int total;
       total = 0;
       foreach (classes[i]) begin
-        acct_class = CLASS_W'(classes[i]);
-        #1;
+        select_entry(int'(acct_partition), classes[i]);
         check(int'(class_deferred) <= deferred_words(classes[i]), $sformatf(
               "class %0d deferred %0d of %0d", classes[i], class_deferred,
               deferred_words(classes[i])));
@@ -924,8 +934,7 @@ module tb;
     settle_model();
     repeat (2 * 48 * 2) @(negedge clk);
     foreach (classes[i]) begin
-      acct_class = CLASS_W'(classes[i]);
-      #1;
+      select_entry(int'(acct_partition), classes[i]);
       check(int'(class_free) == depth_of(classes[i]) && class_deferred == '0, $sformatf(
             "class %0d back to %0d free words, %0d deferred", classes[i], class_free,
             class_deferred));
