@@ -451,8 +451,12 @@ ring may change the VRF. After init every VRF belongs to partition 0.
 
 A write of ``MAP_PARTITION`` moves the VRF selected by ``MAP_VRF`` to
 another partition. The write is refused, and nothing changes, unless the
-VRF is empty (no route of any length in either family) and no command for
-it is queued, suspended or running. A write naming a VRF or a partition at
+VRF is empty and no command for it is queued, suspended or running. A VRF
+is empty when it holds no route of any length in either family (so no
+default route and no overflow entry) and neither of its trees holds a word
+(both roots are invalid). A tree can hold words without a route, when a
+command stopped by an uncorrectable word left them behind (see Faulted
+VRFs), and the VRF then stays in its partition. A write naming a VRF or a partition at
 or above the configured number is refused too, and a read of such a VRF
 returns 0. A refused write sets
 ``MAP_STATUS.REFUSED`` and ``IRQ_STATUS.MAP_REFUSED``. A taken write clears
@@ -634,6 +638,10 @@ and ``IRQ_STATUS.RESV_REFUSED``, and a taken write clears
 
 ``CLASS_FREE`` and ``CLASS_DEFERRED`` show, for the class in
 ``ACCT_SELECT``, the words on the free list and the words in deferred free.
+``ACCT_RESERVATION``, ``ACCT_CAP``, ``ACCT_USED``, ``CLASS_FREE`` and
+``CLASS_DEFERRED`` are read through a register, so a read returns the
+counts of the cycle before it was accepted. A read accepted after the
+response of an ``ACCT_SELECT`` write returns the newly selected entry.
 Once deferred free has drained, ``CLASS_FREE`` of every class is back to
 the class depth minus the words in the tree.
 
@@ -1228,7 +1236,10 @@ longer trust the tables of its VRF. It marks the VRF faulted, which sets
 - every later command for it completes with ``ST_ECC_ERROR`` and writes
   nothing, in both families,
 - lookups of the VRF continue and answer as described above,
-- map writes of the VRF follow the usual rules.
+- map writes of the VRF follow the usual rules, so a VRF whose partly
+  applied command left words in a tree (for example the boundary entry of
+  an insert whose start entry was never written) is refused a map write
+  even once every route has been deleted.
 
 The flag stays set until software clears it by writing 1 to
 ``FAULT_STATUS.FAULTED`` with the VRF selected in ``FAULT_VRF``. Software is

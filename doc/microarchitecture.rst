@@ -103,7 +103,7 @@ Units
      - reservation, cap and usage per partition and class
    * - VRF map
      - ``hem_vrf_map``
-     - partition and route count per VRF, faulted flags
+     - partition, route count and tree flags per VRF, faulted flags
    * - Tree update engine
      - ``hem_tree_engine``
      - probes, node edits, splits, merges, completions
@@ -344,6 +344,9 @@ that carry another id (a scrubber read, an older wave) are ignored.
      - insert of a separator into a node, split of an overfull node
    * - ``hem_node_join``
      - merge with a sibling or borrow from it, and the parent rewrite
+   * - ``hem_node_halves``
+     - the split of a wide node at a given count into two nodes and a
+       median, shared by ``hem_node_split`` and ``hem_node_join``
    * - ``hem_cascade``
      - the split or merge cascade from the leaf up, one level at a time,
        over ``hem_node_split`` and ``hem_node_join``
@@ -822,7 +825,15 @@ Allocator
 ---------
 
 Each class has a free list, a stack in its own memory. A pop takes the top
-pointer and hands it out two cycles later. A freed word waits in the
+pointer and hands it out two cycles later. The list count drops in the
+cycle the pop is asked for, and the stack reads the word in the next cycle
+from a register that holds the pop, at the new count. No input port thus
+reaches a stack macro in its own cycle, which the routed allocator did not
+meet (the leaf class has the deepest tiling). The pointer leaves straight
+from the macro output through the class mux, so the two cycles are kept.
+A word released in the cycle of a pop of its class is written at the old
+count and is the word popped. A release waits only while its class reads a
+pop. A freed word waits in the
 deferred queue, stamped with its handover cycle, and returns to its list
 ``lookup_latency + frame_len`` cycles later, when no lookup can still hold
 its address. The queue holds 32 words and ``free_ready_o`` drops before it
@@ -849,6 +860,59 @@ We keep the accounts in flops: the usage, reservation and cap of every
 partition and class, 16 by 17 entries of 17 bits each at full size. The
 class sums are two adder stages over groups of four partitions, and the
 admission reads one partition row through a registered multiplexer.
+
+The host read of one entry selects one class's counts of every partition,
+about 1.1 ns of logic, which did not fit between an input and an output of
+the unit. The allocator therefore registers the select and then the
+selected entry, including ``CLASS_FREE`` and ``CLASS_DEFERRED``. The
+register file hands over the select as it is being written, so the
+allocator's select register changes in the same cycle as the register
+file's own, and the entry is registered one cycle later. A read accepted
+after the response of an ``ACCT_SELECT`` write therefore sees the new
+entry. A reservation or cap write uses the allocator's select register,
+and the register file's byte merge reads the registered entry, which the
+write order of the register port leaves at least three cycles to settle.
+Word counts, pointers into a class and the account fields are
+``ALLOC_WORD_W`` (17) bits wide.
+
+VRF map
+-------
+
+The map (``hem_vrf_map``) keeps one word per VRF in a single-port RAM: the
+partition, the count of routes, and one tree flag per family that is set
+while that family's root is valid. A root is valid exactly while its tree
+holds a word, so the tree flags see the words that a partly applied command
+leaves without a route count, such as the boundary entry of a two-leaf
+insert whose start entry was never written. Four requesters share the RAM
+port in turn: the engine's partition query, the host's map read, the host's
+map write and the queue of deltas. A map write and a delta are
+read-modify-writes that keep the port for their write in the next cycle.
+
+A delta is a route count change, handed over when a command completes, or
+a copy of a root-table write. Root writes are taken from the sequencer's
+root-table port (``mnt_root_o``) after init, so the writes of the engine
+and the scrubber's repairs are both seen, and the init sequence is left
+out because the map's own init walk clears every flag. The root table takes
+one operation per frame, and a command hands over at most one count change,
+so the four-entry queue drains faster than it fills, which an assertion
+checks.
+
+A map write is taken only when the count is 0, both tree flags are clear,
+and no command for the VRF is queued, suspended or on the engine. A count
+change still waiting in the queue counts as a use of the VRF. The tree
+flags are taken from the newest root write of the VRF still waiting in the
+queue, or else from the RAM word, so a write made right after a delete that
+emptied the tree is not refused. The default route and overflow entries
+need no flag of their own. Their commands write one word with no later read
+that could stop them, so the route count always covers them.
+
+We keep the tree flags in the map word because the map RAM has room for
+them. At full size it is tiled from ``fakeram7_2048x39`` macros, and its
+word of 24 bits grows to 26, so the flags cost no macro and no flop. Flags
+in flops would cost 8,192 registers and a 4,096-way read mux, and reading
+the root table itself would take a maintenance slot for every map write.
+The price is one read-modify-write of the map port per root write, which is
+at most one per frame.
 
 Memories
 --------
@@ -887,7 +951,7 @@ Memories
    * - VRF map
      - 1
      - VRFs
-     - partition, route count
+     - partition, route count, tree flag per family
    * - Faulted flags
      - 1, flops
      - VRFs
