@@ -196,9 +196,12 @@ module hem_alloc_admit
     end
   end
 
-  // Frees wait while an admission or account write is checked.
+  // Frees wait while an admission or account write is checked. A free in
+  // the cycle an account write arrives is let in, because the write's check
+  // waits for the sums to settle after it, and closing on the request would
+  // put an input port straight on free_ready_o.
   assign handover_open_o = admission_state_q inside {ADMIT_IDLE, ADMIT_WAIT}
-      && !(admission_state_q == ADMIT_IDLE && (adm_pending_q || acct_pending));
+      && !(admission_state_q == ADMIT_IDLE && adm_pending_q);
 
   // ADMISSION CHECK
   // Per class, in two register stages. Shadow words draw on the reserve
