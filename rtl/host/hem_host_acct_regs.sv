@@ -126,8 +126,11 @@ module hem_host_acct_regs
 
   // The byte merge of a reservation or cap write reads the allocator's
   // registered entry, which follows a select write two cycles later.
-  assert property (@(posedge clk) disable iff (!rst_n)
-      request_i |-> !$past(select_write, 1) && !$past(select_write, 2))
+  assert property (@(posedge clk) disable iff (!rst_n) request_i |-> !$past(
+      select_write, 1
+  ) && !$past(
+      select_write, 2
+  ))
   else $error("hem_host_acct_regs: account write before the selected entry is read");
 
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -21,7 +21,7 @@ module hem_alloc
     input  logic                       free_valid_i,
     output logic                       free_ready_o,
     input  hem_free_t                  free_i,
-    input  logic         [ PART_W-1:0] acct_partition_i,  // select as written this cycle
+    input  logic         [ PART_W-1:0] acct_partition_i,      // select as written this cycle
     input  logic         [CLASS_W-1:0] acct_class_i,
     input  logic                       acct_write_valid_i,
     input  logic                       acct_write_cap_i,
@@ -106,7 +106,7 @@ module hem_alloc
   // ACCOUNT SELECT
   // The select is registered here, in step with the register file's own
   // copy, so that the host read below starts from a register.
-  logic [PART_W-1:0] select_partition_q;
+  logic [ PART_W-1:0] select_partition_q;
   logic [CLASS_W-1:0] select_class_q;
 
   always_ff @(posedge clk or negedge rst_n) begin

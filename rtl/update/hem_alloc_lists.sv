@@ -39,10 +39,10 @@ module hem_alloc_lists
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pop_read_q <= 1'b0;
+      pop_read_q  <= 1'b0;
       pop_class_q <= '0;
     end else begin
-      pop_read_q <= pop_valid_i && !init_i;
+      pop_read_q  <= pop_valid_i && !init_i;
       pop_class_q <= pop_class_i;
     end
   end
@@ -145,7 +145,9 @@ module hem_alloc_lists
   // verilator lint_off SYNCASYNCNET
 `ifndef SYNTHESIS
   assert property (@(posedge clk) disable iff (!rst_n) pop_valid_i |-> int'(pop_class_i) < C
-      && alloc_class_depth(CFG, int'(pop_class_i)) != 0)
+      && alloc_class_depth(
+      CFG, int'(pop_class_i)
+  ) != 0)
   else $error("hem_alloc_lists: pop of class %0d, which has no list", pop_class_i);
 
   for (genvar c = 0; c < C; c++) begin : g_assert

@@ -43,7 +43,7 @@ module hem_vrf_map
   typedef struct packed {
     logic [PART_W-1:0]   partition;
     logic [ROUTES_W-1:0] routes;
-    logic [1:0]          trees;  // root valid, per family
+    logic [1:0]          trees;      // root valid, per family
   } map_word_t;
 
   localparam int unsigned WORD_W = $bits(map_word_t);
@@ -173,14 +173,14 @@ module hem_vrf_map
       for (int unsigned d = 0; d < DELTA_DEPTH; d++) begin
         if (route_delta_i.valid && !valid_next[d] && !placed) begin
           valid_next[d] = 1'b1;
-          slot_next[d]  = '{
+          slot_next[d] = '{
               vrf: route_delta_i.vrf,
               tree: 1'b0,
               family: 1'b0,
               root_valid: 1'b0,
               decrement: route_delta_i.decrement
           };
-          placed        = 1'b1;
+          placed = 1'b1;
         end else if (root_write && !valid_next[d] && !root_placed) begin
           valid_next[d] = 1'b1;
           slot_next[d] = '{
@@ -446,8 +446,7 @@ module hem_vrf_map
   assert property (@(posedge clk) disable iff (!rst_n) root_write |-> !init_q)
   else $error("hem_vrf_map: root write of VRF %0d during the init walk", mnt_root_i.vrf);
 
-  assert property (@(posedge clk) disable iff (!rst_n)
-      root_write |-> int'(mnt_root_i.vrf) < V)
+  assert property (@(posedge clk) disable iff (!rst_n) root_write |-> int'(mnt_root_i.vrf) < V)
   else $error("hem_vrf_map: root write of VRF %0d out of range", mnt_root_i.vrf);
 
   assert property (@(posedge clk) disable iff (!rst_n) write_ok |-> op_trees == '0)
