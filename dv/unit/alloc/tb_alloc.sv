@@ -482,19 +482,21 @@ module tb;
     check_usage("after deferred free");
   endtask
 
-  // Cycle of the last rise of CLASS_FREE for the class in acct_class.
+  // Cycle in which the free list of the class in acct_class last grew.
+  // CLASS_FREE shows the list count through a register, one cycle later.
+  localparam int SHOW_LAG = 1;
+
   int free_rise = -1;
   logic [ALLOC_WORD_W-1:0] free_seen = '0;
 
   always @(negedge clk) begin
-    if (rst_n && class_free == free_seen + 1'b1) free_rise = cycle;
+    if (rst_n && class_free == free_seen + 1'b1) free_rise = cycle - SHOW_LAG;
     free_seen <= class_free;
   end
 
   // Every freed word is counted on its free list a fixed time after its
-  // handover, DELAY cycles plus the release register and the list count,
-  // and CLASS_FREE shows it one cycle later.
-  localparam int RETURN_LAG = 3;
+  // handover, DELAY cycles plus the release register and the list count.
+  localparam int RETURN_LAG = 2;
 
   task automatic test_release_time();
     int c;
