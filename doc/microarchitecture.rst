@@ -826,14 +826,14 @@ Allocator
 
 Each class has a free list, a stack in its own memory. A pop takes the top
 pointer and hands it out two cycles later. The list count drops in the
-cycle the pop is asked for, and the stack reads the word in the next cycle
-from a register that holds the pop, at the new count. No input port thus
-reaches a stack macro in its own cycle, which the routed allocator did not
-meet (the leaf class has the deepest tiling). The pointer leaves straight
-from the macro output through the class mux, so the two cycles are kept.
-A word released in the cycle of a pop of its class is written at the old
-count and is the word popped. A release waits only while its class reads a
-pop. A freed word waits in the
+cycle the pop is asked for, and the stack reads the word in the next cycle,
+at the new count, from a register that holds the pop. A pop request decoded
+straight onto the macro pins missed setup in the routed allocator, so now
+no input port reaches a stack macro in its own cycle. The pointer leaves
+straight from the macro output through the class mux, which keeps the two
+cycles. A word released in the cycle of a pop of its class is written at
+the old count and is the word popped. A release waits only while its class
+reads a pop. A freed word waits in the
 deferred queue, stamped with its handover cycle, and returns to its list
 ``lookup_latency + frame_len`` cycles later, when no lookup can still hold
 its address. The queue holds 32 words and ``free_ready_o`` drops before it
@@ -874,6 +874,15 @@ and the register file's byte merge reads the registered entry, which the
 write order of the register port leaves at least three cycles to settle.
 Word counts, pointers into a class and the account fields are
 ``ALLOC_WORD_W`` (17) bits wide.
+
+Synthesized alone at the slow corner against the unit budget (``make
+synth-unit UNIT=hem_alloc``), the allocator has no negative slack. Its
+worst path, +277 ps, runs from ``free_valid_i`` into a usage count, the
+pop pointer leaves the macros with +641 ps, and the worst path between its
+own registers has +821 ps. Frees are not held back by an account write
+request in its own cycle, because the write's check waits for the sums to
+settle after a free, and that keeps ``acct_write_valid_i`` off
+``free_ready_o``.
 
 VRF map
 -------
