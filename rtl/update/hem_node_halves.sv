@@ -29,7 +29,22 @@ module hem_node_halves
 
   // HALVES
   // The left node keeps the first entries and the right node starts after
-  // the median. Slots past a node's count are zero.
+  // the median. Slots past a node's count are zero. A wide node of a small
+  // configuration can be narrower than a node, so it is read through a copy
+  // padded with zeros to at least a node's width.
+  localparam int unsigned PAD_ENTRIES = WIDE > MAX_ENTRIES ? WIDE : MAX_ENTRIES;
+  localparam int unsigned PAD_CHILDREN = WIDE_CHILDREN > MAX_CHILDREN ? WIDE_CHILDREN : MAX_CHILDREN;
+
+  hem_entry_t [ PAD_ENTRIES-1:0]            entries;
+  logic       [PAD_CHILDREN-1:0][PTR_W-1:0] children;
+
+  always_comb begin
+    entries                     = '0;
+    children                    = '0;
+    entries[WIDE-1:0]           = entries_i;
+    children[WIDE_CHILDREN-1:0] = children_i;
+  end
+
   always_comb begin
     left_o.count  = left_count_i[COUNT_W-1:0];
     right_o.count = right_count_i[COUNT_W-1:0];
@@ -41,7 +56,7 @@ module hem_node_halves
           right_entry = entries_i[k];
         end
       end
-      left_o.entries[j]  = pos_t'(j) < left_count_i ? entries_i[j] : '0;
+      left_o.entries[j]  = pos_t'(j) < left_count_i ? entries[j] : '0;
       right_o.entries[j] = pos_t'(j) < right_count_i ? right_entry : '0;
     end
     for (int unsigned j = 0; j < MAX_CHILDREN; j++) begin
@@ -52,7 +67,7 @@ module hem_node_halves
           right_child = children_i[k];
         end
       end
-      left_o.children[j]  = pos_t'(j) <= left_count_i ? children_i[j] : '0;
+      left_o.children[j]  = pos_t'(j) <= left_count_i ? children[j] : '0;
       right_o.children[j] = pos_t'(j) <= right_count_i ? right_child : '0;
     end
   end
@@ -60,8 +75,8 @@ module hem_node_halves
   // ASSERTIONS
 `ifndef SYNTHESIS
   initial begin
-    assert (WIDE >= MAX_ENTRIES && WIDE_CHILDREN >= MAX_CHILDREN && (1 << POS_W) > WIDE)
-    else $error("hem_node_halves: wide node smaller than a node");
+    assert ((1 << POS_W) > WIDE && (1 << POS_W) > WIDE_CHILDREN)
+    else $error("hem_node_halves: %0d position bits cannot count the wide node", POS_W);
   end
 `endif
 
