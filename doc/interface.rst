@@ -456,9 +456,9 @@ is empty when it holds no route of any length in either family (so no
 default route and no overflow entry) and neither of its trees holds a word
 (both roots are invalid). A tree can hold words without a route, when a
 command stopped by an uncorrectable word left them behind (see Faulted
-VRFs), and the VRF then stays in its partition. A write naming a VRF or a partition at
-or above the configured number is refused too, and a read of such a VRF
-returns 0. A refused write sets
+VRFs), and the VRF then stays in its partition. A write naming a VRF or a
+partition at or above the configured number is refused too, and a read of
+such a VRF returns 0. A refused write sets
 ``MAP_STATUS.REFUSED`` and ``IRQ_STATUS.MAP_REFUSED``. A taken write clears
 ``MAP_STATUS.REFUSED``. The write response is returned after the decision
 is made.
