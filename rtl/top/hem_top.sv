@@ -80,7 +80,6 @@ module hem_top
   localparam int unsigned P = CFG.partitions;
   localparam int unsigned SLOT_W = $clog2(CFG.frame_len);
   localparam int unsigned CTR_W = CFG.counter_w;
-  localparam int unsigned ACCT_W = 17;  // account register fields
 
   // RESET AND FRAME
   logic              rst_sync_n;
@@ -244,47 +243,47 @@ module hem_top
   );
 
   // HOST INTERFACE
-  hem_ring_cfg_t    [       P-1:0]               ring_cfg;
-  logic             [       P-1:0]               ring_restart;
-  hem_ring_status_t [       P-1:0]               ring_status;
-  logic             [       P-1:0][WEIGHT_W-1:0] weight;
-  logic             [WEIGHT_W-1:0]               max_weight;
-  hem_map_req_t                                  map_wr;
-  hem_map_rsp_t                                  map_wr_rsp;
-  hem_map_req_t                                  map_rd;
-  hem_map_rsp_t                                  map_rd_rsp;
-  logic                                          scrub_enable;
-  logic                                          scrub_clear;
-  logic             [        31:0]               scrub_corrected;
-  logic             [        31:0]               scrub_uncorrectable;
-  logic             [        31:0]               scrub_lost;
-  logic             [        31:0]               scrub_dropped;
-  logic             [        31:0]               scrub_passes;
-  logic             [        31:0]               scrub_pass_frames;
-  logic             [        31:0]               scrub_log;
-  logic                                          scrub_event;
-  logic             [   VRF_W-1:0]               fault_select;
-  logic                                          fault_selected;
-  logic             [     VRF_W:0]               fault_count;
-  hem_vrf_use_t                                  fault_event;
-  hem_vrf_use_t                                  fault_clear;
-  logic             [  PART_W-1:0]               acct_partition;
-  logic             [ CLASS_W-1:0]               acct_class;
-  logic                                          acct_write_valid;
-  logic                                          acct_write_cap;
-  logic             [        31:0]               acct_write_value;
-  logic                                          acct_write_done;
-  logic                                          acct_write_refused;
-  logic             [  ACCT_W-1:0]               acct_reservation;
-  logic             [  ACCT_W-1:0]               acct_cap;
-  logic             [  ACCT_W-1:0]               acct_used;
-  logic             [  ACCT_W-1:0]               class_free;
-  logic             [  ACCT_W-1:0]               class_deferred;
+  hem_ring_cfg_t    [           P-1:0]               ring_cfg;
+  logic             [           P-1:0]               ring_restart;
+  hem_ring_status_t [           P-1:0]               ring_status;
+  logic             [           P-1:0][WEIGHT_W-1:0] weight;
+  logic             [    WEIGHT_W-1:0]               max_weight;
+  hem_map_req_t                                      map_wr;
+  hem_map_rsp_t                                      map_wr_rsp;
+  hem_map_req_t                                      map_rd;
+  hem_map_rsp_t                                      map_rd_rsp;
+  logic                                              scrub_enable;
+  logic                                              scrub_clear;
+  logic             [            31:0]               scrub_corrected;
+  logic             [            31:0]               scrub_uncorrectable;
+  logic             [            31:0]               scrub_lost;
+  logic             [            31:0]               scrub_dropped;
+  logic             [            31:0]               scrub_passes;
+  logic             [            31:0]               scrub_pass_frames;
+  logic             [            31:0]               scrub_log;
+  logic                                              scrub_event;
+  logic             [       VRF_W-1:0]               fault_select;
+  logic                                              fault_selected;
+  logic             [         VRF_W:0]               fault_count;
+  hem_vrf_use_t                                      fault_event;
+  hem_vrf_use_t                                      fault_clear;
+  logic             [      PART_W-1:0]               acct_partition;
+  logic             [     CLASS_W-1:0]               acct_class;
+  logic                                              acct_write_valid;
+  logic                                              acct_write_cap;
+  logic             [            31:0]               acct_write_value;
+  logic                                              acct_write_done;
+  logic                                              acct_write_refused;
+  logic             [ALLOC_WORD_W-1:0]               acct_reservation;
+  logic             [ALLOC_WORD_W-1:0]               acct_cap;
+  logic             [ALLOC_WORD_W-1:0]               acct_used;
+  logic             [ALLOC_WORD_W-1:0]               class_free;
+  logic             [ALLOC_WORD_W-1:0]               class_deferred;
 
   hem_host_regs #(
       .CFG   (CFG),
       .ADDR_W(AXIL_ADDR_W),
-      .ACCT_W(ACCT_W)
+      .ACCT_W(ALLOC_WORD_W)
   ) u_host_regs (
       .clk                      (clk),
       .rst_n                    (rst_sync_n),
@@ -537,6 +536,8 @@ module hem_top
       .part_query_i    (part_query),
       .part_answer_o   (part_answer),
       .route_delta_i   (route_delta),
+      .init_done_i     (init_done),
+      .mnt_root_i      (mnt_root),
       .queue_vrf_i     (queue_vrf),
       .suspended_vrf_i (suspended_vrf),
       .engine_vrf_i    (engine_vrf),

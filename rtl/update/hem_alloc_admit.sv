@@ -4,7 +4,7 @@ module hem_alloc_admit
   import hem_alloc_pkg::*;
 #(
     parameter hem_cfg_t CFG = HEM_CFG_FULL,
-    parameter int unsigned COUNT_BITS = 17,  // word count width
+    parameter int unsigned COUNT_BITS = ALLOC_WORD_W,  // word count width
     localparam int unsigned C = NUM_CLASSES,
     localparam int unsigned SUM_W = COUNT_BITS + 1,
     localparam int unsigned RESERVE_W = ALLOC_RESERVE_W
@@ -196,9 +196,12 @@ module hem_alloc_admit
     end
   end
 
-  // Frees wait while an admission or account write is checked.
+  // Frees wait while an admission or account write is checked. A free in
+  // the cycle an account write arrives is let in, because the write's check
+  // waits for the sums to settle after it, and closing on the request would
+  // put an input port straight on free_ready_o.
   assign handover_open_o = admission_state_q inside {ADMIT_IDLE, ADMIT_WAIT}
-      && !(admission_state_q == ADMIT_IDLE && (adm_pending_q || acct_pending));
+      && !(admission_state_q == ADMIT_IDLE && adm_pending_q);
 
   // ADMISSION CHECK
   // Per class, in two register stages. Shadow words draw on the reserve
