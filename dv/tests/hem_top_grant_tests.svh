@@ -16,12 +16,11 @@
   localparam int unsigned GRANT_PERIOD_WRITTEN[2] = '{1, 0};
   localparam int unsigned GRANT_PERIOD_STORED[2] = '{2, 0};
 
-  // Terms of the bound
+  // Terms of the bound, as the specification gives them (Update scheduler,
+  // grant bound)
   localparam int unsigned GRANT_STEP_NO_WALK = 124;  // longest step without a walk, frames
   localparam int unsigned GRANT_STEP_AFTER_WALK = 84;  // a delete's frames besides its walk
-  localparam int unsigned GRANT_IDLE_FRAMES = 1;  // frames the arbiter leaves idle per grant
-  localparam int unsigned GRANT_WRITEBACKS_PER_READ = 1;
-  localparam int unsigned GRANT_SCRUB_TURN = 1 + GRANT_WRITEBACKS_PER_READ;  // frames of a turn
+  localparam int unsigned GRANT_MAX_WEIGHT = 1;  // MAX_WEIGHT after reset
   localparam int unsigned GRANT_HOST_CYCLES = 300;  // doorbell, fetch and completion write
 
   bit grant_on = 1'b0;
@@ -34,37 +33,28 @@
         GRANT_STEP_NO_WALK;
   endfunction
 
+  // C_N, the longest step with the scrubber's frames at SCRUB_PERIOD N
+  function automatic longint unsigned grant_step_scrub_frames(int unsigned period,
+                                                              int unsigned chunk);
+    longint unsigned c = grant_step_frames(chunk);
+    if (period == 0) return 2 * c + 1;
+    if (period == 2) return 3 * c + 3;
+    return 2 * c + 3;
+  endfunction
+
   // Longest doorbell-to-completion time of a command of a partition of
-  // weight w_p, with the other eligible partitions' weights w_q.
-  // - Engine frames: ceil(C / w_p) rounds, each the sum over the others of
-  //   (w_q + C), then the partition's own step of at most C.
-  // - The arbiter leaves at most one idle frame per grant, and a scrubber
-  //   read in an idle frame brings at most one write-back, which is served
-  //   ahead of the engine.
-  // - At SCRUB_PERIOD N of 2 or more, the scrubber also goes first in one
-  //   frame of every N. That read and its write-back make a turn of 2
-  //   frames, and the next frame of its own comes N frames after the
-  //   write-back, so every N + 1 frames hold at most one turn. At N = 0 it
-  //   has no frame of its own.
+  // weight w while others[] have commands. The grant comes within
+  // (Q * (R + 1) + 1) * (C_N + 1) frames of eligibility, R = ceil(C_N * M / w),
+  // and the partition's own step takes at most C_N frames more.
   function automatic longint unsigned grant_bound_cycles(int unsigned period,
                                                          int unsigned weight,
                                                          int unsigned others[$]);
     longint unsigned n = (period == 1) ? 2 : period;  // a write of 1 is stored as 2
-    longint unsigned step = grant_step_frames(GRANT_SCRUB_CHUNK);
+    longint unsigned step = grant_step_scrub_frames(n, GRANT_SCRUB_CHUNK);
     longint unsigned w = (weight == 0) ? 1 : weight;
-    longint unsigned rounds = (step + w - 1) / w;
-    longint unsigned round_frames = 0;
-    longint unsigned engine;
-    longint unsigned grants;
-    longint unsigned frames;
-    foreach (others[i]) round_frames += others[i] + step;
-    engine = rounds * round_frames + step;
-    grants = rounds * others.size() + 1;
-    frames = engine + grants * GRANT_IDLE_FRAMES * GRANT_WRITEBACKS_PER_READ;
-    if (n != 0) begin
-      frames = ((frames + GRANT_SCRUB_TURN) * (n + 1) + n - GRANT_SCRUB_TURN) /
-          (n + 1 - GRANT_SCRUB_TURN);
-    end
+    longint unsigned rounds = (step * GRANT_MAX_WEIGHT + w - 1) / w;
+    longint unsigned q = others.size();
+    longint unsigned frames = (q * (rounds + 1) + 1) * (step + 1) + step;
     return FRAME * frames + GRANT_HOST_CYCLES;
   endfunction
 
