@@ -1,4 +1,14 @@
 export HEM_TARGET = scrub
 export DESIGN_NAME = hem_scrub
 export HEM_SDC = unit.sdc
+
+# FLOORPLAN
+# The 85,121 port bits (the taps of every memory) set the die. At about 146
+# pins per micron of side on M4 to M7, as for the sequencer, they need a die
+# of 590 um.
+export IO_PLACER_H = M4 M6
+export IO_PLACER_V = M5 M7
+export CORE_UTILIZATION =
+export DIE_AREA = 0 0 600 600
+export CORE_AREA = 2.16 2.16 597.84 597.84
 include $(dir $(lastword $(MAKEFILE_LIST)))../common.mk
