@@ -5,10 +5,10 @@ export HEM_SDC = unit.sdc
 # FLOORPLAN
 # The 85,121 port bits (the taps of every memory) set the die. At about 146
 # pins per micron of side on M4 to M7, as for the sequencer, they need a die
-# of 590 um.
+# of 590 um, and a die of 600 um left pin clashes at two places on its edge.
 export IO_PLACER_H = M4 M6
 export IO_PLACER_V = M5 M7
 export CORE_UTILIZATION =
-export DIE_AREA = 0 0 600 600
-export CORE_AREA = 2.16 2.16 597.84 597.84
+export DIE_AREA = 0 0 640 640
+export CORE_AREA = 2.16 2.16 637.84 637.84
 include $(dir $(lastword $(MAKEFILE_LIST)))../common.mk
