@@ -214,6 +214,47 @@ and runs under ``make test`` unless the row says otherwise.
        The delete completes as success, lookups that read the bad replica
        answer error and every other answer is checked, and the error count
        and log hold the lookups' errors only.
+   * - R14
+     - Debt kept while idle is never repaid. A victim at weight 1 against a
+       flooder at 16 leaves a 5-frame insert 79 in debt, and rounds that
+       credit only waiting partitions never repay it, so every later
+       command of the victim waits about 16 flooder steps even within its
+       share. Clearing the debt instead lets a partition that posts one
+       command at a time escape its charge.
+     - serious
+     - A partition whose queue runs dry loses its positive credit and keeps
+       its debt. Every round credits an idle partition in debt with its
+       weight, up to zero.
+     - Scheduler unit test (one command at a time faster than its share at
+       weights 1:16, 1:4 and 8:255), top-level ``debt_weight`` (weight 1
+       posting one command at a time against a flooder at 16, held to its
+       weight) and ``debt_victim`` (median within twice unloaded).
+       Scheduler proofs at the proof size's own widths with debts kept.
+   * - R15
+     - A scrub period of 0 (idle slots only) would be raised to 2, and at
+       N = 2 the scrubber's reads and write-backs can take three frames of
+       four from a step of many frames, so the stated bound undercounts.
+     - serious
+     - Only a write of 1 is stored as 2, and 0 keeps its meaning. The grant
+       bound is stated for every legal period with the write-backs counted.
+     - Top-level ``scrub_grant`` at the shortest legal period (a write of 1
+       reads back 2) and at 0, every command timed against the stated
+       bound.
+   * - R16
+     - A burst of four commands whose third command's beats return an
+       error: the fourth command is queued and runs, and after the restart
+       it runs again, while the queue room of the dropped commands leaks.
+       Interleaved beats of two IDs could also split a command.
+     - serious
+     - Commands are assembled per AXI ID. The first beat in error ends the
+       partition's fetch, later beats and bursts of the partition are
+       dropped with their room returned, and the consumer index stays at
+       the first command not wholly OKAY.
+     - Host unit test and top-level ``axi_read_burst_error``: error
+       responses on the first, a middle and the last command of a burst
+       and at a ring wrap, at a round trip of 200 +-50 cycles with data of
+       other partitions interleaved. No command runs twice or out of order
+       after the restart and the other partitions run on.
    * - S1
      - An AXI error during a suspended insert drops it. The host sends it
        again, the engine sees the start entry and treats it as a replace,
