@@ -42,6 +42,7 @@ module hem_lane_ingress
 
   logic                 acc_valid_q;
   logic                 acc_probe_q;
+  logic                 acc_sibling_q;
   logic [    TAG_W-1:0] acc_tag_q;
   logic [    VRF_W-1:0] acc_vrf_q;
   logic                 acc_family_q;
@@ -53,12 +54,14 @@ module hem_lane_ingress
   // maintenance reads along it can be told apart.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      acc_valid_q <= 1'b0;
-      acc_probe_q <= 1'b0;
-      acc_wave_q  <= '0;
+      acc_valid_q   <= 1'b0;
+      acc_probe_q   <= 1'b0;
+      acc_sibling_q <= 1'b0;
+      acc_wave_q    <= '0;
     end else begin
-      acc_valid_q <= accept;
-      acc_probe_q <= take_probe;
+      acc_valid_q   <= accept;
+      acc_probe_q   <= take_probe;
+      acc_sibling_q <= take_probe && probe_i.sibling;
       if (slot_i == '0) begin
         acc_wave_q <= probe_i.wave;
       end
@@ -153,6 +156,7 @@ module hem_lane_ingress
   // ROOT WAIT
   logic                 wait_valid_q;
   logic                 wait_probe_q;
+  logic                 wait_sibling_q;
   logic [    TAG_W-1:0] wait_tag_q;
   logic [    VRF_W-1:0] wait_vrf_q;
   logic                 wait_family_q;
@@ -165,11 +169,13 @@ module hem_lane_ingress
     if (!rst_n) begin
       wait_valid_q    <= 1'b0;
       wait_probe_q    <= 1'b0;
+      wait_sibling_q  <= 1'b0;
       wait_wave_q     <= '0;
       wait_mnt_read_q <= 1'b0;
     end else begin
       wait_valid_q    <= acc_valid_q;
       wait_probe_q    <= acc_probe_q;
+      wait_sibling_q  <= acc_sibling_q;
       wait_wave_q     <= acc_wave_q;
       wait_mnt_read_q <= root_mnt_read;
     end
@@ -209,6 +215,7 @@ module hem_lane_ingress
     if (wait_any) begin
       pipe_next.valid      = wait_valid_q;
       pipe_next.probe      = wait_probe_q;
+      pipe_next.sibling    = wait_sibling_q;
       pipe_next.vrf        = wait_vrf_q;
       pipe_next.family     = wait_family_q;
       pipe_next.key        = wait_key_q;
@@ -277,6 +284,9 @@ module hem_lane_ingress
 
   assert property (@(posedge clk) disable iff (!rst_n) !(root_mnt && root_read))
   else $error("ingress: root table maintenance while a lookup reads it");
+
+  assert property (@(posedge clk) disable iff (!rst_n) wait_sibling_q |-> wait_probe_q)
+  else $error("ingress: sibling flag without a probe");
 
   assert property (@(posedge clk) disable iff (!rst_n) !(wait_mnt_read_q && wait_probe_q))
   else $error("ingress: maintenance read and probe share the root tap");

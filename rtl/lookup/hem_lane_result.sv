@@ -119,8 +119,10 @@ module hem_lane_result
   end
 
   // PROBE RESPONSE
+  // A sibling probe leaves its key's path above the leaves, so its answer
+  // means nothing and none is given.
   assign probe_rsp_o = '{
-          valid: pipe_i.probe,
+          valid: pipe_i.probe && !pipe_i.sibling,
           wave: pipe_i.wave,
           root_valid: pipe_i.root_valid,
           cand_valid: pipe_i.cand_valid,

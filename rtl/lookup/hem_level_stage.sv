@@ -39,8 +39,18 @@ module hem_level_stage
     assign at_or_below_root = pipe_i.root_stage <= STAGE_W'(STAGE);
   end
 
+  // A sibling probe of a tree whose root is a leaf has no sibling to read.
+  logic leaf_root_sibling;
+
+  if (STAGE == CFG.stages - 1) begin : g_leaf_root
+    assign leaf_root_sibling = pipe_i.probe && pipe_i.sibling
+        && pipe_i.root_stage == STAGE_W'(STAGE);
+  end else begin : g_no_leaf_root
+    assign leaf_root_sibling = 1'b0;
+  end
+
   assign search = (pipe_i.valid || pipe_i.probe) && pipe_i.root_valid && !pipe_i.error
-      && at_or_below_root;
+      && at_or_below_root && !leaf_root_sibling;
 
   for (genvar f = 0; f < FAMILIES; f++) begin : g_family
     if (has_memory(CFG, 1'(f), STAGE)) begin : g_mem
@@ -175,6 +185,8 @@ module hem_level_stage
   logic       [FAMILIES-1:0]            cand_hit;
   hem_value_t [FAMILIES-1:0]            cand_value;
   logic       [FAMILIES-1:0][PTR_W-1:0] child_ptr;
+  logic       [FAMILIES-1:0][PTR_W-1:0] sibling_ptr;
+  logic       [FAMILIES-1:0]            node_empty;
 
   for (genvar f = 0; f < FAMILIES; f++) begin : g_select
     if (has_memory(CFG, 1'(f), STAGE)) begin : g_mem
@@ -204,11 +216,52 @@ module hem_level_stage
       end
 
       assign cand_hit[f] = not_above[0];
+
+      // Neighbour of child r: r + 1 while r is below the count, else r - 1.
+      logic [ENTRIES:0] selected;
+      logic [ENTRIES:0] used;
+      logic [ENTRIES:0] neighbour;
+
+      always_comb begin
+        for (int unsigned c = 0; c <= ENTRIES; c++) begin
+          selected[c] = (c == 0 || not_above[c == 0 ? 0 : c-1]) && !not_above[c];
+          used[c] = c < ENTRIES && COUNT_W'(c) < node_q2[f].count;
+        end
+        for (int unsigned c = 0; c <= ENTRIES; c++) begin
+          neighbour[c] = (c >= 1 && selected[c == 0 ? 0 : c-1] && used[c == 0 ? 0 : c-1])
+              || (c < ENTRIES && selected[c < ENTRIES ? c+1 : 0] && !used[c < ENTRIES ? c+1 : 0]);
+        end
+      end
+
+      always_comb begin
+        sibling_ptr[f] = '0;
+        for (int unsigned c = 0; c <= ENTRIES; c++) begin
+          if (neighbour[c]) begin
+            sibling_ptr[f] = sibling_ptr[f] | node_q2[f].children[c];
+          end
+        end
+      end
+
+      assign node_empty[f] = node_q2[f].count == '0;
     end else begin : g_no_mem
-      assign cand_hit[f]   = 1'b0;
-      assign cand_value[f] = '0;
-      assign child_ptr[f]  = '0;
+      assign cand_hit[f]    = 1'b0;
+      assign cand_value[f]  = '0;
+      assign child_ptr[f]   = '0;
+      assign sibling_ptr[f] = '0;
+      assign node_empty[f]  = 1'b1;
     end
+  end
+
+  // SIBLING PROBE
+  // Above the leaves a sibling probe leaves its key's path for the
+  // neighbouring child. A node without entries has none, so the probe stops
+  // there as a record with an error does.
+  logic sibling_step;
+
+  if (STAGE + 2 == CFG.stages) begin : g_sibling
+    assign sibling_step = read_q2 && pipe_q2.probe && pipe_q2.sibling;
+  end else begin : g_no_sibling
+    assign sibling_step = 1'b0;
   end
 
   hem_pipe_t pipe_next;
@@ -217,8 +270,10 @@ module hem_level_stage
     pipe_next = pipe_q2;
     if (read_ecc_error) begin
       pipe_next.error = 1'b1;
+    end else if (sibling_step && node_empty[pipe_q2.family]) begin
+      pipe_next.error = 1'b1;
     end else if (read_q2) begin
-      pipe_next.ptr = child_ptr[pipe_q2.family];
+      pipe_next.ptr = sibling_step ? sibling_ptr[pipe_q2.family] : child_ptr[pipe_q2.family];
       if (cand_hit[pipe_q2.family]) begin
         pipe_next.cand_valid = 1'b1;
         pipe_next.cand       = cand_value[pipe_q2.family];
@@ -266,7 +321,7 @@ module hem_level_stage
   if (STAGE == CFG.stages - 1) begin : g_leaf
     assert property (@(posedge clk) disable iff (!rst_n)
                      (pipe_i.valid || pipe_i.probe) && pipe_i.root_valid && !pipe_i.error
-                     |-> search)
+                     && !leaf_root_sibling |-> search)
     else $error("stage %0d: record with a valid root skipped the leaf stage", STAGE);
   end
 `endif

@@ -373,6 +373,8 @@ module tb
 
   int unsigned    cycle;
   int unsigned    waves_probe;
+  int unsigned    siblings_right;
+  int unsigned    siblings_left;
   int unsigned    waves_mnt;
 
   task automatic plan_probe_wave(int unsigned wave);
@@ -398,9 +400,11 @@ module tb
       if (entries.size() != 0) key = entries[$urandom_range(0, entries.size()-1)].addr;
     end
     p.key = request_key(p.family, key);
+    p.sibling = $urandom_range(0, 2) == 0;
     probe = p;
 
-    expect_probe[wave+PROBE_CYCLE] = search(p.family, vrf, key, p.code);
+    // A sibling probe gives no answer.
+    if (!p.sibling) expect_probe[wave+PROBE_CYCLE] = search(p.family, vrf, key, p.code);
     expect_root_due.push_back(wave + PROBE_CYCLE + 1);
     expect_root_tap.push_back(root);
     expect_root_ecc.push_back(root_ecc[p.family][vrf]);
@@ -411,13 +415,23 @@ module tb
     // The path read by the probe, for the taps.
     if (root.valid && root_ecc[p.family][vrf] != ECC_UNCORRECTABLE
         && has_memory(CFG, p.family, 32'(root.stage))) begin
+      // A sibling probe takes the neighbouring child above the leaf, the
+      // right one unless the ranked child is the last, and reads no leaf
+      // when the root is a leaf.
       ptr = 32'(root.ptr);
       for (int unsigned s = 32'(root.stage); s < CFG.stages; s++) begin
+        if (p.sibling && s == LEAF && 32'(root.stage) == LEAF) break;
         node = model_node[p.family][s][ptr];
         expect_node_tap[p.family][s].push_back(
             '{due: wave + PROBE_CYCLE, tap: '{valid: 1'b1, wave: '0, ecc: ECC_CLEAN, ptr: PTR_W'(ptr), node: node}});
         rank = node_rank(node, key, p.code);
         ptr  = 32'(node.children[rank]);
+        if (p.sibling && s == LEAF - 1) begin
+          if (node.count == 0) break;
+          ptr = 32'(rank < node.count ? node.children[rank+1] : node.children[rank-1]);
+          if (rank < node.count) siblings_right++;
+          else siblings_left++;
+        end
       end
     end
     waves_probe++;
@@ -840,6 +854,8 @@ module tb
     responses = 0;
     holding = 1'b0;
     waves_probe = 0;
+    siblings_right = 0;
+    siblings_left = 0;
     waves_mnt = 0;
     foreach (status_seen[i]) status_seen[i] = 0;
     table_reads = 0;
@@ -947,6 +963,8 @@ module tb
               events_seen[t][o], events_expected[t][o]));
       end
     end
+    check(siblings_right > 10 && siblings_left > 10, $sformatf(
+          "too few sibling probes: %0d right, %0d left", siblings_right, siblings_left));
     $display("lane: %0d lookups, %0d probe waves, %0d maintenance waves", responses, waves_probe,
              waves_mnt);
     $display("%0d passed, %0d failed", passed, failed);

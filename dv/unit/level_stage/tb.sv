@@ -63,6 +63,7 @@ module tb
   outcome_t model_outcome[2][int unsigned];
   int unsigned flips_single;
   int unsigned flips_double;
+  int unsigned sibling_steps;
 
   function automatic int unsigned data_width(logic family);
     int unsigned children;
@@ -225,27 +226,44 @@ module tb
     return node;
   endfunction
 
-  // Reference search: node_rank decides both candidate and child.
+  // Whether the stage reads for a record. A sibling probe reads no leaf when
+  // its root is that leaf.
+  function automatic bit model_reads(hem_pipe_t in);
+    if (in.probe && in.sibling && STAGE == CFG.stages - 1 && 32'(in.root_stage) == STAGE) begin
+      return 1'b0;
+    end
+    return (in.valid || in.probe) && in.root_valid && !in.error && 32'(in.root_stage) <= STAGE;
+  endfunction
+
+  // Reference search: node_rank decides both candidate and child. Above the
+  // leaves a sibling probe goes on to the child next to the ranked one, to
+  // its right unless the ranked child is the last, and stops at an empty node.
   function automatic hem_pipe_t model_stage(hem_pipe_t in);
     hem_pipe_t out;
     hem_node_t node;
     logic [COUNT_W:0] rank;
+    bit sibling;
     out = in;
-    if ((in.valid || in.probe) && in.root_valid && !in.error && 32'(in.root_stage) <= STAGE
-        && has_memory(
-            CFG, in.family, STAGE
-        )) begin
+    sibling = in.probe && in.sibling && STAGE == CFG.stages - 2;
+    if (model_reads(in) && has_memory(CFG, in.family, STAGE)) begin
       if (model_outcome[in.family][32'(in.ptr)].ecc == ECC_UNCORRECTABLE) begin
         out.error = 1'b1;
         return out;
       end
       node = stored_view(in.family, model_mem[in.family][32'(in.ptr)]);
+      if (sibling && node.count == 0) begin
+        out.error = 1'b1;
+        return out;
+      end
       rank = node_rank(node, in.key, in.code);
       if (rank > 0) begin
         out.cand_valid = 1'b1;
         out.cand = node.entries[rank-1].value;
       end
       out.ptr = node.children[rank];
+      if (sibling) begin
+        out.ptr = rank < node.count ? node.children[rank+1] : node.children[rank-1];
+      end
     end
     return out;
   endfunction
@@ -272,7 +290,9 @@ module tb
     end
     if (rec.family == FAM_V4) rec.key = ADDR_W'(rec.key[CFG.key_w4-1:0]);
     rec.code = rec.valid ? '1 : CODE_W'($urandom);
-    reads = (rec.valid || rec.probe) && rec.root_valid && !rec.error && 32'(rec.root_stage) <= STAGE;
+    // Lookups carry a random sibling flag, which must not matter.
+    rec.sibling = $urandom_range(0, 1) == 1;
+    reads = model_reads(rec);
     return rec;
   endfunction
 
@@ -339,6 +359,7 @@ module tb
 
     passed = 0;
     failed = 0;
+    sibling_steps = 0;
     pipe_i = '0;
     mnt = '0;
     rst_n = 1'b0;
@@ -374,11 +395,14 @@ module tb
       end
       pipe_i = rec;
       expect_pipe[cycle+LATENCY] = model_stage(rec);
+      if (rec.probe && rec.sibling && rec.root_valid && !rec.error && (STAGE == CFG.stages - 2 ?
+          32'(rec.root_stage) <= STAGE : 32'(rec.root_stage) == STAGE)) begin
+        sibling_steps++;
+      end
       mnt = '0;
       for (int unsigned f = 0; f < 2; f++) begin
         bit busy;
-        busy = (rec.valid || rec.probe) && rec.root_valid && !rec.error && 32'(rec.root_stage) <= STAGE
-            && rec.family == 1'(f);
+        busy = model_reads(rec) && rec.family == 1'(f);
         if (busy && rec.probe) begin
           expect_tap[f][cycle+TAP_DELAY] = '{
               valid: 1'b1,
@@ -422,6 +446,9 @@ module tb
 
     check(flips_single > 20 && flips_double > 20, $sformatf(
           "too few flips: %0d single, %0d double", flips_single, flips_double));
+    if (STAGE + 2 >= CFG.stages) begin
+      check(sibling_steps > 100, $sformatf("too few sibling probes: %0d", sibling_steps));
+    end
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "level_stage: %0d checks failed", failed);
     $finish;
