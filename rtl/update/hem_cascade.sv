@@ -21,6 +21,7 @@ module hem_cascade
     input logic [MAX_STAGES-1:0][PTR_W-1:0] right_ptr_i,
     input logic [MAX_STAGES-1:0] borrow_i,
     input logic [MAX_STAGES-1:0] merge_i,
+    input logic leaf_right_i,  // the leaf's sibling is its right neighbour
     output logic start_o,  // first cycle at a level
     output logic insert_o,  // level above the leaf
     output logic [STAGE_W-1:0] stage_o,
@@ -119,6 +120,19 @@ module hem_cascade
   assign parent_stage = build_stage_q - 1'b1;
   assign parent_is_root = parent_stage == root_stage_i;
   assign join_node = 32'(build_stage_q) == LEAF_STAGE ? leaf_i : carry_node_q;
+
+  // The join takes the sibling on the left unless the node is the first
+  // child. A leaf whose right sibling came with the probe is joined as that
+  // sibling's left neighbour instead, which gives the same nodes and parent.
+  logic                 join_swap;
+  hem_node_t            join_own;
+  hem_node_t            join_other;
+  logic     [COUNT_W:0] join_index;
+
+  assign join_swap  = leaf_right_i && 32'(build_stage_q) == LEAF_STAGE;
+  assign join_own   = join_swap ? sibling_node_i[build_stage_q] : join_node;
+  assign join_other = join_swap ? join_node : sibling_node_i[build_stage_q];
+  assign join_index = join_swap ? path_index_i[parent_stage] + 1'b1 : path_index_i[parent_stage];
   assign join_carry     = merge_i[build_stage_q] && !parent_is_root &&
       32'(join_parent.count) < min_entries(
       CFG, family_i
@@ -132,10 +146,10 @@ module hem_cascade
       .start_i      (build_start_q && joining_i),
       .family_i     (family_i),
       .borrow_i     (borrow_i[build_stage_q]),
-      .node_i       (join_node),
-      .sibling_i    (sibling_node_i[build_stage_q]),
+      .node_i       (join_own),
+      .sibling_i    (join_other),
       .parent_i     (path_node_i[parent_stage]),
-      .index_i      (path_index_i[parent_stage]),
+      .index_i      (join_index),
       .first_ptr_i  (left_ptr_i[build_stage_q]),
       .second_ptr_i (right_ptr_i[build_stage_q]),
       .nodes_done_o (join_nodes_done),

@@ -20,7 +20,7 @@ module hem_leaf_edit
     input logic [CODE_W-1:0] len_i,
     input logic [NH_W-1:0] next_hop_i,
     output logic done_o,
-    output logic counted_o,  // found and new count valid, a cycle ahead of done
+    output logic counted_o,  // found flags and new count valid, a cycle ahead of done
     output logic found_o,
     output logic bound_found_o,
     output logic longer_found_o,
@@ -226,6 +226,7 @@ module hem_leaf_edit
   logic trim_mode;  // only the boundary can leave this leaf
   pos_t count_next;
   logic found_done_q;
+  logic bound_found_done_q;
   pos_t count_done_q;
 
   assign insert_mode = !remove_i && !found_q;
@@ -301,7 +302,7 @@ module hem_leaf_edit
         bound_slot_o[j] <= bound_slot;
       end
       found_done_q  <= found_q;
-      bound_found_o <= bound_found_q;
+      bound_found_done_q <= bound_found_q;
       count_done_q  <= count_next;
     end
   end
@@ -310,6 +311,7 @@ module hem_leaf_edit
   // of the engine can start a cycle before the entries are done.
   assign counted_o   = select_valid_q || done_o;
   assign found_o     = select_valid_q ? found_q : found_done_q;
+  assign bound_found_o = select_valid_q ? bound_found_q : bound_found_done_q;
   assign new_count_o = select_valid_q ? count_next : count_done_q;
 
   // ASSERTIONS

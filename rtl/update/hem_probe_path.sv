@@ -16,6 +16,7 @@ module hem_probe_path
     input logic wave_done_i,
     input logic [WAVE_ID_W-1:0] wave_done_id_i,
     input logic tree_i,  // tree command
+    input logic remove_i,
     input logic default_i,  // default route command
     input logic family_i,
     input logic [VRF_W-1:0] vrf_i,
@@ -35,6 +36,9 @@ module hem_probe_path
     input hem_value_t edit_longer_under_i,
     input logic edit_bound_addr_found_i,
     input hem_value_t edit_bound_value_i,
+    input logic edit_found_i,  // {s, L} in lane 0's leaf
+    input logic edit_bound_found_i,  // {e+1, 0} in lane 0's leaf
+    input logic reprobe_i,  // the plan sends the pass's probe again, lane 1 on e+1
     // stores of the decision
     input logic decide_i,  // engine in its decide state
     input logic decide_store_i,
@@ -68,6 +72,9 @@ module hem_probe_path
     output logic [ADDR_W-1:0] probe_start_o,  // fields of the next probe wave
     output logic probe_bound_valid_o,
     output logic [LEN_W-1:0] probe_len_o,
+    output logic probe_sibling_o,  // lane 1 of the next probe wave fetches the leaf's sibling
+    output logic sibling_held_o,  // lane 1's buffer holds a sibling probe's path
+    output logic reprobe_o,  // the boundary lies where the sibling probe cannot tell
     output logic default_error_o,  // default word uncorrectable in both copies
     output logic read_error_o,  // a sibling read uncorrectable in both copies
     output hem_ecc_event_t [1:0] ecc_event_o,  // per copy
@@ -92,6 +99,8 @@ module hem_probe_path
     output logic ovf_hit_o,
     output logic [OVF_IDX_W-1:0] ovf_index_o,
     output logic leaf_shared_o,  // both lanes reach one leaf
+    output logic [1:0] judge_leaf_seen_o,  // leaves as the outcome judges them
+    output logic [1:0][PTR_W-1:0] judge_leaf_ptr_o,
     output logic edit_start_o,
     output hem_node_t edit_node_o,
     output hem_node_t edit_held_o,
@@ -133,6 +142,52 @@ module hem_probe_path
   assign probe_accept_o = probe_accept;
   assign probe_done_o   = probe_done;
 
+  // SIBLING PROBE
+  // A delete's probe sends lane 1 down the same key to fetch the leaf's
+  // sibling, except in a retry around an uncorrectable word, which needs
+  // both copies, and in a probe sent again because the boundary was not
+  // found. The sibling wave is the one in flight when it is not a retry.
+  logic retry_next_q;  // the next probe wave is a retry
+  logic retry_live_q;  // the wave in flight or last done was a retry
+  logic plain_next_q;  // the next probe wave carries the boundary on lane 1
+  logic sibling_held_q;  // lane 1's capture holds a sibling probe
+  logic probe_sibling;
+  logic sibling_wave;
+
+  assign probe_sibling = tree_i && remove_i && !retry_next_q && !plain_next_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      retry_next_q   <= 1'b0;
+      retry_live_q   <= 1'b0;
+      plain_next_q   <= 1'b0;
+      sibling_held_q <= 1'b0;
+    end else if (idle_i) begin
+      retry_next_q   <= 1'b0;
+      retry_live_q   <= 1'b0;
+      plain_next_q   <= 1'b0;
+      sibling_held_q <= 1'b0;
+    end else if (probe_accept) begin
+      retry_next_q <= 1'b0;
+      retry_live_q <= retry_next_q;
+      plain_next_q <= 1'b0;
+      if (!retry_next_q) begin
+        sibling_held_q <= probe_sibling;
+      end
+    end else begin
+      if (probe_done) begin
+        retry_next_q <= retry_o;
+      end
+      if (reprobe_i) begin
+        plain_next_q <= 1'b1;
+      end
+    end
+  end
+
+  assign sibling_wave    = probe_live_q && sibling_held_q && !retry_live_q;
+  assign probe_sibling_o = probe_sibling;
+  assign sibling_held_o  = sibling_held_q;
+
   // READ CHECKS
   logic             [           1:0]                      capture_clear;
   logic             [           1:0]                      capture_enable;
@@ -141,6 +196,28 @@ module hem_probe_path
   hem_tap_node_t    [           1:0][1:0][MAX_STAGES-1:0] capture_node;
   probe_rsp_t       [           1:0]                      capture_rsp;
   hem_node_t        [MAX_STAGES-1:0]                      read_node;
+
+  // Lane 1 of a sibling wave is kept from the retry logic, so that a word it
+  // reads uncorrectable counts as a missing sibling and is read again from
+  // both copies instead.
+  hem_tap_root_t    [           1:0]                      check_root;
+  hem_tap_node_t    [           1:0][1:0][MAX_STAGES-1:0] check_node;
+  probe_rsp_t       [           1:0]                      check_rsp;
+  logic                                                   check_bound_valid;
+  hem_tap_root_t    [           1:0]                      checked_root;
+  hem_tap_node_t    [           1:0][1:0][MAX_STAGES-1:0] checked_node;
+  probe_rsp_t       [           1:0]                      checked_rsp;
+
+  always_comb begin
+    check_root = tap_root_i;
+    check_node = tap_node_i;
+    check_rsp  = probe_rsp_i;
+    if (sibling_wave) begin
+      check_root[1] = '0;
+      check_node[1] = '0;
+      check_rsp[1]  = '0;
+    end
+  end
 
   hem_maint_ecc #(
       .CFG        (CFG),
@@ -162,19 +239,19 @@ module hem_probe_path
       .bound_valid_i      (key_bound_valid_i),
       .len_i              (len_i),
       .probe_start_o      (probe_start_o),
-      .probe_bound_valid_o(probe_bound_valid_o),
+      .probe_bound_valid_o(check_bound_valid),
       .probe_len_o        (probe_len_o),
       .retry_o            (retry_o),
-      .tap_root_i         (tap_root_i),
+      .tap_root_i         (check_root),
       .tap_default_i      (tap_default_i),
-      .tap_node_i         (tap_node_i),
-      .probe_rsp_i        (probe_rsp_i),
+      .tap_node_i         (check_node),
+      .probe_rsp_i        (check_rsp),
       .capture_clear_o    (capture_clear),
       .capture_enable_o   (capture_enable),
-      .capture_root_o     (capture_root),
+      .capture_root_o     (checked_root),
       .capture_default_o  (capture_default),
-      .capture_node_o     (capture_node),
-      .capture_rsp_o      (capture_rsp),
+      .capture_node_o     (checked_node),
+      .capture_rsp_o      (checked_rsp),
       .default_error_o    (default_error_o),
       .read_tap_i         (sibling_tap_i),
       .read_node_o        (read_node),
@@ -184,10 +261,26 @@ module hem_probe_path
 
   assign edit_clear_o = capture_clear[0];
 
+  // Lane 1 of a sibling wave goes to its capture as read, which drops the
+  // words that are uncorrectable. Lane 1 of the wave carries lane 0's key.
+  assign probe_bound_valid_o = check_bound_valid && !probe_sibling;
+
+  always_comb begin
+    capture_root = checked_root;
+    capture_node = checked_node;
+    capture_rsp  = checked_rsp;
+    if (sibling_wave) begin
+      capture_root[1] = tap_root_i[1];
+      capture_node[1] = tap_node_i[1];
+      capture_rsp[1]  = probe_rsp_i[1];
+    end
+  end
+
   // PATH CAPTURE
   // Lane 0 follows {s, L} and lane 1 the boundary {e+1, 0}. Taps of the
   // wave's last cycle are still taken, since its done may coincide with the
-  // last tap.
+  // last tap. Lane 1's capture ranks the boundary also when lane 1 fetched
+  // the sibling, so that it finds a boundary held on lane 0's path.
   logic         [1:0]                            root_seen;
   hem_root_t    [1:0]                            root;
   logic         [1:0]                            default_seen;
@@ -198,6 +291,9 @@ module hem_probe_path
   hem_node_t    [1:0][MAX_STAGES-1:0]            path_node;
   logic         [1:0][MAX_STAGES-1:0][PTR_W-1:0] path_ptr;
   logic         [1:0][MAX_STAGES-1:0][COUNT_W:0] path_index;
+  logic         [1:0][MAX_STAGES-1:0]            path_match;
+  logic         [1:0]                            rsp_seen;
+  probe_rsp_t   [1:0]                            rsp;
   logic         [1:0]                            inner_touch;
   logic         [1:0]                            inner_match;
   logic         [1:0]                            inner_other;
@@ -258,13 +354,13 @@ module hem_probe_path
         .node_o         (path_node[lane]),
         .ptr_o          (path_ptr[lane]),
         .index_o        (path_index[lane]),
-        .match_o        (path_match_o[lane]),
+        .match_o        (path_match[lane]),
         .busy_o         (path_busy_o[lane]),
         .inner_touch_o  (inner_touch[lane]),
         .inner_match_o  (inner_match[lane]),
         .inner_other_o  (inner_other[lane]),
-        .rsp_seen_o     (rsp_seen_o[lane]),
-        .rsp_o          (rsp_o[lane]),
+        .rsp_seen_o     (rsp_seen[lane]),
+        .rsp_o          (rsp[lane]),
         .longer_o       (inner_longer[lane]),
         .longer_value_o (inner_longer_value[lane]),
         .longer_under_o (inner_longer_under[lane]),
@@ -286,8 +382,42 @@ module hem_probe_path
   assign inner_match_o = inner_match[0];
   assign inner_other_o = inner_other[0];
 
-  assign leaf_shared_o = path_seen[0][LEAF_STAGE] && path_seen[1][LEAF_STAGE] &&
-      path_ptr[0][LEAF_STAGE] == path_ptr[1][LEAF_STAGE];
+  assign path_match_o = path_match;
+
+  // BOUNDARY AFTER A SIBLING PROBE
+  // The boundary of a route that exists is in lane 0's leaf exactly when a
+  // probe of it would end in that leaf, so the leaf counts as shared then.
+  // Found on lane 0's path above the leaf, it is the internal boundary that
+  // lane 1 would have found. Found in the sibling, it is in another leaf.
+  // Anywhere else the probe goes again with lane 1 on the boundary.
+  logic bound_on_path;
+  logic bound_in_sibling;
+  logic sibling_shared;
+
+  always_comb begin
+    bound_on_path = 1'b0;
+    for (int unsigned stage = 0; stage < LEAF_STAGE; stage++) begin
+      if (path_seen[1][stage] && path_match[1][stage]) begin
+        bound_on_path = 1'b1;
+      end
+    end
+  end
+
+  assign bound_in_sibling = path_seen[1][LEAF_STAGE] && path_match[1][LEAF_STAGE];
+  assign sibling_shared = path_seen[0][LEAF_STAGE] && (!key_bound_valid_i || edit_bound_found_i);
+  assign reprobe_o = sibling_held_q && key_bound_valid_i && (edit_found_i || inner_match[0]) &&
+      !edit_bound_found_i && !bound_on_path && !bound_in_sibling && !rsp[0].error;
+
+  assign leaf_shared_o = sibling_held_q ? sibling_shared : path_seen[0][LEAF_STAGE] &&
+      path_seen[1][LEAF_STAGE] && path_ptr[0][LEAF_STAGE] == path_ptr[1][LEAF_STAGE];
+  assign judge_leaf_seen_o = {sibling_held_q ? sibling_shared : path_seen[1][LEAF_STAGE],
+                              path_seen[0][LEAF_STAGE]};
+  assign judge_leaf_ptr_o = {sibling_held_q ? path_ptr[0][LEAF_STAGE] : path_ptr[1][LEAF_STAGE],
+                             path_ptr[0][LEAF_STAGE]};
+
+  // Lane 1 of a sibling probe has no answer, so lane 0's stands for both.
+  assign rsp_seen_o = {sibling_held_q ? rsp_seen[0] : rsp_seen[1], rsp_seen[0]};
+  assign rsp_o      = {sibling_held_q ? rsp[0] : rsp[1], rsp[0]};
 
   // OVERFLOW PROBE
   logic     ovf_seen_q;

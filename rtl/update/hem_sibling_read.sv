@@ -2,6 +2,7 @@
 module hem_sibling_read
   import hem_pkg::*;
 #(
+    parameter hem_cfg_t CFG = HEM_CFG_FULL,
     parameter int unsigned MAX_WAVES = 3,  // waves of the engine in flight
     parameter int unsigned FLIGHT_W  = 2
 ) (
@@ -18,13 +19,19 @@ module hem_sibling_read
     input logic family_i,
     input logic [MAX_STAGES-1:0][COUNT_W:0] path_index_i,  // lane 0
     input hem_node_t [MAX_STAGES-1:0] path_node_i,
+    input logic probe_sibling_i,  // lane 1's buffer holds a sibling probe's path
+    input logic probe_leaf_seen_i,  // lane 1's leaf word taken
+    input logic [PTR_W-1:0] probe_leaf_ptr_i,
     input logic [FLIGHT_W-1:0] flight_i,
     input logic [MAX_WAVES-1:0][WAVE_ID_W-1:0] flight_id_i,
     input hem_tap_node_t [1:0][MAX_STAGES-1:0] tap_node_i,  // lane 0
     output logic [MAX_STAGES-1:0] sibling_tap_o,
     output logic [MAX_STAGES-1:0] read_pending_o,
-    output logic [MAX_STAGES-1:0][PTR_W-1:0] read_ptr_o
+    output logic [MAX_STAGES-1:0][PTR_W-1:0] read_ptr_o,
+    output logic leaf_right_o  // the leaf's sibling is on its right, past a left one
 );
+
+  localparam int unsigned LEAF_STAGE = CFG.stages - 1;
 
   // SIBLING POINTERS
   // Sibling of each path node, left of it unless it is its parent's first
@@ -45,6 +52,45 @@ module hem_sibling_read
     end
   end
 
+  // SIBLING FROM THE PROBE
+  // After a sibling probe the leaf's sibling is the one the probe fetches,
+  // the right one unless the leaf is its parent's last child, also when
+  // lane 1 could not read it and it is read in a wave. Other repairs take
+  // the left one unless the node is the first child. The two differ for a
+  // leaf in the middle, which the cascade is told of.
+  logic                             leaf_fetched;
+  logic [MAX_STAGES-1:0]            fetched;
+  logic [MAX_STAGES-1:0][PTR_W-1:0] plan_ptr;
+  logic                             leaf_right;
+  logic                             leaf_middle;
+  logic [PTR_W-1:0]                 neighbour_ptr;
+
+  assign leaf_fetched = probe_sibling_i && probe_leaf_seen_i;
+
+  always_comb begin
+    neighbour_ptr = '0;
+    for (int unsigned j = 0; j < MAX_CHILDREN; j++) begin
+      if (path_index_i[LEAF_STAGE-1] < (COUNT_W + 1)'(path_node_i[LEAF_STAGE-1].count) ?
+          (COUNT_W + 1)'(j) == path_index_i[LEAF_STAGE-1] + 1'b1 :
+          (COUNT_W + 1)'(j) + 1'b1 == path_index_i[LEAF_STAGE-1]) begin
+        neighbour_ptr = path_node_i[LEAF_STAGE-1].children[j];
+      end
+    end
+  end
+
+  always_comb begin
+    fetched  = '0;
+    plan_ptr = sibling_ptr;
+    fetched[LEAF_STAGE] = leaf_fetched;
+    if (probe_sibling_i) begin
+      plan_ptr[LEAF_STAGE] = leaf_fetched ? probe_leaf_ptr_i : neighbour_ptr;
+    end
+  end
+
+  assign leaf_middle = path_index_i[LEAF_STAGE-1] != '0 &&
+      path_index_i[LEAF_STAGE-1] < (COUNT_W + 1)'(path_node_i[LEAF_STAGE-1].count);
+  assign leaf_right = probe_sibling_i && leaf_middle;
+
   // READ WAVES
   // Siblings land in lane 1's path buffer, which a delete no longer needs
   // once its leaf is known to be shared. The reads are loaded in the plan's
@@ -53,14 +99,17 @@ module hem_sibling_read
   logic                             plan_last;
   logic [MAX_STAGES-1:0]            read_pending_q;
   logic [MAX_STAGES-1:0][PTR_W-1:0] read_ptr_q;
+  logic                             leaf_right_q;
 
   assign plan_last = decide_view_i && !decide_i;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       read_pending_q <= '0;
+      leaf_right_q   <= 1'b0;
     end else if (plan_last) begin
-      read_pending_q <= merge_read_i;
+      read_pending_q <= merge_read_i & ~fetched;
+      leaf_right_q   <= leaf_right;
     end else if (decide_i) begin
       read_pending_q <= read_next_i ? read_pending_q : '0;
     end else if (wave_accept_i && read_i) begin
@@ -70,9 +119,11 @@ module hem_sibling_read
 
   always_ff @(posedge clk) begin
     if (plan_last) begin
-      read_ptr_q <= sibling_ptr;
+      read_ptr_q <= plan_ptr;
     end
   end
+
+  assign leaf_right_o = leaf_right_q;
 
   assign read_pending_o = read_pending_q;
   assign read_ptr_o     = read_ptr_q;
@@ -113,8 +164,13 @@ module hem_sibling_read
 
   // The decision sees the same reads and pointers as the plan's last cycle.
   assert property (@(posedge clk) disable iff (!rst_n)
-      decide_i |-> read_pending_q == merge_read_i && read_ptr_q == sibling_ptr)
+      decide_i |-> read_pending_q == (merge_read_i & ~fetched) && read_ptr_q == plan_ptr)
   else $error("hem_sibling_read: sibling reads changed between the plan and the decision");
+
+  // The sibling a probe fetched is the neighbour of the leaf in its parent.
+  assert property (@(posedge clk) disable iff (!rst_n)
+      decide_i && merge_read_i[LEAF_STAGE] && leaf_fetched |-> probe_leaf_ptr_i == neighbour_ptr)
+  else $error("hem_sibling_read: fetched sibling is not the leaf's neighbour");
 
   assert property (@(posedge clk) disable iff (!rst_n) decide_i |-> !wave_accept_i)
   else $error("hem_sibling_read: wave taken in the decision");

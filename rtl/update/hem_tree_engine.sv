@@ -241,6 +241,12 @@ module hem_tree_engine
   hem_value_t bound_addr_value;
   logic [MAX_STAGES-1:0] sibling_tap;
   logic probe_retry;  // the pass probes again around an uncorrectable word
+  logic probe_sibling;  // lane 1 of the next probe fetches the leaf's sibling
+  logic sibling_held;  // lane 1's buffer holds that sibling's path
+  logic reprobe;  // the boundary needs a probe of its own on lane 1
+  logic [1:0] judge_leaf_seen;
+  logic [1:0][PTR_W-1:0] judge_leaf_ptr;
+  logic leaf_right;
   logic [ADDR_W-1:0] probe_start;
   logic probe_bound_valid;
   logic [LEN_W-1:0] probe_len;
@@ -446,8 +452,8 @@ module hem_tree_engine
       .default_seen_i         (default_seen),
       .default_present_i      (default_valid),
       .default_error_i        (default_error),
-      .leaf_seen_i            ({path_seen[1][LEAF_STAGE], path_seen[0][LEAF_STAGE]}),
-      .leaf_ptr_i             ({path_ptr[1][LEAF_STAGE], path_ptr[0][LEAF_STAGE]}),
+      .leaf_seen_i            (judge_leaf_seen),
+      .leaf_ptr_i             (judge_leaf_ptr),
       .inner_match_i          (inner_match),
       .inner_left_i           (inner_left),
       .walked_i               (walked),
@@ -556,6 +562,7 @@ module hem_tree_engine
   logic [MAX_STAGES-1:0][PTR_W-1:0] read_ptr;
 
   hem_sibling_read #(
+      .CFG      (CFG),
       .MAX_WAVES(MAX_WAVES),
       .FLIGHT_W (FLIGHT_W)
   ) u_sibling_read (
@@ -572,12 +579,16 @@ module hem_tree_engine
       .family_i      (family),
       .path_index_i  (path_index[0]),
       .path_node_i   (path_node[0]),
+      .probe_sibling_i  (sibling_held),
+      .probe_leaf_seen_i(path_seen[1][LEAF_STAGE]),
+      .probe_leaf_ptr_i (path_ptr[1][LEAF_STAGE]),
       .flight_i      (flight),
       .flight_id_i   (flight_id),
       .tap_node_i    (tap_node_i[0]),
       .sibling_tap_o (sibling_tap),
       .read_pending_o(read_pending),
-      .read_ptr_o    (read_ptr)
+      .read_ptr_o    (read_ptr),
+      .leaf_right_o  (leaf_right)
   );
 
   // RANGE WALK
@@ -863,6 +874,7 @@ module hem_tree_engine
       .right_ptr_i       (right_ptr),
       .borrow_i          (borrow),
       .merge_i           (merge),
+      .leaf_right_i      (leaf_right),
       .start_o           (build_start),
       .insert_o          (build_insert),
       .stage_o           (build_stage),
@@ -902,6 +914,7 @@ module hem_tree_engine
       .wave_done_i(wave_done_i),
       .wave_done_id_i(wave_done_id_i),
       .tree_i(tree_cmd),
+      .remove_i(remove),
       .default_i(cmd_default),
       .family_i(family),
       .vrf_i(cmd_vrf),
@@ -920,6 +933,9 @@ module hem_tree_engine
       .edit_longer_under_i(edit_longer_under),
       .edit_bound_addr_found_i(edit_bound_addr_found),
       .edit_bound_value_i(edit_bound_value),
+      .edit_found_i(edit_found),
+      .edit_bound_found_i(edit_bound_found),
+      .reprobe_i(state_q == S_PLAN && plan_ready && reprobe),
       .decide_i(state_q == S_DECIDE),
       .decide_store_i         (state_q == S_DECIDE && decide_edit &&
                                (inner_delete || (bound_inner && bound_shared)) &&
@@ -952,6 +968,9 @@ module hem_tree_engine
       .probe_start_o(probe_start),
       .probe_bound_valid_o(probe_bound_valid),
       .probe_len_o(probe_len),
+      .probe_sibling_o(probe_sibling),
+      .sibling_held_o(sibling_held),
+      .reprobe_o(reprobe),
       .default_error_o(default_error),
       .read_error_o(read_error),
       .ecc_event_o(ecc_event_o),
@@ -976,6 +995,8 @@ module hem_tree_engine
       .ovf_hit_o(ovf_hit),
       .ovf_index_o(ovf_index),
       .leaf_shared_o(leaf_shared),
+      .judge_leaf_seen_o(judge_leaf_seen),
+      .judge_leaf_ptr_o(judge_leaf_ptr),
       .edit_start_o(edit_start),
       .edit_node_o(edit_node),
       .edit_held_o(edit_held),
@@ -1081,6 +1102,15 @@ module hem_tree_engine
   );
 
   // WAVES
+  // Lane 1 of a delete's probe carries lane 0's key, and the flag that makes
+  // it fetch the leaf's sibling is set on the registered wave.
+  hem_wave_t wave_issued;
+
+  always_comb begin
+    wave_o = wave_issued;
+    wave_o.probe[1].sibling = probe_sibling && wave_issued.probe[1].valid;
+  end
+
   hem_wave_issue #(
       .CFG      (CFG),
       .MAX_WAVES(MAX_WAVES),
@@ -1091,7 +1121,7 @@ module hem_tree_engine
       .wave_valid_o      (wave_valid_o),
       .wave_ready_i      (wave_ready_i),
       .wave_accept_i     (wave_accept),
-      .wave_o            (wave_o),
+      .wave_o            (wave_issued),
       .wave_id_i         (wave_id_i),
       .wave_done_i       (wave_done_i),
       .wave_done_id_i    (wave_done_id_i),
@@ -1173,7 +1203,7 @@ module hem_tree_engine
       end
       S_PROBE:      if (wave_accept) state_next = S_PROBE_WAIT;
       S_PROBE_WAIT: if (probe_done) state_next = probe_retry ? S_PROBE : S_PLAN;
-      S_PLAN:       if (plan_ready) state_next = S_DECIDE;
+      S_PLAN:       if (plan_ready) state_next = reprobe ? S_PROBE : S_DECIDE;
       S_DECIDE: begin
         if (decide_status != ST_SUCCESS) begin
           state_next = adm_held ? S_POP : S_CPL;
@@ -1417,7 +1447,7 @@ module hem_tree_engine
   assert property (@(posedge clk) disable iff (!rst_n)
       state_q == S_DECIDE && tree_cmd && map_ok && !map_faulted && root_valid &&
       !rsp[0].error && !rsp[1].error
-      |-> path_seen[0][LEAF_STAGE] && path_seen[1][LEAF_STAGE])
+      |-> path_seen[0][LEAF_STAGE] && (path_seen[1][LEAF_STAGE] || sibling_held))
   else $error("hem_tree_engine: probe of a valid root returned no leaf");
 
   assert property (@(posedge clk) disable iff (!rst_n)

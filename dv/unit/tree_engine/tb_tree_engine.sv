@@ -40,10 +40,11 @@ module tb_tree_engine;
   localparam int unsigned FLAG_SAME_WORDS = 4;  // as many words linked after as before
   localparam int unsigned FLAG_TWO_PASS = 8;  // a delete that one removal pass cannot do
   localparam int unsigned FLAG_NO_WALK = 16;  // no walk request
-  localparam int unsigned FLAG_EARLY_READ = 32;  // first read wave in the slot after the probe
+  localparam int unsigned FLAG_NO_READ = 32;  // the leaf's sibling comes with the probe, no read wave
   localparam int unsigned FLAG_ECC = 64;  // status set by uncorrectable words, not the reference
   localparam int unsigned FLAG_WALK_ERROR = 128;  // first walk stops on an uncorrectable word
   localparam int unsigned FLAG_BAD_AFTER_WALK = 256;  // start leaf bad in both copies after the walk
+  localparam int unsigned FLAG_SIBLING_READ = 512;  // the leaf's sibling read in a wave
   localparam int ROOT_ANY = -1;
   localparam int ROOT_NONE = -2;  // root entry invalid after the command
   localparam logic [63:0] V6_BASE = 64'h2001_0db8_0000_0000;
@@ -521,16 +522,16 @@ module tb_tree_engine;
     // borrows: the leaf at an edge loses two entries next to a full sibling
     add_action(ACT_PRELOAD, 8, "borrow from the right");
     add_cmd("borrow from the right", DEL, FAM_V6, 44, v6(64'h2001_0db8_0000_0000, 0), 64, 0,
-            ST_SUCCESS, FLAG_SAME_WORDS | FLAG_EARLY_READ, -1, LEAF_STAGE - 1);
+            ST_SUCCESS, FLAG_SAME_WORDS | FLAG_NO_READ, -1, LEAF_STAGE - 1);
     add_action(ACT_PRELOAD, 9, "borrow from the left");
     add_cmd("borrow from the left", DEL, FAM_V6, 45, v6(64'h2001_0db8_0000_000c, 0), 64, 0,
-            ST_SUCCESS, FLAG_SAME_WORDS | FLAG_EARLY_READ, -1, LEAF_STAGE - 1);
+            ST_SUCCESS, FLAG_SAME_WORDS | FLAG_NO_READ, -1, LEAF_STAGE - 1);
     add_action(ACT_PRELOAD, 10, "borrow from the right");
     add_cmd("borrow from the right", DEL, FAM_V4, 46, v4(10, 0, 0, 0), 32, 0, ST_SUCCESS,
-            FLAG_SAME_WORDS | FLAG_EARLY_READ, -1, LEAF_STAGE - 1);
+            FLAG_SAME_WORDS | FLAG_NO_READ, -1, LEAF_STAGE - 1);
     add_action(ACT_PRELOAD, 11, "borrow from the left");
     add_cmd("borrow from the left", DEL, FAM_V4, 47, v4(10, 0, 0, 26), 32, 0, ST_SUCCESS,
-            FLAG_SAME_WORDS | FLAG_EARLY_READ, -1, LEAF_STAGE - 1);
+            FLAG_SAME_WORDS | FLAG_NO_READ, -1, LEAF_STAGE - 1);
 
     // two borrows back to back with the leaf class at its reserve, so both
     // take their shadow words from it
@@ -568,11 +569,11 @@ module tb_tree_engine;
     add_cmd("boundary after its leaf", DEL, FAM_V4, 80, v4(10, 0, 0, 22), 32, 0, ST_SUCCESS,
             FLAG_NO_WALK | FLAG_LATENCY, -1, LEAF_STAGE - 1);
     add_cmd("boundary after its leaf", DEL, FAM_V4, 80, v4(10, 0, 0, 6), 32, 0, ST_SUCCESS,
-            FLAG_NO_WALK | FLAG_EARLY_READ | FLAG_SAME_WORDS, -1, LEAF_STAGE - 1);
+            FLAG_NO_WALK | FLAG_NO_READ | FLAG_SAME_WORDS, -1, LEAF_STAGE - 1);
     add_action(ACT_UNLOAD, 80, "boundary after its leaf");
     add_action(ACT_PRELOAD, 45, "boundary after its leaf");
     add_cmd("boundary after its leaf", DEL, FAM_V6, 81, v6(V6_BASE + 2, 0), 64, 0, ST_SUCCESS,
-            FLAG_NO_WALK | FLAG_EARLY_READ, -1, LEAF_STAGE - 1);
+            FLAG_NO_WALK | FLAG_NO_READ, -1, LEAF_STAGE - 1);
     add_action(ACT_UNLOAD, 1000 + 81, "boundary after its leaf");
 
     // /63 routes that end where a host route ends, some of them at a boundary
@@ -1776,11 +1777,15 @@ module tb_tree_engine;
     if ((current.flags & FLAG_NO_WALK) != 0 && walk_count != 0) begin
       fail($sformatf("%s: %0d walks, expected none", cmd_text(), walk_count));
     end
-    // The probe is done 27 cycles after its slot, so the slot 30 cycles
-    // after it is the first that can carry the sibling reads.
-    if ((current.flags & FLAG_EARLY_READ) != 0 && (cmd_read_slots < 0 || cmd_read_slots > 2)) begin
-      fail($sformatf("%s: first read wave after %0d free slots, expected at most 2", cmd_text(),
+    // Lane 1 of a delete's probe fetches the leaf's sibling, so a repair at
+    // the leaf alone needs no read wave, unless lane 1 read the sibling or
+    // its parent uncorrectable.
+    if ((current.flags & FLAG_NO_READ) != 0 && cmd_read_slots >= 0) begin
+      fail($sformatf("%s: a read wave after %0d free slots, expected none", cmd_text(),
                      cmd_read_slots));
+    end
+    if ((current.flags & FLAG_SIBLING_READ) != 0 && cmd_read_slots < 0) begin
+      fail($sformatf("%s: no read wave, expected the sibling read again", cmd_text()));
     end
     if ((current.flags & FLAG_LATENCY) != 0 && latency > LATENCY_LIMIT) begin
       fail(
@@ -1834,15 +1839,17 @@ module tb_tree_engine;
 
   // UNCORRECTABLE WORDS
   // A mark makes copies of one word read uncorrectable: the root entry, the
-  // default word, the leaf on the path of the action's key or that leaf's
-  // sibling, the one a delete reads to repair it. Copy 1 of the root entry
-  // is read by lane 1, whose boundary path is then probed again on both
-  // lanes.
+  // default word, the leaf on the path of the action's key, that leaf's
+  // sibling, the one a delete's probe fetches on lane 1 to repair it (the
+  // right neighbour unless the leaf is the last child), or the leaf's
+  // parent. Copy 1 of the root entry is read by lane 1, whose boundary path
+  // is then probed again on both lanes.
   localparam int unsigned ECC_CLEAR = 0;
   localparam int unsigned ECC_ROOT = 1;
   localparam int unsigned ECC_DEFAULT = 2;
   localparam int unsigned ECC_LEAF = 3;
   localparam int unsigned ECC_SIBLING = 4;
+  localparam int unsigned ECC_PARENT = 5;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -1896,7 +1903,7 @@ module tb_tree_engine;
       node = lane_node_read(family, stage, ptr);
       rank = node_rank(node, tree_addr(family, action.cmd.prefix), '1);
       if (stage + 1 == CFG.stages) break;
-      if (stage + 2 == CFG.stages) sibling = node.children[rank != 0 ? rank - 1 : 1];
+      if (stage + 2 == CFG.stages) sibling = node.children[rank < node.count ? rank + 1 : rank - 1];
       parent_ptr = ptr;
       ptr = node.children[rank];
     end
@@ -1906,10 +1913,11 @@ module tb_tree_engine;
         ECC_ROOT: ecc_bad_root[copy][table_index(family, vrf)] = 1'b1;
         ECC_DEFAULT: ecc_bad_default[copy][table_index(family, vrf)] = 1'b1;
         ECC_LEAF: ecc_bad_node[copy][node_index(family, LEAF_STAGE, ptr)] = 1'b1;
+        ECC_PARENT: ecc_bad_node[copy][node_index(family, LEAF_STAGE - 1, parent_ptr)] = 1'b1;
         default: ecc_bad_node[copy][node_index(family, LEAF_STAGE, sibling)] = 1'b1;
       endcase
     end
-    if (target == ECC_SIBLING && (!root.valid || 32'(root.stage) == LEAF_STAGE)) begin
+    if (target >= ECC_SIBLING && (!root.valid || 32'(root.stage) == LEAF_STAGE)) begin
       fail($sformatf("[%s] no sibling to mark (parent %0d)", action.label, parent_ptr));
     end
   endfunction
@@ -1992,8 +2000,26 @@ module tb_tree_engine;
       add_cmd("ecc sibling", INS, FAM_V4, 102, v4(102, 0, i, 0), 24, 'hc20 + i, ST_SUCCESS);
     end
     add_ecc("ecc sibling copy 0", 1, ECC_SIBLING, FAM_V4, 102, v4(102, 0, 0, 0));
-    add_cmd("ecc sibling copy 0", DEL, FAM_V4, 102, v4(102, 0, 0, 0), 24, 0, ST_SUCCESS);
+    add_cmd("ecc sibling copy 0", DEL, FAM_V4, 102, v4(102, 0, 0, 0), 24, 0, ST_SUCCESS,
+            FLAG_NO_READ);
     add_ecc("ecc", 0, ECC_CLEAR, FAM_V4, 102, '0);
+
+    // Copy 1 of the sibling, or of its parent, is what lane 1 reads, so the
+    // sibling is read again in a wave that returns both copies.
+    for (int unsigned i = 0; i < 16; i += 2) begin
+      add_cmd("ecc sibling copy 1", INS, FAM_V4, 106, v4(106, 0, i, 0), 24, 'hc60 + i, ST_SUCCESS);
+    end
+    add_ecc("ecc sibling copy 1", 2, ECC_SIBLING, FAM_V4, 106, v4(106, 0, 0, 0));
+    add_cmd("ecc sibling copy 1", DEL, FAM_V4, 106, v4(106, 0, 0, 0), 24, 0, ST_SUCCESS,
+            FLAG_SIBLING_READ);
+    add_ecc("ecc", 0, ECC_CLEAR, FAM_V4, 106, '0);
+    for (int unsigned i = 0; i < 16; i += 2) begin
+      add_cmd("ecc parent copy 1", INS, FAM_V4, 107, v4(107, 0, i, 0), 24, 'hc70 + i, ST_SUCCESS);
+    end
+    add_ecc("ecc parent copy 1", 2, ECC_PARENT, FAM_V4, 107, v4(107, 0, 0, 0));
+    add_cmd("ecc parent copy 1", DEL, FAM_V4, 107, v4(107, 0, 0, 0), 24, 0, ST_SUCCESS,
+            FLAG_SIBLING_READ);
+    add_ecc("ecc", 0, ECC_CLEAR, FAM_V4, 107, '0);
     for (int unsigned i = 0; i < 16; i += 2) begin
       add_cmd("ecc sibling", INS, FAM_V4, 103, v4(103, 0, i, 0), 24, 'hc30 + i, ST_SUCCESS);
     end

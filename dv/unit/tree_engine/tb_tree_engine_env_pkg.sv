@@ -2264,6 +2264,8 @@ package tb_tree_engine_env_pkg;
               )) begin
             continue;
           end
+          // A sibling probe of a tree whose root is a leaf reads nothing.
+          if (probe.sibling && stage == CFG.stages - 1 && stage == flight.root[lane].stage) continue;
           reads[lane][probe.family] = 1'b1;
           if (flight.ptr[lane] >= depth(CFG, probe.family, stage)) begin
             fail($sformatf(
@@ -2289,6 +2291,13 @@ package tb_tree_engine_env_pkg;
             flight.cand[lane] = node.entries[rank-1].value;
           end
           flight.ptr[lane] = node.children[rank];
+          // Above the leaves a sibling probe takes the neighbouring child,
+          // the right one unless the ranked child is the last.
+          if (probe.sibling && stage + 2 == CFG.stages) begin
+            if (node.count == 0) flight.error[lane] = 1'b1;
+            else if (rank < node.count) flight.ptr[lane] = node.children[rank+1];
+            else flight.ptr[lane] = node.children[rank-1];
+          end
         end
         foreach (flight.wave.ops[i]) begin
           op = flight.wave.ops[i];
@@ -2339,7 +2348,8 @@ package tb_tree_engine_env_pkg;
 
       if (k == WAVE_END - 1) begin
         for (int lane = 0; lane < 2; lane++) begin
-          if (!flight.live[lane]) continue;
+          // A sibling probe gives no answer.
+          if (!flight.live[lane] || flight.wave.probe[lane].sibling) continue;
           drv_probe_rsp[lane] = '{
               valid: 1'b1,
               wave: flight.id,
