@@ -19,6 +19,7 @@ module hem_sibling_read
     input logic family_i,
     input logic [MAX_STAGES-1:0][COUNT_W:0] path_index_i,  // lane 0
     input hem_node_t [MAX_STAGES-1:0] path_node_i,
+    input logic remove_i,
     input logic probe_sibling_i,  // lane 1's buffer holds a sibling probe's path
     input logic probe_leaf_seen_i,  // lane 1's leaf word taken
     input logic [PTR_W-1:0] probe_leaf_ptr_i,
@@ -53,10 +54,10 @@ module hem_sibling_read
   end
 
   // SIBLING FROM THE PROBE
-  // After a sibling probe the leaf's sibling is the one the probe fetches,
-  // the right one unless the leaf is its parent's last child, also when
-  // lane 1 could not read it and it is read in a wave. Other repairs take
-  // the left one unless the node is the first child. The two differ for a
+  // A delete's leaf takes the sibling that a sibling probe fetches, the
+  // right one unless the leaf is its parent's last child, also when lane 1
+  // did not fetch it and it is read in a wave. Nodes above the leaf take the
+  // left one unless they are the first child. The two rules differ for a
   // leaf in the middle, which the cascade is told of.
   logic                             leaf_fetched;
   logic [MAX_STAGES-1:0]            fetched;
@@ -82,14 +83,14 @@ module hem_sibling_read
     fetched  = '0;
     plan_ptr = sibling_ptr;
     fetched[LEAF_STAGE] = leaf_fetched;
-    if (probe_sibling_i) begin
+    if (remove_i) begin
       plan_ptr[LEAF_STAGE] = leaf_fetched ? probe_leaf_ptr_i : neighbour_ptr;
     end
   end
 
   assign leaf_middle = path_index_i[LEAF_STAGE-1] != '0 &&
       path_index_i[LEAF_STAGE-1] < (COUNT_W + 1)'(path_node_i[LEAF_STAGE-1].count);
-  assign leaf_right = probe_sibling_i && leaf_middle;
+  assign leaf_right = remove_i && leaf_middle;
 
   // READ WAVES
   // Siblings land in lane 1's path buffer, which a delete no longer needs

@@ -579,6 +579,7 @@ module hem_tree_engine
       .family_i      (family),
       .path_index_i  (path_index[0]),
       .path_node_i   (path_node[0]),
+      .remove_i         (remove),
       .probe_sibling_i  (sibling_held),
       .probe_leaf_seen_i(path_seen[1][LEAF_STAGE]),
       .probe_leaf_ptr_i (path_ptr[1][LEAF_STAGE]),
