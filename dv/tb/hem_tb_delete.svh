@@ -163,8 +163,14 @@
     return int'(at.leaf_node.count) - int'(loss) < int'(min_entries(CFG, family));
   endfunction
 
-  // Repair of an under-full leaf by the specification's rule: the left
-  // sibling, or the right one for a first child; a borrow when the two
+  // Side of the sibling that repairs an under-full leaf by the
+  // specification's rule: the right one, or the left one for a last child.
+  function automatic bit leaf_takes_right(locate_t at);
+    return at.child < int'(at.parent_node.count);
+  endfunction
+
+  // Repair of an under-full leaf by the specification's rule: the right
+  // sibling, or the left one for a last child; a borrow when the two
   // hold at least twice the minimum after the delete, else a merge.
   typedef enum int unsigned {
     FATE_KEPT,
@@ -181,7 +187,7 @@
     bit right;
     int unsigned minimum = min_entries(CFG, family);
     if (!leaf_under(family, at, loss)) return FATE_KEPT;
-    right = at.child == 0;
+    right = leaf_takes_right(at);
     sibling = sibling_ptr(at, right);
     sibling_after = leaf_count_of(family, sibling) - ((sibling == other_leaf) ? int'(other_loss) : 0);
     if (int'(at.leaf_node.count) - int'(loss) + sibling_after >= int'(2 * minimum)) begin

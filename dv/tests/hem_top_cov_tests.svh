@@ -152,14 +152,13 @@
 
     note($sformatf("=== %s", what));
     gen.traffic_vrfs = '{vrf};
-    grow_to(family, vrf, LAST_PARENT, -1, 1'b0, shape);
-    while (shape.root_stage == int'(LAST_PARENT) && shape.nodes[LAST_PARENT][0].count < 3) begin
-      grow_step(family, vrf, shape);
-    end
+    grow_to(family, vrf, LAST_PARENT - 1, -1, 1'b0, shape);
 
-    // Route over a separator, then the leaf counts for the repair
-    span_insert(family, vrf, LAST_PARENT, merge ? SIDE_NOT_FIRST_CHILD : SIDE_NOT_FIRST_ROOM, shape,
-                done, start, len);
+    // Route over a separator one stage above the leaves' parents, so that
+    // the start leaf is a last child and is repaired by its left sibling,
+    // which the walk does not read. Then the leaf counts for the repair.
+    span_insert(family, vrf, LAST_PARENT - 1, merge ? SIDE_NOT_FIRST_CHILD : SIDE_NOT_FIRST_ROOM,
+                shape, done, start, len);
     if (!done) begin
       fail($sformatf("%s: no separator fits the case", what));
       return;

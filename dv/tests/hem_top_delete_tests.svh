@@ -105,7 +105,8 @@
     SIDE_ANY,
     SIDE_FIRST_CHILD,      // the start entry's leaf is its parent's first child
     SIDE_NOT_FIRST_CHILD,  // and its left sibling is at the minimum
-    SIDE_NOT_FIRST_ROOM    // and its left sibling can take two entries
+    SIDE_NOT_FIRST_ROOM,   // and its left sibling can take two entries
+    SIDE_END_LAST_CHILD    // the boundary's leaf is its parent's last child
   } side_e;
 
   task automatic span_insert(logic family, int unsigned vrf, int unsigned stage, side_e side,
@@ -140,6 +141,11 @@
             if (at.child <= 0) continue;
             if (leaf_count_of(family, sibling_ptr(at, 1'b0)) + 2 > int'(max_entries(CFG, family)))
               continue;
+          end
+          SIDE_END_LAST_CHILD: begin
+            locate_t at_right;
+            locate(vrf, family, entry_key(right, 0), at_right);
+            if (leaf_takes_right(at_right)) continue;
           end
           default: ;
         endcase
@@ -255,10 +261,13 @@
     leaf_goal_t  goals[$];
     two_leaf_e   seen;
 
+    // A start leaf takes its right sibling unless it is the last child,
+    // which it is only below a separator of a higher stage. A boundary leaf
+    // that is the last child takes the start leaf on its left.
     case (want)
       TL_START_BORROW_LEFT: side = SIDE_NOT_FIRST_ROOM;
-      TL_START_BORROW_RIGHT: side = SIDE_FIRST_CHILD;
-      TL_START_MERGE: side = SIDE_NOT_FIRST_CHILD;
+      TL_END_BORROW_LEFT: side = SIDE_END_LAST_CHILD;
+      TL_END_MERGE: side = SIDE_END_LAST_CHILD;
       default: side = SIDE_ANY;
     endcase
     span_insert(family, vrf, stage, side, shape, done, start, len);
@@ -377,7 +386,7 @@
     locate_t     node = start_side ? d.at_start : d.at_end;
     int unsigned loss = start_side ? d.start_loss : d.end_loss;
     int          other = start_side ? d.at_end.leaf : d.at_start.leaf;
-    bit          right = node.child == 0;
+    bit          right = leaf_takes_right(node);
     int          sibling = sibling_ptr(node, right);
     hem_node_t   sibling_leaf;
     int unsigned n;
@@ -437,7 +446,6 @@
     int          ptrs[4];
     int          counts[$];   // current leaves, left to right
     int          members[$];  // current leaf of each of the four, -1 when absent
-    bit          first_child = d.at_start.child == 0;
     int          take[2];
     repair.valid = 1'b0;
     repair.merges = 0;
@@ -472,7 +480,7 @@
       int total;
       counts[place]--;
       if (counts[place] >= int'(minimum)) continue;
-      partner = (place == 0 && (first_child || members[0] < 0)) ? place + 1 : place - 1;
+      partner = (place + 1 < counts.size()) ? place + 1 : place - 1;
       if (partner < 0 || partner >= counts.size()) return;
       left = (partner < place) ? partner : place;
       total = counts[place] + counts[partner] + 1;
@@ -515,7 +523,8 @@
       logic family = 1'(f);
       for (int c = 0; c <= int'(TL_NONE); c++) begin
         two_leaf_e   want = (c == int'(TL_NONE)) ? TL_BOTH : two_leaf_e'(c);
-        bit          cousins = c == int'(TL_END_BORROW_RIGHT) || c == int'(TL_NONE);
+        bit          cousins = c == int'(TL_START_BORROW_LEFT) || c == int'(TL_END_BORROW_RIGHT) ||
+            c == int'(TL_NONE);
         int unsigned vrf;
         tree_shape_t shape;
         fresh_tree(family, cousins ? 3 : 2, vrf, shape);

@@ -280,7 +280,7 @@
 
     // Sibling at its count, then written once more with the flips
     locate(vrf, family, keep[0], at);
-    sibling = sibling_ptr(at, at.child == 0);
+    sibling = sibling_ptr(at, leaf_takes_right(at));
     if (ok && sibling >= 0) begin
       order_key_t probe = first_key_of(family, sibling);
       set_leaf(vrf, family, probe, merge ? minimum : minimum + 2, keep, shape, ok);
@@ -304,11 +304,11 @@
 
     // The shape the case needs
     locate(vrf, family, keep[0], at);
-    sibling = sibling_ptr(at, at.child == 0);
+    sibling = sibling_ptr(at, leaf_takes_right(at));
     fate = leaf_fate(family, at, 2, -1, 0);
     if (!ok || sibling != int'(inject_hit_address) ||
-        fate != (merge ? ((at.child == 0) ? FATE_MERGE_RIGHT : FATE_MERGE_LEFT) :
-                         ((at.child == 0) ? FATE_BORROW_RIGHT : FATE_BORROW_LEFT))) begin
+        fate != (merge ? (leaf_takes_right(at) ? FATE_MERGE_RIGHT : FATE_MERGE_LEFT) :
+                         (leaf_takes_right(at) ? FATE_BORROW_RIGHT : FATE_BORROW_LEFT))) begin
       fail($sformatf("%s: set-up gave leaf %0d of %0d entries, %s, sibling %0d, flips in word %0d",
                      what, at.leaf, at.leaf_node.count, fate_name(fate), sibling,
                      inject_hit_address));
