@@ -723,14 +723,14 @@
     return 1'b0;
   endfunction
 
-  // A route over a separator of the leaves' parent, with its two leaves
-  // set to their minimum so that both passes leave a leaf short. It is
-  // built in a tree of spaced routes, whose leaves always have room for
-  // fillers and routes to take out. The start leaf is never a first child,
-  // so it repairs with its left sibling. Held at the minimum, that sibling
-  // merges with it. Held two over, it lends one entry and the start leaf
-  // keeps one to spare, so the boundary leaf then borrows from the start
-  // leaf as well and no leaf is merged.
+  // A route over a separator of the leaves' parent, with its start leaf
+  // set to its minimum so that the start pass leaves it short. It is built
+  // in a tree of spaced routes, whose leaves always have room for fillers
+  // and routes to take out. The start leaf is never a last child, so it
+  // repairs with its right sibling, the boundary leaf. Held at the minimum,
+  // that leaf merges with it. Held two over, it lends one entry and keeps
+  // one to spare, so the boundary pass needs no repair and no leaf is
+  // merged.
   task automatic two_leaf_built(logic family, int unsigned vrf, bit borrow, ref tree_shape_t shape);
     int unsigned minimum = min_entries(CFG, family);
     string       name = $sformatf("vrf %0d %s", vrf, family ? "IPv6" : "IPv4");
@@ -751,13 +751,10 @@
     check_tree(vrf, family, shape);
     for (int n = 0; n < shape.ptrs[LAST_PARENT].size() && !found; n++) begin
       hem_node_t node = mirror_node(0, family, LAST_PARENT, shape.ptrs[LAST_PARENT][n]);
-      for (int unsigned i = 1; i < int'(node.count) && !found; i++) begin
-        hem_node_t outer = leaf_node(family, node.children[i-1]);
+      for (int unsigned i = 0; i < int'(node.count) && !found; i++) begin
         hem_node_t left = leaf_node(family, node.children[i]);
         hem_node_t right = leaf_node(family, node.children[i+1]);
         if (int'(left.count) != int'(minimum) || int'(right.count) != int'(minimum)) continue;
-        if (borrow ? int'(outer.count) > int'(minimum) + 2 : int'(outer.count) != int'(minimum))
-          continue;
         if (!span_route(vrf, family, entry_key(node, i), entry_key(left, 0),
                         entry_key(right, right.count - 1), start, len)) begin
           continue;
@@ -765,8 +762,6 @@
         search_tree(vrf, family, {start + block_size(family, len), CODE_W'(0)}, end_search);
         if (end_search.found_stage >= 0) continue;
         found = 1'b1;
-        goal_keys.push_back(entry_key(outer, 0));
-        goal_counts.push_back(borrow ? minimum + 2 : minimum);
       end
     end
     if (!found) begin
@@ -780,7 +775,7 @@
     place(vrf, family, {LEN_W'(len), tree_to_addr(family, start)}, where);
     keep = '{{start, CODE_W'(len)}, {start + block_size(family, len), CODE_W'(0)}};
     goal_keys.push_back(keep[1]);
-    goal_counts.push_back(minimum);
+    goal_counts.push_back(borrow ? minimum + 2 : minimum);
     goal_keys.push_back(keep[0]);
     goal_counts.push_back(minimum);
 
@@ -790,16 +785,20 @@
     end
 
     place(vrf, family, where.route, where);
-    if (!ok || !fits_case(where, IC_DEL_TWO_LEAF, minimum) ||
-        !leaf_parent(family, where.start_search.leaf, shape, parent, index) || index == 0 ||
-        int'(leaf_node(family, parent.children[index-1]).count) != int'(goal_counts[0]) ||
+    // The boundary leaf of a borrow holds two over the minimum, which the
+    // two-leaf case of fits_case does not take.
+    if (!ok || !where.has_boundary || where.start_internal || where.end_internal ||
+        where.start_search.leaf < 0 || where.start_search.leaf == where.end_search.leaf ||
+        where.start_search.leaf_count != int'(minimum) || where.end_count != 1 ||
+        !leaf_parent(family, where.start_search.leaf, shape, parent, index) ||
+        index >= int'(parent.count) ||
+        int'(where.end_search.leaf_count) != int'(goal_counts[0]) ||
         int'(parent.children[index+1]) != where.end_search.leaf) begin
       fail($sformatf("%s: set-up for a two-leaf delete by %s missed, route %h/%0d: %s", name,
                      repair, where.start, where.len, ok ? $sformatf(
-                     "leaves %0d and %0d hold %0d and %0d entries, child %0d, sibling %0d entries",
+                     "leaves %0d and %0d hold %0d and %0d entries, child %0d of %0d",
                      where.start_search.leaf, where.end_search.leaf, where.start_search.leaf_count,
-                     where.end_search.leaf_count, index, (index > 0) ? int'(leaf_node(
-                     family, parent.children[index-1]).count) : -1) : "leaf counts not set"));
+                     where.end_search.leaf_count, index, parent.count) : "leaf counts not set"));
       return;
     end
 
