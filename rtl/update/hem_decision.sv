@@ -10,6 +10,7 @@ module hem_decision
     input logic prep_i,  // engine in its prep state
     input logic decide_i,  // engine in its decide state
     input logic judge_i,  // engine in its judge state
+    input logic fetched_i,  // every sibling the repair needs came with the probe
     input logic read_error_i,  // a sibling read bad in both copies
     input logic admit_i,  // engine in its admit state
     input logic walk_i,  // engine in its walk state
@@ -95,6 +96,7 @@ module hem_decision
   logic                        two_leaf;
   logic                        split_start;
   logic                        needs_words;
+  logic                        read_next;
   logic [NUM_CLASSES-1:0][2:0] total_count_q;  // words of both passes
   logic [NUM_CLASSES-1:0][2:0] total_shadow_q;
 
@@ -107,9 +109,10 @@ module hem_decision
   assign two_leaf_o = two_leaf;
   assign split_start_o = split_start;
   assign needs_words_o = needs_words;
-  assign read_next_o   = decide_status_i == ST_SUCCESS && !two_leaf && !split_start &&
+  assign read_next   = decide_status_i == ST_SUCCESS && !two_leaf && !split_start &&
       !walk_first_i && !adm_held_i && !needs_words && decide_edit_i && remove_i &&
       merge_read_i != '0;
+  assign read_next_o = read_next;
 
   always_ff @(posedge clk) begin
     if (decide_i && two_leaf) begin
@@ -198,6 +201,13 @@ module hem_decision
       split_q <= decide_edit_i && !remove_i ? plan_split_i : '0;
       root_split_q <= decide_edit_i && !remove_i && plan_root_split_i;
       joining_q <= decide_edit_i && remove_i && merge_read_i != '0;
+      // With its siblings at hand the repair is judged here and the engine
+      // goes straight on to admission.
+      if (read_next && fetched_i) begin
+        borrow_q <= merge_borrow_i;
+        merge_q  <= merge_merge_i;
+        shrink_q <= merge_shrink_i;
+      end
     end else if (judge_i) begin
       borrow_q <= merge_borrow_i;
       merge_q  <= merge_merge_i;
@@ -247,7 +257,7 @@ module hem_decision
       count_q    <= bound_pass_i ? total_count_q : plan_count_i;
       shadow_q   <= bound_pass_i ? total_shadow_q : plan_shadow_i;
     end
-    if (judge_i) begin
+    if (judge_i || (decide_i && read_next && fetched_i)) begin
       count_q  <= merge_count_i;
       shadow_q <= merge_count_i;
     end

@@ -690,6 +690,7 @@ module hem_tree_engine
       .prep_i             (state_q == S_PREP),
       .decide_i           (state_q == S_DECIDE),
       .judge_i            (state_q == S_JUDGE),
+      .fetched_i          (read_pending == '0),
       .read_error_i       (read_error),
       .admit_i            (state_q == S_ADMIT),
       .walk_i             (state_q == S_WALK),
@@ -1217,7 +1218,7 @@ module hem_tree_engine
         end else if (needs_words) begin
           state_next = S_ADMIT;
         end else if (read_next) begin
-          state_next = S_READ;
+          state_next = read_pending != '0 ? S_READ : S_ADMIT;
         end else if (decide_edit) begin
           state_next = S_BUILD;
         end else begin
