@@ -263,7 +263,9 @@ most ``F - 1``, where ``F`` is the fan-out of the family.
   leaves places the boundary first, with any splits it causes, and then
   the start entry. Tree full and the partition's cap are judged for both
   together before either is written.
-- A delete that leaves a non-root node under its minimum takes its left
+- A delete that leaves a leaf under its minimum takes the leaf's right
+  sibling, or its left sibling when the leaf is the parent's last child. A
+  node above the leaves that falls under its minimum takes its left
   sibling, or its right sibling when it is the parent's first child. When
   the node and the sibling together hold at least ``2 * (ceil(F/2) - 1)``
   entries they share them evenly, the left one keeping ``floor((n - 1) /
@@ -531,7 +533,11 @@ before and after the walk give the longest step of each kind:
 sequencer gives to another source while the engine offers a wave is added,
 and so are 4 frames for each extra probe or read of a walk around an
 uncorrectable word, and 4 frames for each probe that the engine makes again
-around one (see Command reads), of which a pass makes at most two. A resumed
+around one (see Command reads), of which a pass makes at most two. A probe
+that decides a delete reads the leaf's sibling on lane 1 (see Command
+reads). When it finds the boundary neither in the start entry's leaf, nor
+above it on the start entry's path, nor in that sibling, the engine probes
+again for the boundary, which adds 4 frames, at most twice in a step. A resumed
 step starts its walk within the frames of its grant, so it is bounded by the
 same rows.
 
@@ -541,12 +547,12 @@ The frames of a step are counted in 12 bits and charged in full up to
 - The rows above give 339 frames at B = 255.
 - Probes and reads made again around uncorrectable words add at most 88
   frames (two probes in each of three passes and 16 probes or reads in the
-  last path of a walk).
+  last path of a walk), and a delete's probes for its boundary 8 more.
 - With ``SCRUB_PERIOD`` of 2 or more the scrubber is served first in one
   frame of every two that bring no write-back, and every write-back follows
   a read taken in such a frame or in one that the engine left idle. A step
   then holds at most three frames of other sources for each of its own, plus
-  4, so it stays within 4 * 427 + 4 = 1,712 frames.
+  4, so it stays within 4 * 435 + 4 = 1,744 frames.
 
 With ``SCRUB_PERIOD`` = 1 the scrubber is served first in every frame and
 can hold the engine off for as long as it reads one node memory. Such a step
@@ -1196,6 +1202,12 @@ of a range walk. Every word read this way is checked. Lane 0 reads copy 0
 and lane 1 reads copy 1, so a probe searches each of its two keys in one
 copy, and a read returns both copies of its word.
 
+- A probe that decides a delete searches the start entry on both lanes,
+  but above the leaves lane 1 takes the leaf's sibling instead of the leaf
+  (the right one, or the left one for a last child) and reads it, so the
+  delete can repair its leaf without another read. A word that lane 1
+  reads uncorrectable on that path, or a sibling it does not reach, is
+  read again in a sibling read that returns both copies.
 - A word uncorrectable in one copy is taken from the other. A probe that
   meets such a word on the path of one of its keys is made again with both
   lanes on that key, and each word of the path is taken from a copy that

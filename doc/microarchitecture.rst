@@ -171,6 +171,17 @@ captures the whole search path in one wave. The two lanes read their own
 replicas, so one wave can carry two different probes. An insert of
 ``s/L`` probes ``{s, L}`` on lane 0 and ``{e+1, 0}`` on lane 1.
 
+A probe with its ``sibling`` flag set follows its key like any probe until
+the stage above the leaves. There it takes the neighbour of the ranked
+child ``r`` instead of ``r`` itself: child ``r + 1`` while ``r`` is below
+the node's count, else child ``r - 1``. The leaf stage then reads and taps
+that sibling with its pointer. The stage picks the neighbour with the same
+one-hot select as the child, so the compare cycle gains one mux. A node
+without entries has no neighbour, and the probe stops there as a record
+with an error does. When the root is a leaf there is no stage above the
+leaves, so the leaf stage reads nothing for a sibling probe. The result
+stage gives no probe answer for it.
+
 A wave lasts 27 cycles and one is taken per frame, so up to three are in
 flight. The sequencer keeps each one in its own entry with its own phase.
 Stage memories are read every three cycles and the frame is ten cycles
@@ -388,7 +399,8 @@ A tree command runs through these steps:
 1. The probe wave carries ``{s, L}`` on lane 0 and ``{e+1, 0}`` on lane 1
    (both ``{s, L}`` when the route ends at the all-ones address). Each
    lane's path is kept whole, so two path buffers of eight node words are
-   held.
+   held. A delete sends a sibling probe of ``{s, L}`` on lane 1 instead
+   (see Sibling probe).
 2. The leaf edit starts on the leaf tap. When the probe wave is done the
    plans are taken from the node counts of both paths, with the boundary
    applied before the start entry, so a node on both paths that gains two
@@ -396,6 +408,7 @@ A tree command runs through these steps:
 3. A delete that leaves its leaf under the minimum reads the siblings in
    read waves, one per level that can underflow (a level can only if its
    parent holds exactly the minimum), up to three reads to a wave. The
+   leaf's sibling is read only when the sibling probe did not bring it. The
    siblings land in lane 1's buffer, which a delete does not need once its
    two probes share a leaf. The levels to read and their sibling pointers
    are registered in the last cycle of the plan, and the first read wave is
@@ -412,7 +425,8 @@ A tree command runs through these steps:
    nothing.
 4. Admission asks for every word of the command at once. A split pops two
    words per node, one of which is shadow. A borrow pops two shadow words,
-   a merge one, and a new root one that is not shadow.
+   a merge one, and a new root one that is not shadow. A delete with no
+   read owed is judged in its decision and goes straight to admission.
 5. The cascade runs from the leaf up, one level at a time: two cycles per
    split and three per merge or borrow. Left halves and merged nodes go to
    lane 0's buffer, right halves to lane 1's.
@@ -450,6 +464,50 @@ internal entry at ``s`` with a longer code (lane 0) and of an internal
 entry at ``e+1`` (lane 1). A deeper node lies left of the entries above it,
 so the deepest match is the one taken, and the leaf's own match wins over
 both.
+
+Sibling probe
+~~~~~~~~~~~~~
+
+Every probe that decides a delete, the first one of a pass and the one
+after a walk, carries a sibling probe of ``{s, L}`` on lane 1, so a delete
+that borrows or merges at the leaf has the leaf's sibling in lane 1's
+buffer when the probe returns. Lane 1's capture still ranks the words it
+reads against ``{e+1, 0}``. Above the leaf lane 1 reads lane 0's path in
+the other copy, so the capture finds a boundary held in a node of lane
+0's path exactly as a probe of the boundary would. The leaf's sibling is
+lane 1's leaf. Inserts never send one, because their boundary path
+decides admission, and neither does a probe made again around an
+uncorrectable word, which needs both copies of one path.
+
+After the probe the boundary is in one of four places:
+
+- in lane 0's leaf, found by the leaf edit. The leaf counts as shared, as
+  it would have been for a probe of the boundary;
+- in a node above it on lane 0's path, found by lane 1's capture. This is
+  the internal boundary on the start path;
+- in the sibling, which makes the delete a split delete;
+- elsewhere. The plan sends the probe again, with lane 1 on
+  ``{e+1, 0}``, and the delete goes on as before, reading its leaf's
+  sibling in a wave when it needs it.
+
+In the engine's unit test (seed 1) 19 of 451 delete decisions probed
+again. A route that ends at the all-ones address has no boundary and never
+probes again, and neither do the passes of a split delete, which search
+one key each.
+
+Lane 1's answer means nothing, so lane 0's stands for it. A delete's leaf
+is repaired with the sibling the probe fetches, the right one unless the
+leaf is the last child, also when it is read in a wave. Nodes above the
+leaf keep the left sibling unless they are a first child. For a leaf in
+the middle ``hem_cascade`` hands the join the sibling as the node and the
+leaf as its left neighbour, one child further on, which gives the same
+nodes and parent.
+
+Lane 1 reads the sibling and the path above it in copy 1 alone. Its taps
+are kept from ``hem_maint_ecc`` during the sibling probe, so a word it
+reads uncorrectable starts no retry. The capture drops that word, the
+sibling counts as missing, and it is read in a wave that returns both
+copies.
 
 Range walk
 ~~~~~~~~~~
@@ -583,8 +641,8 @@ goes on as follows:
 1. The walk over ``[s, e]`` runs first, as for any delete. A split delete
    that needs no walk of its own still walks, because the passes rewrite
    no value.
-2. The start pass probes ``{s, L}`` on both lanes and runs the
-   single-leaf delete flow on it with no value rewrite. The merge plan,
+2. The start pass probes ``{s, L}``, with the sibling probe on lane 1,
+   and runs the single-leaf delete flow on it with no value rewrite. The merge plan,
    sibling reads, admission, cascade, write waves and deferred free are
    those of a one-entry delete. The route count changes in this pass.
 3. The boundary pass probes ``{e+1, 0}`` with the leaf edit in its plain
