@@ -213,9 +213,13 @@ module hem_probe_path
     check_node = tap_node_i;
     check_rsp  = probe_rsp_i;
     if (sibling_wave) begin
-      check_root[1] = '0;
-      check_node[1] = '0;
-      check_rsp[1]  = '0;
+      check_root[1].valid = 1'b0;
+      check_rsp[1].valid  = 1'b0;
+      for (int unsigned family = 0; family < 2; family++) begin
+        for (int unsigned stage = 0; stage < MAX_STAGES; stage++) begin
+          check_node[1][family][stage].valid = 1'b0;
+        end
+      end
     end
   end
 

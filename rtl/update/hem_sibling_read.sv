@@ -29,7 +29,7 @@ module hem_sibling_read
     output logic [MAX_STAGES-1:0] sibling_tap_o,
     output logic [MAX_STAGES-1:0] read_pending_o,
     output logic [MAX_STAGES-1:0][PTR_W-1:0] read_ptr_o,
-    output logic leaf_right_o  // the leaf's sibling is on its right, past a left one
+    output logic leaf_right_o  // a middle leaf repairs with its right sibling
 );
 
   localparam int unsigned LEAF_STAGE = CFG.stages - 1;
