@@ -428,8 +428,8 @@ module tb
         ptr  = 32'(node.children[rank]);
         if (p.sibling && s == LEAF - 1) begin
           if (node.count == 0) break;
-          ptr = 32'(rank < node.count ? node.children[rank+1] : node.children[rank-1]);
-          if (rank < node.count) siblings_right++;
+          ptr = 32'(rank < (COUNT_W + 1)'(node.count) ? node.children[rank+1] : node.children[rank-1]);
+          if (rank < (COUNT_W + 1)'(node.count)) siblings_right++;
           else siblings_left++;
         end
       end

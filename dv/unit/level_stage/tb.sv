@@ -262,7 +262,7 @@ module tb
       end
       out.ptr = node.children[rank];
       if (sibling) begin
-        out.ptr = rank < node.count ? node.children[rank+1] : node.children[rank-1];
+        out.ptr = rank < (COUNT_W + 1)'(node.count) ? node.children[rank+1] : node.children[rank-1];
       end
     end
     return out;
