@@ -332,7 +332,8 @@ that carry another id (a scrubber read, an older wave) are ignored.
    * - ``hem_cmd_range``
      - checks, start ``s`` and boundary ``e+1`` of the route
    * - ``hem_probe_path``
-     - the probe wave, both path captures and the overflow answer, the start
+     - the probe wave and its sibling probe, both path captures and the
+       overflow answer, the start
        of the leaf edit, the values at ``s`` and ``e+1``, and what is stored
        into the path buffers after the probe
    * - ``hem_maint_ecc``
@@ -364,8 +365,8 @@ that carry another id (a scrubber read, an older wave) are ignored.
    * - ``hem_wave_build``
      - probe, read and write waves, packed three operations to a wave
    * - ``hem_sibling_read``
-     - sibling pointers, the read waves still owed and the taps that bring
-       the siblings into lane 1's buffer
+     - sibling pointers, the sibling a probe fetched, the read waves still
+       owed and the taps that bring the siblings into lane 1's buffer
    * - ``hem_decision``
      - where a pass goes after its decision, and the status, write, node,
        free and word-count registers of the command
