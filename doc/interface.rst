@@ -263,7 +263,9 @@ most ``F - 1``, where ``F`` is the fan-out of the family.
   leaves places the boundary first, with any splits it causes, and then
   the start entry. Tree full and the partition's cap are judged for both
   together before either is written.
-- A delete that leaves a non-root node under its minimum takes its left
+- A delete that leaves a leaf under its minimum takes the leaf's right
+  sibling, or its left sibling when the leaf is the parent's last child. A
+  node above the leaves that falls under its minimum takes its left
   sibling, or its right sibling when it is the parent's first child. When
   the node and the sibling together hold at least ``2 * (ceil(F/2) - 1)``
   entries they share them evenly, the left one keeping ``floor((n - 1) /
@@ -530,7 +532,7 @@ scheduler holds weights and step costs in 3 bits, for every weight, largest
 weight and step cost from 1 to 7 and with debts kept. There the scheduler
 is the same logic with two partitions and narrower registers, and the bound
 depends on the widths only through ``C_N * M / w``. At the full widths
-(8-bit weights, 12-bit step costs) ``R`` reaches 1,284 * 255 = 327,420
+(8-bit weights, 12-bit step costs) ``R`` reaches 1,308 * 255 = 333,540
 round starts at weight 1, and a deficit (22 bits) holds minus the largest
 charge and the credit of any fast-forward without saturating.
 
@@ -595,15 +597,21 @@ before and after the walk give the longest step of each kind:
 sequencer gives to another source while the engine offers a wave is added,
 and so are 4 frames for each extra probe or read of a walk around an
 uncorrectable word, and 4 frames for each probe that the engine makes again
-around one (see Command reads), of which a pass makes at most two. A resumed
+around one (see Command reads), of which a pass makes at most two. A probe
+that decides a delete reads the leaf's sibling on lane 1 (see Command
+reads). When it finds the boundary neither in the start entry's leaf, nor
+above it on the start entry's path, nor in that sibling, the engine probes
+again for the boundary, which adds 4 frames, at most twice in a step. A resumed
 step starts its walk within the frames of its grant, so it is bounded by the
 same rows.
 
 Without the scrubber's frames, a step holds the engine for at most ``C``
 frames, which the rows above give as ``max(B + 84, 124)`` plus 4 for each
-probe or read made again around an uncorrectable word. Those add at most
-88 frames (two probes in each of three passes and 16 probes or reads in
-the last path of a walk), so ``C`` is at most 427 at B = 255.
+probe or read made again around an uncorrectable word, and 4 for each
+probe that a delete makes again for its boundary. The first add at most 88
+frames (two probes in each of three passes and 16 probes or reads in the
+last path of a walk) and the second at most 8, so ``C`` is at most 435 at
+B = 255.
 
 The scrubber takes a slot from a step that offers a wave in two cases only:
 in the scrubber's own frame, one of every N = ``SCRUB_PERIOD`` frames, and
@@ -624,19 +632,19 @@ frames that started before the step, a step holds the engine for at most
    * - ``SCRUB_PERIOD``
      - ``C_N``
      - at ``C`` = 124 (B = 16)
-     - at ``C`` = 427
+     - at ``C`` = 435
    * - 0
      - ``2 C + 1``
      - 249
-     - 855
+     - 871
    * - 2
      - ``3 C + 3``
      - 375
-     - 1,284
+     - 1,308
    * - 3 to 255
      - ``2 C + 3``
      - 251
-     - 857
+     - 873
 
 A write of 1 to ``SCRUB_PERIOD`` is stored as 2, so these are every legal
 period. The frames of a step are counted in 12 bits and charged in full up
@@ -1290,6 +1298,12 @@ of a range walk. Every word read this way is checked. Lane 0 reads copy 0
 and lane 1 reads copy 1, so a probe searches each of its two keys in one
 copy, and a read returns both copies of its word.
 
+- A probe that decides a delete searches the start entry on both lanes,
+  but above the leaves lane 1 takes the leaf's sibling instead of the leaf
+  (the right one, or the left one for a last child) and reads it, so the
+  delete can repair its leaf without another read. A word that lane 1
+  reads uncorrectable on that path, or a sibling it does not reach, is
+  read again in a sibling read that returns both copies.
 - A word uncorrectable in one copy is taken from the other. A probe that
   meets such a word on the path of one of its keys is made again with both
   lanes on that key, and each word of the path is taken from a copy that
