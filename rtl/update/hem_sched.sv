@@ -351,7 +351,7 @@ module hem_sched
   // than one charge, so -d_p < C * M still holds. A round gives every other
   // partition at most one step, so it lasts at most (P - 1) * C engine
   // frames. The bound needs every step charged its real frames, which
-  // FRAMES_W holds at every legal scrub period (1,284 frames at most, at a
+  // FRAMES_W holds at every legal scrub period (1,308 frames at most, at a
   // period of 2). Rounds in which no eligible partition would turn positive
   // are skipped by the fast-forward, which costs FAST_FORWARD_STAGES + 1
   // cycles. A fast-forward that would leave no eligible partition positive is
