@@ -1,21 +1,45 @@
-// Proof harness of lookup answers across one insert and its delete, against a brute-force match.
+// Proof harness of lookup answers on both lanes across a command sequence, against a brute-force match.
 module tb_formal_e2e
   import hem_pkg::*;
 #(
     parameter hem_cfg_t CFG = HEM_CFG_PROOF,
+    parameter int unsigned DONE_BY = 112,  // cycle by which every command has completed
     localparam int unsigned SLOT_W = $clog2(CFG.frame_len),
-    localparam int unsigned KEY4_W = CFG.key_w4
+    localparam int unsigned KEY_BITS = CFG.key_w4,
+    localparam int unsigned VRF_BITS = $clog2(CFG.vrfs),
+    localparam int unsigned COMMANDS = 2
 ) (
-    input logic                    clk,
-    input logic                    rst_n,
-    input logic [      KEY4_W-1:0] lookup_key_i,  // lane 0 key, every cycle
-    input logic [      KEY4_W-1:0] route_prefix_i,
-    input logic [       LEN_W-1:0] route_len_i,
-    input logic [        NH_W-1:0] route_next_hop_i
+    input logic                                     clk,
+    input logic                                     rst_n,
+    input logic [           1:0]                    lookup_valid_i,
+    input logic [           1:0]                    lookup_family_i,
+    input logic [           1:0][VRF_BITS-1:0]      lookup_vrf_i,
+    input logic [           1:0][KEY_BITS-1:0]      lookup_key_i,
+    input logic [  COMMANDS-1:0]                    route_family_i,
+    input logic [  COMMANDS-1:0][VRF_BITS-1:0]      route_vrf_i,
+    input logic [  COMMANDS-1:0][   LEN_W-1:0]      route_len_i,
+    input logic [  COMMANDS-1:0][KEY_BITS-1:0]      route_prefix_i,
+    input logic [  COMMANDS-1:0][    NH_W-1:0]      route_next_hop_i
 );
 
   localparam int unsigned LATENCY = lookup_latency(CFG);
-  localparam int unsigned P = CFG.partitions;
+  localparam int unsigned CYCLE_W = 8;
+  localparam int unsigned COUNT_W = $clog2(COMMANDS + 1);
+  localparam int unsigned INDEX_W = $clog2(COMMANDS);
+
+  // Command 0 inserts its route and command 1 deletes its own, which is
+  // the inserted one or another.
+  localparam hem_opcode_e OPCODES[COMMANDS] = '{OP_INSERT, OP_DELETE};
+
+  // SCOPE
+  // Both families are driven. At the proof size they have equal key widths,
+  // fan-outs and depths, but each has its own level memories and classes.
+  // Routes stay within the tree lengths (0 to the key width), so the overflow
+  // table never holds an entry and its answer is no match. Every VRF is in
+  // partition 0, the map's reset state, so the map's answer is that partition.
+  // The scrubber is left out: with no bit error it writes nothing, and its
+  // frames would only delay the engine. Request keys carry no bits outside
+  // the tree key, and tags are zero.
 
   // FRAME
   logic [SLOT_W-1:0] slot;
@@ -34,7 +58,6 @@ module tb_formal_e2e
   assign init_done = seq_init_done && alloc_init_done;
 
   // MAINTENANCE SEQUENCER
-  // The scrubber stays idle.
   logic wave_valid;
   logic wave_ready;
   hem_wave_t wave;
@@ -79,29 +102,28 @@ module tb_formal_e2e
   );
 
   // LANES
-  // Lane 0 looks up a free IPv4 key of VRF 0 in every cycle it accepts. Lane
-  // 1 only serves the engine's probes.
   hem_req_t [1:0] req;
-  logic [1:0] req_valid;
   logic [1:0] req_ready;
   logic [1:0] rsp_valid;
   hem_rsp_t [1:0] rsp;
   hem_ovf_query_t [1:0] ovf_query;
-  hem_ovf_result_t [1:0] ovf_result;
   hem_tap_root_t [1:0] tap_root;
   hem_tap_default_t [1:0] tap_default;
   hem_tap_node_t [1:0][1:0][MAX_STAGES-1:0] tap_node;
   hem_probe_rsp_t [1:0] probe_rsp;
-  hem_ovf_probe_rsp_t ovf_probe_rsp;
-
-  always_comb begin
-    req = '0;
-    req[0].key[KEY4_W-1:0] = lookup_key_i;
-    req[0].family = FAM_V4;
-    req_valid = 2'b01;
-  end
 
   for (genvar lane = 0; lane < 2; lane++) begin : g_lane
+    always_comb begin
+      req[lane] = '0;
+      req[lane].vrf = VRF_W'(lookup_vrf_i[lane]);
+      req[lane].family = lookup_family_i[lane];
+      if (lookup_family_i[lane]) begin
+        req[lane].key[KEY_W-1-:KEY_BITS] = lookup_key_i[lane];
+      end else begin
+        req[lane].key[KEY_BITS-1:0] = lookup_key_i[lane];
+      end
+    end
+
     hem_lane #(
         .CFG(CFG)
     ) u_lane (
@@ -109,7 +131,7 @@ module tb_formal_e2e
         .rst_n        (rst_n),
         .slot_i       (slot),
         .init_done_i  (init_done),
-        .req_valid_i  (req_valid[lane]),
+        .req_valid_i  (lookup_valid_i[lane]),
         .req_ready_o  (req_ready[lane]),
         .req_i        (req[lane]),
         .rsp_valid_o  (rsp_valid[lane]),
@@ -123,7 +145,7 @@ module tb_formal_e2e
         .mnt_node_i   (mnt_node),
         .tap_node_o   (tap_node[lane]),
         .ovf_query_o  (ovf_query[lane]),
-        .ovf_result_i (ovf_result[lane]),
+        .ovf_result_i ('0),
         .ctr_valid_i  (1'b0),
         .ctr_vrf_i    ('0),
         .ctr_clear_i  (1'b0),
@@ -134,11 +156,6 @@ module tb_formal_e2e
         .ecc_event_o  ()
     );
   end
-
-  // The route is IPv4, so the overflow table never matches and is never
-  // probed. It is left out of the proof.
-  assign ovf_result    = '0;
-  assign ovf_probe_rsp = '0;
 
   // NODE ALLOCATOR
   // The account registers keep their reset values.
@@ -187,10 +204,8 @@ module tb_formal_e2e
       .class_deferred_o    ()
   );
 
-  // VRF MAP
-  // Every VRF is in partition 0, the map's reset state, so a query is
-  // answered in the next cycle with partition 0. The map itself is left out
-  // of the proof.
+  // VRF MAP ANSWER
+  // A query is answered in the next cycle, as the map does for partition 0.
   hem_map_req_t part_query;
   hem_map_rsp_t part_answer;
   hem_route_delta_t route_delta;
@@ -264,7 +279,7 @@ module tb_formal_e2e
       .tap_default_i  (tap_default),
       .tap_node_i     (tap_node),
       .probe_rsp_i    (probe_rsp),
-      .ovf_probe_rsp_i(ovf_probe_rsp),
+      .ovf_probe_rsp_i('0),
       .walk_valid_o   (walk_valid),
       .walk_ready_i   (walk_ready),
       .walk_o         (walk),
@@ -303,46 +318,53 @@ module tb_formal_e2e
   );
   // verilator lint_on PINCONNECTEMPTY
 
-  // COMMANDS
-  // The route is inserted into the empty VRF 0 once init is done and
-  // deleted after its completion. A step that ends unfinished is granted
-  // again with its cursor.
-  typedef enum logic [2:0] {
-    CMD_INIT   = 3'd0,
-    CMD_OFFER  = 3'd1,
-    CMD_RUN    = 3'd2,
-    CMD_RESUME = 3'd3,
-    CMD_DONE   = 3'd4
-  } command_state_e;
+  // GRANT PORT
+  // Each command is granted as soon as init is done and the one before has
+  // completed. A step that ends unfinished is granted again with its cursor.
+  typedef enum logic [1:0] {
+    GRANT_WAIT   = 2'd0,
+    GRANT_OFFER  = 2'd1,
+    GRANT_RUN    = 2'd2,
+    GRANT_RESUME = 2'd3
+  } grant_state_e;
 
-  command_state_e command_state_q;
-  logic [1:0] epoch_q;  // completions seen
+  grant_state_e grant_state_q;
+  logic [COUNT_W-1:0] done_q;  // commands completed
+  logic [COUNT_W-1:0] started_q;  // commands granted at least once
   hem_ctx_t resume_q;
-  hem_status_e status_q[2];
+  logic cpl_fire;
+  logic [INDEX_W-1:0] current;
+
+  assign cpl_fire = cpl_valid;
+  assign current  = (done_q < COUNT_W'(COMMANDS)) ? INDEX_W'(done_q) : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      command_state_q <= CMD_INIT;
-      epoch_q         <= '0;
-      resume_q        <= '0;
-      status_q[0]     <= ST_SUCCESS;
-      status_q[1]     <= ST_SUCCESS;
+      grant_state_q <= GRANT_WAIT;
+      done_q        <= '0;
+      started_q     <= '0;
+      resume_q      <= '0;
     end else begin
-      case (command_state_q)
-        CMD_INIT:   if (init_done) command_state_q <= CMD_OFFER;
-        CMD_OFFER, CMD_RESUME: if (grant_ready) command_state_q <= CMD_RUN;
-        CMD_RUN: begin
-          if (step_valid && !step.finished) begin
-            resume_q        <= step.ctx;
-            command_state_q <= CMD_RESUME;
-          end
-          if (cpl_valid) begin
-            status_q[epoch_q[0]] <= cpl.status;
-            epoch_q <= epoch_q + 1'b1;
-            command_state_q <= (epoch_q == 2'd1) ? CMD_DONE : CMD_OFFER;
+      case (grant_state_q)
+        GRANT_WAIT: begin
+          if (init_done && done_q < COUNT_W'(COMMANDS)) grant_state_q <= GRANT_OFFER;
+        end
+        GRANT_OFFER, GRANT_RESUME: begin
+          if (grant_ready) begin
+            grant_state_q <= GRANT_RUN;
+            if (grant_state_q == GRANT_OFFER) started_q <= started_q + 1'b1;
           end
         end
-        default: command_state_q <= CMD_DONE;
+        default: begin
+          if (step_valid && !step.finished) begin
+            resume_q      <= step.ctx;
+            grant_state_q <= GRANT_RESUME;
+          end
+          if (cpl_fire) begin
+            done_q <= done_q + 1'b1;
+            grant_state_q <= GRANT_WAIT;
+          end
+        end
       endcase
     end
   end
@@ -350,135 +372,240 @@ module tb_formal_e2e
   always_comb begin
     grant = '0;
     grant.partition = '0;
-    grant.cmd.opcode = (epoch_q == 2'd0) ? OP_INSERT : OP_DELETE;
-    grant.cmd.family = FAM_V4;
-    grant.cmd.len = route_len_i;
-    grant.cmd.prefix[KEY4_W-1:0] = route_prefix_i;
-    grant.cmd.next_hop = route_next_hop_i;
-    grant.cmd.cookie = COOKIE_W'(epoch_q);
-    grant.ctx = (command_state_q == CMD_RESUME) ? resume_q : '0;
-    grant_valid = command_state_q inside {CMD_OFFER, CMD_RESUME};
+    grant.cmd.opcode = OPCODES[current];
+    grant.cmd.family = route_family_i[current];
+    grant.cmd.vrf = VRF_W'(route_vrf_i[current]);
+    grant.cmd.len = route_len_i[current];
+    if (route_family_i[current]) begin
+      grant.cmd.prefix[KEY_W-1-:KEY_BITS] = route_prefix_i[current];
+    end else begin
+      grant.cmd.prefix[KEY_BITS-1:0] = route_prefix_i[current];
+    end
+    grant.cmd.next_hop = route_next_hop_i[current];
+    grant.cmd.cookie = COOKIE_W'(current);
+    grant.ctx = (grant_state_q == GRANT_RESUME) ? resume_q : '0;
+    grant_valid = grant_state_q inside {GRANT_OFFER, GRANT_RESUME};
   end
 
-  // BRUTE-FORCE ANSWER
-  // The table holds no route before the insert and after the delete, and
-  // the route alone in between.
-  function automatic logic covers(logic [KEY4_W-1:0] key);
-    logic [KEY4_W-1:0] mask;
-    mask = ~(KEY4_W'({KEY4_W{1'b1}}) >> route_len_i);
-    return (key & mask) == (route_prefix_i & mask);
+  // BRUTE-FORCE MODEL
+  // Table t is the route set after the first t commands, one place per
+  // command. An insert replaces a route of the same VRF, family and prefix,
+  // and a delete removes it.
+  typedef logic [COMMANDS-1:0] table_t;
+
+  typedef struct packed {
+    logic                family;
+    logic [VRF_BITS-1:0] vrf;
+    logic [LEN_W-1:0]    len;
+    logic [KEY_BITS-1:0] prefix;
+    logic [NH_W-1:0]     next_hop;
+  } route_t;
+
+  typedef route_t [COMMANDS-1:0] route_list_t;
+
+  // Functions take every value as an argument, so that a simulator that
+  // keeps them out of line still sees what the always_comb reads.
+  function automatic logic [KEY_BITS-1:0] len_mask(logic [LEN_W-1:0] len);
+    return ~({KEY_BITS{1'b1}} >> len);
   endfunction
 
-  function automatic logic hit_answer(hem_rsp_t answer);
-    return answer.status == RSP_HIT && answer.length == route_len_i
-        && answer.next_hop == route_next_hop_i;
+  function automatic logic same_route(route_t a, route_t b);
+    return a.family == b.family && a.vrf == b.vrf && a.len == b.len
+        && (a.prefix & len_mask(a.len)) == (b.prefix & len_mask(b.len));
   endfunction
 
-  function automatic logic miss_answer(hem_rsp_t answer);
-    return answer.status == RSP_MISS && answer.length == '0 && answer.next_hop == '0;
+  route_list_t route;
+  table_t [COMMANDS:0] tables;
+  hem_status_e [COMMANDS-1:0] expected_status;
+
+  for (genvar c = 0; c < COMMANDS; c++) begin : g_route
+    assign route[c] = '{
+            family: route_family_i[c],
+            vrf: route_vrf_i[c],
+            len: route_len_i[c],
+            prefix: route_prefix_i[c],
+            next_hop: route_next_hop_i[c]
+        };
+  end
+
+  always_comb begin
+    table_t routes;
+    routes = '0;
+    tables[0] = routes;
+    for (int unsigned c = 0; c < COMMANDS; c++) begin
+      logic found;
+      found = 1'b0;
+      for (int unsigned r = 0; r < c; r++) begin
+        if (routes[r] && same_route(route[r], route[c])) begin
+          found = 1'b1;
+          routes[r] = 1'b0;
+        end
+      end
+      if (OPCODES[c] == OP_INSERT) begin
+        routes[c] = 1'b1;
+        expected_status[c] = ST_SUCCESS;
+      end else begin
+        expected_status[c] = found ? ST_SUCCESS : ST_NOT_FOUND;
+      end
+      tables[c+1] = routes;
+    end
+  end
+
+  // Longest match of one key over one table, as the lane reports it.
+  function automatic hem_rsp_t brute_answer(route_list_t list, table_t routes, logic family,
+                                            logic [VRF_BITS-1:0] vrf, logic [KEY_BITS-1:0] key);
+    hem_rsp_t answer;
+    logic found;
+    logic [LEN_W-1:0] best;
+    answer = '0;
+    answer.status = RSP_MISS;
+    found = 1'b0;
+    best = '0;
+    for (int unsigned r = 0; r < COMMANDS; r++) begin
+      if (routes[r] && list[r].family == family && list[r].vrf == vrf
+          && (key & len_mask(list[r].len)) == (list[r].prefix & len_mask(list[r].len))
+          && (!found || list[r].len > best)) begin
+        found = 1'b1;
+        best = list[r].len;
+        answer.status = (list[r].len == '0) ? RSP_DEFAULT : RSP_HIT;
+        answer.length = list[r].len;
+        answer.next_hop = list[r].next_hop;
+      end
+    end
+    return answer;
   endfunction
 
   // LOOKUPS IN FLIGHT
-  // Place i holds the lookup accepted i + 1 cycles ago. Lane order makes
-  // the answer leave exactly at the lane latency.
+  // Place i holds what lane accepted i + 1 cycles ago, with the commands
+  // completed when it entered. Lane order makes the answer leave exactly at
+  // the lane latency.
   typedef struct packed {
-    logic              valid;
-    logic [KEY4_W-1:0] key;
-    logic [1:0]        epoch;
-    logic              active;  // a command was running at the accept
+    logic                valid;
+    logic                family;
+    logic [VRF_BITS-1:0] vrf;
+    logic [KEY_BITS-1:0] key;
+    logic [COUNT_W-1:0]  done;
   } flight_t;
 
-  flight_t [LATENCY-1:0] flight_q;
-  logic active;
+  flight_t [1:0][LATENCY-1:0] flight_q;
+  logic [1:0] answer_ok;
 
-  assign active = command_state_q inside {CMD_RUN, CMD_RESUME};
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      flight_q <= '0;
-    end else begin
-      flight_q[0] <= '{
-          valid: req_valid[0] && req_ready[0],
-          key: lookup_key_i,
-          epoch: epoch_q,
-          active: active
-      };
-      for (int unsigned i = 1; i < LATENCY; i++) begin
-        flight_q[i] <= flight_q[i-1];
+  for (genvar lane = 0; lane < 2; lane++) begin : g_check
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        flight_q[lane] <= '0;
+      end else begin
+        // A completion posted in the accept cycle already shows.
+        flight_q[lane][0] <= '{
+            valid: lookup_valid_i[lane] && req_ready[lane],
+            family: lookup_family_i[lane],
+            vrf: lookup_vrf_i[lane],
+            key: lookup_key_i[lane],
+            done: done_q + COUNT_W'(cpl_fire)
+        };
+        for (int unsigned i = 1; i < LATENCY; i++) begin
+          flight_q[lane][i] <= flight_q[lane][i-1];
+        end
       end
     end
-  end
 
-  // An answer may show the table of the epoch at its accept or at its exit,
-  // or the table after a command that ran at either time.
-  flight_t oldest;
-  logic answer_ok;
-  logic route_allowed;
-  logic empty_allowed;
+    // The answer is that of a table from the accept up to the commands
+    // started by now.
+    flight_t oldest;
 
-  assign oldest = flight_q[LATENCY-1];
+    assign oldest = flight_q[lane][LATENCY-1];
 
-  always_comb begin
-    logic [3:0][1:0] seen;
-    logic [3:0] counted;
-    seen    = {epoch_q + 2'd1, epoch_q, oldest.epoch + 2'd1, oldest.epoch};
-    counted = {active, 1'b1, oldest.active, 1'b1};
-    route_allowed = 1'b0;
-    empty_allowed = 1'b0;
-    for (int unsigned i = 0; i < 4; i++) begin
-      if (counted[i] && seen[i] == 2'd1) begin
-        route_allowed = 1'b1;
+    always_comb begin
+      logic seen;
+      seen = 1'b0;
+      for (int unsigned t = 0; t <= COMMANDS; t++) begin
+        if (COUNT_W'(t) >= oldest.done && COUNT_W'(t) <= started_q
+            && rsp[lane] == brute_answer(route, tables[t], oldest.family, oldest.vrf, oldest.key)) begin
+          seen = 1'b1;
+        end
       end
-      if (counted[i] && seen[i] != 2'd1) begin
-        empty_allowed = 1'b1;
-      end
+      answer_ok[lane] = rsp_valid[lane] == oldest.valid && (!rsp_valid[lane] || seen);
     end
-    answer_ok = !rsp_valid[0] || (miss_answer(rsp[0]) && (empty_allowed || !covers(oldest.key)))
-        || (hit_answer(rsp[0]) && route_allowed && covers(oldest.key));
   end
 
   // RESET
   // The proof starts from this register's initial value, which holds the
   // reset for the first cycle only.
   // verilator lint_off PROCASSINIT
-  logic started_q = 1'b0;
+  logic out_of_reset_q = 1'b0;
 
   always_ff @(posedge clk) begin
-    started_q <= 1'b1;
+    out_of_reset_q <= 1'b1;
   end
   // verilator lint_on PROCASSINIT
 
-  // ENVIRONMENT
-  // One IPv4 route of length 1 to 8, its prefix aligned, fixed from reset.
-  logic [KEY4_W-1:0] prefix_q;
-  logic [LEN_W-1:0] len_q;
-  logic [NH_W-1:0] next_hop_q;
+  logic [CYCLE_W-1:0] cycle_q;
 
-  always_ff @(posedge clk) begin
-    prefix_q   <= route_prefix_i;
-    len_q      <= route_len_i;
-    next_hop_q <= route_next_hop_i;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cycle_q <= '0;
+    end else if (cycle_q != '1) begin
+      cycle_q <= cycle_q + 1'b1;
+    end
   end
 
+  // ENVIRONMENT
+  // Routes are fixed from reset and stay within the tree lengths of their
+  // family. Lookups name one of the VRFs.
+  logic [COMMANDS-1:0] route_family_q;
+  logic [COMMANDS-1:0][VRF_BITS-1:0] route_vrf_q;
+  logic [COMMANDS-1:0][LEN_W-1:0] route_len_q;
+  logic [COMMANDS-1:0][KEY_BITS-1:0] route_prefix_q;
+  logic [COMMANDS-1:0][NH_W-1:0] route_next_hop_q;
+
+  always_ff @(posedge clk) begin
+    route_family_q   <= route_family_i;
+    route_vrf_q      <= route_vrf_i;
+    route_len_q      <= route_len_i;
+    route_prefix_q   <= route_prefix_i;
+    route_next_hop_q <= route_next_hop_i;
+  end
+
+  logic routes_ok;
+  logic routes_held;
+
   always_comb begin
-    assume (rst_n == started_q);
-    assume (route_len_i >= LEN_W'(1) && int'(route_len_i) <= KEY4_W);
-    assume (covers(route_prefix_i) && (route_prefix_i & ~(~(KEY4_W'({KEY4_W{1'b1}})
-        >> route_len_i))) == '0);
-    assume (!started_q || (route_prefix_i == prefix_q && route_len_i == len_q
-        && route_next_hop_i == next_hop_q));
+    routes_ok = 1'b1;
+    for (int unsigned c = 0; c < COMMANDS; c++) begin
+      if (int'(route_len_i[c]) > int'(route_family_i[c] ? CFG.key_w6 : CFG.key_w4)) begin
+        routes_ok = 1'b0;
+      end
+    end
+    routes_held = route_family_i == route_family_q && route_vrf_i == route_vrf_q
+        && route_len_i == route_len_q && route_prefix_i == route_prefix_q
+        && route_next_hop_i == route_next_hop_q;
+  end
+
+  // A proof holds the reset in the first cycle only. The simulation may
+  // reset the harness again between runs.
+  always_comb begin
+    assume (out_of_reset_q || !rst_n);
+`ifdef FORMAL
+    assume (rst_n == out_of_reset_q);
+`endif
+    assume (routes_ok);
+    assume (!rst_n || routes_held);
   end
 
   // ASSERTIONS
-  // Every answer of lane 0 is the brute-force answer of a table it may see
-  assert property (@(posedge clk) !rst_n || answer_ok);
+  // Every answer on both lanes is the brute-force answer of a table it may see
+  assert property (@(posedge clk) !rst_n || answer_ok[0]);
+  assert property (@(posedge clk) !rst_n || answer_ok[1]);
 
-  // Both commands succeed
-  assert property (@(posedge clk) !rst_n || epoch_q == '0 || status_q[0] == ST_SUCCESS);
-  assert property (@(posedge clk) !rst_n || epoch_q != 2'd2 || status_q[1] == ST_SUCCESS);
+  // Every command completes with the model's status
+  assert property (@(posedge clk) !rst_n || !cpl_fire || cpl.status == expected_status[current]);
+
+  // The sequence ends within the proof depth
+  assert property (@(posedge clk) !rst_n || cycle_q < CYCLE_W'(DONE_BY)
+                  || done_q == COUNT_W'(COMMANDS));
 
   // COVER
-  cover property (@(posedge clk) rst_n && epoch_q == 2'd1);
-  cover property (@(posedge clk) rst_n && epoch_q == 2'd2);
+  cover property (@(posedge clk) rst_n && done_q == COUNT_W'(1));
+  cover property (@(posedge clk) rst_n && done_q == COUNT_W'(COMMANDS) && tables[COMMANDS] == '0);
 
 endmodule
