@@ -1411,24 +1411,30 @@ End-to-end answers
 
 The harness ``formal/tb_formal_e2e.sv`` holds the sequencer, both lanes
 with their real memories, the allocator, the tree engine and the range
-walk at the proof size, with the scrubber idle. The route is IPv4, so the
-overflow table is left out (it never matches and is never probed), and the
-VRF map is replaced by its reset answer (every VRF in partition 0), given
-in the cycle after a query. Once init is done the harness grants an insert
-of one IPv4 route (prefix, length 1 to 8 and next hop chosen by the solver
-and fixed from reset) into the empty VRF 0, and after its completion the
-delete of the same route.
-Lane 0 looks up a free key of VRF 0 in every cycle it accepts. Every answer
-must be the brute-force answer (hit with the route's length and next hop
-when the key is covered, else miss) of a table the lookup may see: the
-table at its accept or at its exit, or the table after a command that ran
-at either time. Both commands must succeed.
+walk at the proof size, with the scrubber left out. Commands enter at the
+engine's grant port. Once init is done the harness grants an insert of one
+route and, after its completion, the delete of a second route, which may
+be the first one or any other. The solver picks each route's family, VRF,
+length (0 up to the family's tree key width), prefix and next hop, and
+they stay fixed from reset. Routes stay in the tree and the default
+table, so the overflow table never holds an entry and its answer is no
+match. The VRF map is replaced by its reset answer (every VRF in
+partition 0), given in the cycle after a query.
 
-In simulation (``e2e_check``) the insert completes in cycle 63 and the
-delete in cycle 104, so a bounded proof needs a depth of about 116 to see
-every answer of both commands, and ``formal/e2e.sby`` asks for 120. No
-depth has been reached. In both attempts (first with the overflow table and
-the VRF map in the harness, then with the stand-ins above) the proof front
-end ran out of its 4 GB while building the model, before the first solver
-step. The run (``make formal-e2e-bmc``) is therefore not part of ``make
+Both lanes look up a free key, family and VRF whenever the solver asks. A
+brute-force model keeps the route set after each command and answers any
+key by linear longest match. Every answer must equal the model's answer of
+a table from the lookup's accept (counting a completion posted in that
+cycle) up to the commands started by its exit. Each command must complete
+with the model's status (success, or not found for the delete of an absent
+route), and both must complete by cycle 112.
+
+In simulation (``e2e_check``, 40 random route pairs per seed) both
+commands complete by cycle 104, so the proof asks for a depth of 120.
+The model is large because every record between the units (nodes, waves,
+path buffers) has the package's full-size widths, so a node record carries
+2,151 bits of which at most 154 are used at the proof size. The bit-level
+model has 73,082 latches and 1.1 million AND gates. The bounded run (``make
+formal-e2e-bmc``) found no failure up to the depth given in the README
+(Formal proofs), where it was stopped, so it is not part of ``make
 formal`` and is listed as a known issue.

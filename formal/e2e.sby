@@ -1,10 +1,16 @@
 [tasks]
 bmc
 
+# Both commands complete by cycle 104 in every run of e2e_check, and the
+# harness asserts that they do by cycle 112. A lookup accepted before the
+# delete completes answers 12 cycles later, so a depth of 120 checks every
+# answer given across both commands.
 [options]
 bmc: mode bmc
 bmc: depth 120
 
+# smtbmc with yices had not finished the first step of a model of the same
+# units after four minutes, at 5.6 GB, so the bit-level engine is used.
 [engines]
 bmc: abc bmc3
 

@@ -1,8 +1,8 @@
 # FORMAL
 # SymbiYosys proofs at the proof size. Each run stops after FORMAL_TIMEOUT
-# seconds, or the longer limit given for it below, and every process of a run
-# is held to FORMAL_MEMORY kilobytes of virtual memory. A run that is cut off,
-# undecided or failed fails the target.
+# seconds, and every process of a run is held to FORMAL_MEMORY kilobytes of
+# virtual memory, unless a larger limit is given for it below. A run that is
+# cut off, undecided or failed fails the target.
 BUILD ?= build
 FORMAL_OUT := $(BUILD)/formal
 FORMAL_TIMEOUT ?= 300
@@ -18,9 +18,12 @@ FORMAL_TIMEOUT_alloc-induct ?= 1200
 FORMAL_TIMEOUT_sched-bound_w4f4 ?= 1800
 
 # Runs kept out of the target, each with the reason in the known issues.
-FORMAL_OPEN := e2e-bmc e2e-cover sched-bound_full sched-gap_full
-FORMAL_TIMEOUT_e2e-bmc ?= 1800
-FORMAL_TIMEOUT_e2e-cover ?= 1800
+FORMAL_OPEN := e2e-bmc sched-bound_full sched-gap_full
+
+# The end-to-end model is built from the package's full-size record widths,
+# so its front end and its solver need more than the common limits.
+FORMAL_TIMEOUT_e2e-bmc ?= 3600
+FORMAL_MEMORY_e2e-bmc ?= 12000000
 
 .PHONY: formal $(addprefix formal-,$(FORMAL_RUNS) $(FORMAL_OPEN))
 
@@ -31,7 +34,7 @@ formal: $(addprefix formal-,$(FORMAL_RUNS))
 $(addprefix formal-,$(FORMAL_RUNS) $(FORMAL_OPEN)): formal-%:
 	@mkdir -p $(FORMAL_OUT)
 	@echo "== $@"
-	@ulimit -v $(FORMAL_MEMORY); TMPDIR=/tmp timeout $(or $(FORMAL_TIMEOUT_$*),$(FORMAL_TIMEOUT)) \
+	@ulimit -v $(or $(FORMAL_MEMORY_$*),$(FORMAL_MEMORY)); TMPDIR=/tmp timeout $(or $(FORMAL_TIMEOUT_$*),$(FORMAL_TIMEOUT)) \
 	  sby -f -d $(FORMAL_OUT)/$* formal/$(word 1,$(subst -, ,$*)).sby \
 	  $(word 2,$(subst -, ,$*)) > $(FORMAL_OUT)/$*.log 2>&1; \
 	  status=$$?; grep -h "summary:\|DONE" $(FORMAL_OUT)/$*.log; \
