@@ -1435,6 +1435,7 @@ The model is large because every record between the units (nodes, waves,
 path buffers) has the package's full-size widths, so a node record carries
 2,151 bits of which at most 154 are used at the proof size. The bit-level
 model has 73,082 latches and 1.1 million AND gates. The bounded run (``make
-formal-e2e-bmc``) found no failure up to the depth given in the README
-(Formal proofs), where it was stopped, so it is not part of ``make
-formal`` and is listed as a known issue.
+formal-e2e-bmc``) found no failure up to depth 59, and up to depth 67
+with the model first reduced by ABC's ``dc2``, before it was stopped (see
+the README, Formal proofs), so it is not part of ``make formal`` and is
+listed as a known issue.
