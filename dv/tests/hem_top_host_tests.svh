@@ -1,5 +1,5 @@
   // HOST PATH AT MEMORY LATENCY AND THE SCHEDULER'S DEBT
-  localparam int unsigned HOST_TEST_BASE = 8000;
+  localparam int unsigned HOST_TEST_BASE = 9000;
   localparam int unsigned HOST_READ_LATENCY = 200;  // cycles, host round trip
   localparam int unsigned HOST_WRITE_LATENCY = 200;
   localparam int unsigned HOST_JITTER = 50;
