@@ -3,13 +3,14 @@ module hem_cmd_queue
   import hem_pkg::*;
 #(
     parameter hem_cfg_t CFG = HEM_CFG_FULL,
-    localparam int unsigned P = CFG.partitions
+    localparam int unsigned P = CFG.partitions,
+    localparam int unsigned FILL_W = $clog2(CFG.queue_depth + 1)
 ) (
     input  logic                                      clk,
     input  logic                                      rst_n,
     input  logic         [P-1:0]                      push_i,
     input  hem_cmd_t                                  push_cmd_i,
-    output logic         [P-1:0]                      room_o,
+    output logic         [P-1:0][         FILL_W-1:0] count_o,
     output logic         [P-1:0]                      valid_o,
     output hem_cmd_t     [P-1:0]                      head_o,
     input  logic         [P-1:0]                      pop_i,
@@ -17,7 +18,6 @@ module hem_cmd_queue
 );
 
   localparam int unsigned DEPTH = CFG.queue_depth;
-  localparam int unsigned FILL_W = $clog2(DEPTH + 1);
 
   // QUEUES
   for (genvar p = 0; p < P; p++) begin : g_queue
@@ -43,10 +43,7 @@ module hem_cmd_queue
         .slot_data_o (slot_cmd)
     );
 
-    assign room_o[p] = !full;
-
-    logic unused_count;
-    assign unused_count = ^count;
+    assign count_o[p] = count;
 
     // VRF LIST
     // Empty slots report VRF 0 so that no stale command data reaches the
@@ -65,7 +62,7 @@ module hem_cmd_queue
   else $error("hem_cmd_queue: more than one push in a cycle");
 
   for (genvar p = 0; p < P; p++) begin : g_queue_assert
-    assert property (@(posedge clk) disable iff (!rst_n) push_i[p] |-> room_o[p])
+    assert property (@(posedge clk) disable iff (!rst_n) push_i[p] |-> !g_queue[p].full)
     else $error("hem_cmd_queue: push to full queue %0d", p);
 
     assert property (@(posedge clk) disable iff (!rst_n) pop_i[p] |-> valid_o[p])

@@ -5,7 +5,7 @@ module hem_cpl_writer
 #(
     parameter hem_cfg_t CFG = HEM_CFG_FULL,
     parameter int unsigned ID_W = 4,
-    parameter int unsigned BUF_DEPTH = 4,
+    parameter int unsigned BUF_DEPTH = CFG.queue_depth,
     localparam int unsigned P = CFG.partitions
 ) (
     input  logic                                     clk,
@@ -43,9 +43,16 @@ module hem_cpl_writer
 );
 
   localparam int unsigned PART_IDX_W = (P > 1) ? $clog2(P) : 1;
+  localparam int unsigned BUF_IDX_W = (BUF_DEPTH > 1) ? $clog2(BUF_DEPTH) : 1;
   localparam int unsigned BUF_FILL_W = $clog2(BUF_DEPTH + 1);
+  localparam int unsigned PAGE_CPLS = 4096 >> CPL_SHIFT;
+  localparam int unsigned PAGE_IDX_W = $clog2(PAGE_CPLS);
+  localparam int unsigned SPAN_W = RING_IDX_W + 1;
   localparam logic [2:0] SIZE_16B = 3'd4;
   localparam logic [1:0] BURST_INCR = 2'b01;
+
+  typedef logic [BUF_IDX_W-1:0] slot_t;
+  typedef logic [BUF_FILL_W-1:0] fill_t;
 
   typedef struct packed {
     hem_status_e         status;
@@ -62,90 +69,108 @@ module hem_cpl_writer
   );
 
   // COMPLETION BUFFERS
-  // Each partition keeps its completions in order until they are written, so
-  // a write error on one ring holds only that partition's completions.
-  logic   [P-1:0]                 buf_push;
-  logic   [P-1:0]                 buf_full;
-  logic   [P-1:0]                 buf_pop;
-  logic   [P-1:0]                 buf_valid;
-  entry_t [P-1:0]                 buf_head;
-  logic   [P-1:0][BUF_FILL_W-1:0] buf_count;
-  entry_t                         cpl_entry;
+  // Each partition keeps its completions in order from the scheduler's
+  // handover until their write is answered OKAY. The first sent_q entries
+  // from the head are in writes still in flight.
+  entry_t                  buf_q    [P][BUF_DEPTH];
+  slot_t  [P-1:0]          head_q;
+  fill_t  [P-1:0]          count_q;
+  fill_t  [P-1:0]          sent_q;
+  logic   [P-1:0]          buf_full;
+  logic   [P-1:0]          buf_push;
+  entry_t                  cpl_entry;
 
   assign cpl_entry.status = cpl_i.status;
   assign cpl_entry.cookie = cpl_i.cookie;
+
+  always_comb begin
+    for (int unsigned p = 0; p < P; p++) begin
+      buf_full[p] = count_q[p] == fill_t'(BUF_DEPTH);
+      buf_push[p] = cpl_valid_i && cpl_ready_o && cpl_i.partition == PART_W'(p);
+    end
+  end
+
   assign cpl_ready_o      = open_q && !buf_full[PART_IDX_W'(cpl_i.partition)];
 
-  for (genvar p = 0; p < P; p++) begin : g_buf
-    logic [BUF_DEPTH-1:0] slot_valid;
-    entry_t [BUF_DEPTH-1:0] slot_entry;
-    logic unused_slots;
-
-    assign unused_slots = ^{slot_valid, slot_entry};
-    assign buf_push[p]  = cpl_valid_i && cpl_ready_o && cpl_i.partition == PART_W'(p);
-
-    hem_fifo #(
-        .T    (entry_t),
-        .DEPTH(BUF_DEPTH)
-    ) u_fifo (
-        .clk         (clk),
-        .rst_n       (rst_n),
-        .push_i      (buf_push[p]),
-        .data_i      (cpl_entry),
-        .full_o      (buf_full[p]),
-        .pop_i       (buf_pop[p]),
-        .valid_o     (buf_valid[p]),
-        .data_o      (buf_head[p]),
-        .count_o     (buf_count[p]),
-        .slot_valid_o(slot_valid),
-        .slot_data_o (slot_entry)
-    );
+  always_ff @(posedge clk) begin
+    for (int unsigned p = 0; p < P; p++) begin
+      if (buf_push[p]) begin
+        buf_q[p][slot_t'(head_q[p]+slot_t'(count_q[p]))] <= cpl_entry;
+      end
+    end
   end
 
   // RING SPACE
-  // Free places are the ring's free entries not yet claimed by buffered
-  // completions, and never more than the buffer can still take. The write in
-  // flight is counted as produced because the host can see it, and move
-  // CPL_CONS past prod_q, before its response returns.
+  // Every entry put on the bus since prod_q counts as produced, because the
+  // host can see it and move CPL_CONS past prod_q before the response
+  // returns. That holds after an error response too, since part of the
+  // failed burst may have landed, so seen_q only drops as prod_q advances.
   logic [P-1:0][RING_IDX_W-1:0] prod_q;
   logic [P-1:0]                 phase_q;
-  logic [P-1:0]                 busy_q;
-  logic [P-1:0]                 stale_q;
-  logic [P-1:0]                 ring_room;
+  fill_t [P-1:0]                seen_q;
+  logic [P-1:0][RING_IDX_W-1:0] write_index;
+  logic [P-1:0]                 write_phase;
+  fill_t [P-1:0]                burst_cpls;
+  logic [P-1:0]                 ring_space;
 
   always_comb begin
     for (int unsigned p = 0; p < P; p++) begin
       logic [RING_IDX_W-1:0] mask;
       logic [RING_IDX_W-1:0] used;
       logic [RING_IDX_W-1:0] ring_free;
-      logic [RING_IDX_W-1:0] buffered;
-      logic [RING_IDX_W-1:0] unwritten;
-      logic [RING_IDX_W-1:0] unclaimed;
-      logic [RING_IDX_W-1:0] buffer_free;
-      mask          = ring_mask(ring_cfg_i[p].cpl_size_log2);
-      used          = (prod_q[p] + RING_IDX_W'(busy_q[p]) - ring_cfg_i[p].cpl_cons) & mask;
-      ring_free     = mask - used;
-      buffered      = RING_IDX_W'(buf_count[p]);
-      unwritten     = buffered - RING_IDX_W'(busy_q[p]);
-      unclaimed     = (ring_free > unwritten) ? ring_free - unwritten : '0;
-      buffer_free   = RING_IDX_W'(BUF_DEPTH) - buffered;
-      cpl_free_o[p] = (unclaimed < buffer_free) ? unclaimed : buffer_free;
-      ring_room[p]  = (((prod_q[p] + 1'b1) ^ ring_cfg_i[p].cpl_cons) & mask) != '0;
+      logic [    SPAN_W-1:0] ahead;
+      logic [    SPAN_W-1:0] to_wrap;
+      logic [  PAGE_IDX_W:0] to_page;
+      fill_t                 unsent;
+      mask           = ring_mask(ring_cfg_i[p].cpl_size_log2);
+      used           = (prod_q[p] + RING_IDX_W'(seen_q[p]) - ring_cfg_i[p].cpl_cons) & mask;
+      ring_free      = mask - used;
+      ahead          = SPAN_W'(prod_q[p]) + SPAN_W'(sent_q[p]);
+      write_index[p] = RING_IDX_W'(ahead) & mask;
+      write_phase[p] = phase_q[p] ^ (ahead > SPAN_W'(mask));
+      to_wrap        = SPAN_W'(mask - write_index[p]) + 1'b1;
+      to_page        = (PAGE_IDX_W + 1)'(PAGE_CPLS)
+          - (PAGE_IDX_W + 1)'(write_index[p][PAGE_IDX_W-1:0]);
+      unsent         = count_q[p] - sent_q[p];
+
+      burst_cpls[p]  = unsent;
+      if (SPAN_W'(burst_cpls[p]) > SPAN_W'(ring_free) + SPAN_W'(seen_q[p] - sent_q[p])) begin
+        burst_cpls[p] = fill_t'(ring_free) + seen_q[p] - sent_q[p];
+      end
+      if (SPAN_W'(burst_cpls[p]) > to_wrap) begin
+        burst_cpls[p] = fill_t'(to_wrap);
+      end
+      if ((PAGE_IDX_W + 1)'(burst_cpls[p]) > to_page) begin
+        burst_cpls[p] = fill_t'(to_page);
+      end
+      ring_space[p] = ring_free != '0 || seen_q[p] != sent_q[p];
     end
   end
 
   // WRITE ARBITRATION
+  // Every ready completion of the picked ring goes out in one burst on the
+  // partition's own ID. A new burst waits for the data of the last one.
   logic [         P-1:0] eligible;
   logic                  pick_valid;
   logic [PART_IDX_W-1:0] pick;
   logic [         P-1:0] pick_onehot;
   logic                  aw_valid_q;
   logic                  w_valid_q;
+  logic                  w_last_q;
   logic                  issue;
   logic [         P-1:0] write_error_q;
+  logic [         P-1:0] error_seen_q;
+  fill_t [        P-1:0] stale_q;
 
-  assign eligible = buf_valid & ~busy_q & ~hold_i & ~write_error_q & ~enable_rise_i & ring_room;
-  assign issue    = pick_valid && (!aw_valid_q || m_axi_awready) && (!w_valid_q || m_axi_wready);
+  always_comb begin
+    for (int unsigned p = 0; p < P; p++) begin
+      eligible[p] = count_q[p] != sent_q[p] && ring_space[p] && !hold_i[p] && !write_error_q[p]
+          && !error_seen_q[p] && stale_q[p] == '0 && !enable_rise_i[p];
+    end
+  end
+
+  assign issue = pick_valid && (!aw_valid_q || m_axi_awready)
+      && (!w_valid_q || (m_axi_wready && w_last_q));
 
   hem_rr_arb #(
       .N(P)
@@ -161,39 +186,69 @@ module hem_cpl_writer
 
   // WRITE ADDRESS AND DATA
   logic     [           63:0] aw_addr_q;
+  logic     [            7:0] aw_len_q;
+  logic     [       ID_W-1:0] aw_id_q;
   hem_cpl_t                   w_data_q;
+  logic     [PART_IDX_W-1:0]  w_part_q;
+  slot_t                      w_slot_q;
+  fill_t                      w_left_q;
+  logic                       w_phase_q;
   logic     [HOST_ADDR_W-1:0] pick_addr;
-  hem_cpl_t                   pick_data;
+  slot_t                      pick_slot;
+  logic                       w_next;
 
   assign pick_addr = ring_entry_addr(
-      ring_cfg_i[pick].cpl_base, ring_cfg_i[pick].cpl_size_log2, prod_q[pick], CPL_SHIFT
+      ring_cfg_i[pick].cpl_base, ring_cfg_i[pick].cpl_size_log2, write_index[pick], CPL_SHIFT
   );
+  assign pick_slot = head_q[pick] + slot_t'(sent_q[pick]);
+  assign w_next = w_valid_q && m_axi_wready && !w_last_q;
 
-  always_comb begin
-    pick_data           = '0;
-    pick_data.phase     = phase_q[pick];
-    pick_data.partition = 8'(pick);
-    pick_data.status    = buf_head[pick].status;
-    pick_data.cookie    = buf_head[pick].cookie;
-  end
+  function automatic hem_cpl_t cpl_word(entry_t entry, logic phase, logic [PART_IDX_W-1:0] part);
+    hem_cpl_t word;
+    word           = '0;
+    word.phase     = phase;
+    word.partition = 8'(part);
+    word.status    = entry.status;
+    word.cookie    = entry.cookie;
+    return word;
+  endfunction
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       aw_valid_q <= 1'b0;
       aw_addr_q  <= '0;
+      aw_len_q   <= '0;
+      aw_id_q    <= '0;
       w_valid_q  <= 1'b0;
+      w_last_q   <= 1'b0;
       w_data_q   <= '0;
+      w_part_q   <= '0;
+      w_slot_q   <= '0;
+      w_left_q   <= '0;
+      w_phase_q  <= 1'b0;
     end else begin
       if (issue) begin
         aw_valid_q <= 1'b1;
         aw_addr_q  <= pick_addr;
+        aw_len_q   <= 8'(burst_cpls[pick] - 1'b1);
+        aw_id_q    <= ID_W'(pick);
       end else if (m_axi_awready) begin
         aw_valid_q <= 1'b0;
       end
 
       if (issue) begin
         w_valid_q <= 1'b1;
-        w_data_q  <= pick_data;
+        w_last_q  <= burst_cpls[pick] == fill_t'(1);
+        w_data_q  <= cpl_word(buf_q[pick][pick_slot], write_phase[pick], pick);
+        w_part_q  <= pick;
+        w_slot_q  <= pick_slot + 1'b1;
+        w_left_q  <= burst_cpls[pick] - 1'b1;
+        w_phase_q <= write_phase[pick];
+      end else if (w_next) begin
+        w_last_q <= w_left_q == fill_t'(1);
+        w_data_q <= cpl_word(buf_q[w_part_q][w_slot_q], w_phase_q, w_part_q);
+        w_slot_q <= w_slot_q + 1'b1;
+        w_left_q <= w_left_q - 1'b1;
       end else if (m_axi_wready) begin
         w_valid_q <= 1'b0;
       end
@@ -202,8 +257,8 @@ module hem_cpl_writer
 
   assign m_axi_awvalid = aw_valid_q;
   assign m_axi_awaddr  = aw_addr_q;
-  assign m_axi_awid    = '0;
-  assign m_axi_awlen   = '0;
+  assign m_axi_awid    = aw_id_q;
+  assign m_axi_awlen   = aw_len_q;
   assign m_axi_awsize  = SIZE_16B;
   assign m_axi_awburst = BURST_INCR;
   assign m_axi_awcache = '0;
@@ -211,87 +266,22 @@ module hem_cpl_writer
   assign m_axi_wvalid  = w_valid_q;
   assign m_axi_wdata   = w_data_q;
   assign m_axi_wstrb   = '1;
-  assign m_axi_wlast   = 1'b1;
+  assign m_axi_wlast   = w_last_q;
 
-  // WRITE RESPONSE ORDER
-  logic                                   order_full;
-  logic                                   order_valid;
-  logic [ PART_IDX_W-1:0]                 order_part;
-  logic [$clog2(P+1)-1:0]                 order_count;
-  logic [          P-1:0]                 order_slot_valid;
-  logic [          P-1:0][PART_IDX_W-1:0] order_slot_part;
-  logic                                   b_take;
-  logic                                   b_error;
+  // WRITE RESPONSES
+  // Responses of one ID return in order, so each partition keeps the sizes
+  // of its bursts in flight in a small FIFO.
+  logic                  b_take;
+  logic                  b_error;
+  logic [PART_IDX_W-1:0] b_part;
+  logic [         P-1:0] len_valid;
+  fill_t [        P-1:0] len_head;
+  logic [         1:0]   write_resp_q;
 
   assign m_axi_bready = open_q;
   assign b_take       = m_axi_bvalid && m_axi_bready;
   assign b_error      = m_axi_bresp[1];
-
-  hem_fifo #(
-      .T    (logic [PART_IDX_W-1:0]),
-      .DEPTH(P)
-  ) u_order (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .push_i      (issue),
-      .data_i      (pick),
-      .full_o      (order_full),
-      .pop_i       (b_take),
-      .valid_o     (order_valid),
-      .data_o      (order_part),
-      .count_o     (order_count),
-      .slot_valid_o(order_slot_valid),
-      .slot_data_o (order_slot_part)
-  );
-
-  // PARTITION STATE
-  // A write in flight when ENABLE is set again belongs to the old ring. Its
-  // response no longer moves CPL_PROD, which restarts at 0.
-  logic [P-1:0] cpl_event_q;
-  logic [  1:0] write_resp_q;
-
-  for (genvar p = 0; p < P; p++) begin : g_part
-    logic done;
-    logic [RING_IDX_W-1:0] mask;
-
-    assign done       = b_take && order_part == PART_IDX_W'(p);
-    assign buf_pop[p] = done && !b_error;
-    assign mask       = ring_mask(ring_cfg_i[p].cpl_size_log2);
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        prod_q[p]        <= '0;
-        phase_q[p]       <= 1'b1;
-        busy_q[p]        <= 1'b0;
-        stale_q[p]       <= 1'b0;
-        cpl_event_q[p]   <= 1'b0;
-        write_error_q[p] <= 1'b0;
-      end else begin
-        cpl_event_q[p]   <= done && !b_error;
-        write_error_q[p] <= done && b_error;
-
-        if (issue && pick_onehot[p]) begin
-          busy_q[p] <= 1'b1;
-        end else if (done) begin
-          busy_q[p] <= 1'b0;
-        end
-
-        if (enable_rise_i[p]) begin
-          prod_q[p]  <= '0;
-          phase_q[p] <= 1'b1;
-          stale_q[p] <= (busy_q[p] && !done);
-        end else if (done) begin
-          stale_q[p] <= 1'b0;
-          if (!b_error && !stale_q[p]) begin
-            prod_q[p] <= (prod_q[p] + 1'b1) & mask;
-            if (((prod_q[p] + 1'b1) & mask) == '0) begin
-              phase_q[p] <= !phase_q[p];
-            end
-          end
-        end
-      end
-    end
-  end
+  assign b_part       = PART_IDX_W'(m_axi_bid);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -301,6 +291,150 @@ module hem_cpl_writer
     end
   end
 
+  // PARTITION STATE
+  // After an error response the partition's later responses move nothing,
+  // so every entry from the failed burst on is written again, in order,
+  // after RESTART. A write in flight when ENABLE is set again belongs to the
+  // old ring and moves no index of the new one.
+  logic [P-1:0]                 cpl_event_q;
+  logic [P-1:0][RING_IDX_W-1:0] free_q;
+
+  for (genvar p = 0; p < P; p++) begin : g_part
+    logic                  done;
+    logic                  written;
+    logic                  issued;
+    logic [BUF_FILL_W-1:0] len_count;
+    logic [  BUF_DEPTH-1:0] len_slot_valid;
+    fill_t [ BUF_DEPTH-1:0] len_slot;
+    logic                  unused_len;
+    logic [RING_IDX_W-1:0] mask;
+    logic [RING_IDX_W-1:0] prod_next;
+    logic [RING_IDX_W-1:0] advanced;
+    logic                  phase_next;
+    fill_t                 count_next;
+    fill_t                 sent_next;
+    fill_t                 seen_next;
+    fill_t                 flight_next;
+
+    assign done    = b_take && b_part == PART_IDX_W'(p);
+    assign written = done && !b_error && !error_seen_q[p];
+    assign issued  = issue && pick_onehot[p];
+    assign mask    = ring_mask(ring_cfg_i[p].cpl_size_log2);
+
+    hem_fifo #(
+        .T    (fill_t),
+        .DEPTH(BUF_DEPTH)
+    ) u_lengths (
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .push_i      (issued),
+        .data_i      (burst_cpls[p]),
+        .full_o      (),
+        .pop_i       (done),
+        .valid_o     (len_valid[p]),
+        .data_o      (len_head[p]),
+        .count_o     (len_count),
+        .slot_valid_o(len_slot_valid),
+        .slot_data_o (len_slot)
+    );
+
+    assign unused_len = ^{len_slot_valid, len_slot};
+
+    always_comb begin
+      advanced    = (prod_q[p] + RING_IDX_W'(len_head[p])) & mask;
+      prod_next   = prod_q[p];
+      phase_next  = phase_q[p];
+      count_next  = count_q[p] + fill_t'(buf_push[p]);
+      sent_next   = sent_q[p];
+      seen_next   = seen_q[p];
+      flight_next = fill_t'(len_count) + fill_t'(issued) - fill_t'(done);
+      if (issued) begin
+        sent_next = sent_next + burst_cpls[p];
+        if (sent_next > seen_next) begin
+          seen_next = sent_next;
+        end
+      end
+      if (done) begin
+        sent_next = sent_next - len_head[p];
+      end
+      if (written) begin
+        count_next = count_next - len_head[p];
+      end
+      if (done && (written || stale_q[p] != '0)) begin
+        seen_next = seen_next - len_head[p];
+      end
+      if (enable_rise_i[p]) begin
+        seen_next = sent_next;
+      end
+      if (enable_rise_i[p]) begin
+        prod_next  = '0;
+        phase_next = 1'b1;
+      end else if (written && stale_q[p] == '0) begin
+        prod_next = advanced;
+        if (advanced == '0) begin
+          phase_next = !phase_q[p];
+        end
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        head_q[p]        <= '0;
+        count_q[p]       <= '0;
+        sent_q[p]        <= '0;
+        seen_q[p]        <= '0;
+        prod_q[p]        <= '0;
+        phase_q[p]       <= 1'b1;
+        stale_q[p]       <= '0;
+        error_seen_q[p]  <= 1'b0;
+        cpl_event_q[p]   <= 1'b0;
+        write_error_q[p] <= 1'b0;
+      end else begin
+        count_q[p]       <= count_next;
+        sent_q[p]        <= sent_next;
+        seen_q[p]        <= seen_next;
+        prod_q[p]        <= prod_next;
+        phase_q[p]       <= phase_next;
+        cpl_event_q[p]   <= written;
+        write_error_q[p] <= done && b_error;
+        error_seen_q[p]  <= (error_seen_q[p] || (done && b_error)) && flight_next != '0;
+
+        if (written) begin
+          head_q[p] <= head_q[p] + slot_t'(len_head[p]);
+        end
+
+        if (enable_rise_i[p]) begin
+          stale_q[p] <= flight_next;
+        end else if (done && stale_q[p] != '0) begin
+          stale_q[p] <= stale_q[p] - 1'b1;
+        end
+      end
+    end
+
+    // FREE PLACES
+    // Registered from the next state, so the count drops in the cycle after
+    // a completion is taken, as it would unregistered. Only CPL_CONS and the
+    // ring size are a cycle old, which can only understate the places.
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        free_q[p] <= '0;
+      end else begin
+        logic [RING_IDX_W-1:0] used;
+        logic [RING_IDX_W-1:0] ring_free;
+        logic [RING_IDX_W-1:0] unwritten;
+        logic [RING_IDX_W-1:0] unclaimed;
+        logic [RING_IDX_W-1:0] buffer_free;
+        used        = (prod_next + RING_IDX_W'(seen_next) - ring_cfg_i[p].cpl_cons) & mask;
+        ring_free   = mask - used;
+        unwritten   = RING_IDX_W'(count_next - seen_next);
+        unclaimed   = (ring_free > unwritten) ? ring_free - unwritten : '0;
+        buffer_free = RING_IDX_W'(BUF_DEPTH) - RING_IDX_W'(count_next);
+        free_q[p]   <= (unclaimed < buffer_free) ? unclaimed : buffer_free;
+      end
+    end
+  end
+
+  assign cpl_free_o         = free_q;
   assign cpl_prod_o         = prod_q;
   assign cpl_phase_o        = phase_q;
   assign cpl_event_o        = cpl_event_q;
@@ -308,42 +442,51 @@ module hem_cpl_writer
   assign write_error_resp_o = write_resp_q;
 
   logic unused_ok;
-  assign unused_ok = ^{m_axi_bid, order_full, order_valid, order_count, order_slot_valid, order_slot_part};
+  assign unused_ok = ^{m_axi_bresp[0], len_valid};
 
   // ASSERTIONS
   // The reset in disable iff looks like a synchronous use of rst_n to lint.
   // verilator lint_off SYNCASYNCNET
 `ifndef SYNTHESIS
+  initial begin
+    assert (ID_W >= PART_IDX_W)
+    else $error("hem_cpl_writer: %0d ID bits cannot name %0d partitions", ID_W, P);
+    assert ((BUF_DEPTH & (BUF_DEPTH - 1)) == 0 && BUF_DEPTH <= PAGE_CPLS)
+    else $error("hem_cpl_writer: buffer depth %0d is not a power of two up to a page", BUF_DEPTH);
+  end
+
   assert property (@(posedge clk) disable iff (!rst_n)
       m_axi_awvalid && !m_axi_awready |=> m_axi_awvalid && $stable(
-      m_axi_awaddr
+      {m_axi_awaddr, m_axi_awlen, m_axi_awid}
   ))
   else $error("hem_cpl_writer: AW changed before awready");
 
   assert property (@(posedge clk) disable iff (!rst_n)
       m_axi_wvalid && !m_axi_wready |=> m_axi_wvalid && $stable(
-      m_axi_wdata
+      {m_axi_wdata, m_axi_wlast}
   ))
   else $error("hem_cpl_writer: W changed before wready");
 
-  assert property (@(posedge clk) disable iff (!rst_n) b_take |-> order_valid)
-  else $error("hem_cpl_writer: write response without a write");
+  assert property (@(posedge clk) disable iff (!rst_n) b_take |-> 32'(m_axi_bid) < P)
+  else $error("hem_cpl_writer: write ID %0d names no partition", m_axi_bid);
 
-  assert property (@(posedge clk) disable iff (!rst_n) b_take |-> m_axi_bid == '0)
-  else $error("hem_cpl_writer: unexpected write ID");
+  assert property (@(posedge clk) disable iff (!rst_n) b_take |-> len_valid[b_part])
+  else $error("hem_cpl_writer: write response for partition %0d without a write", b_part);
 
-  assert property (@(posedge clk) disable iff (!rst_n) issue |-> !order_full)
-  else $error("hem_cpl_writer: write order list overflow");
+  assert property (@(posedge clk) disable iff (!rst_n) issue |-> burst_cpls[pick] != '0)
+  else $error("hem_cpl_writer: empty write burst");
 
   assert property (@(posedge clk) disable iff (!rst_n) cpl_valid_i |-> 32'(cpl_i.partition) < P)
   else $error("hem_cpl_writer: completion for partition %0d out of range", cpl_i.partition);
 
-  assert property (@(posedge clk) disable iff (!rst_n) 32'($countones(busy_q)) == 32'(order_count))
-  else $error("hem_cpl_writer: writes in flight disagree with the order list");
-
   for (genvar p = 0; p < P; p++) begin : g_part_assert
-    assert property (@(posedge clk) disable iff (!rst_n) busy_q[p] |-> buf_valid[p])
-    else $error("hem_cpl_writer: partition %0d writes a completion it does not hold", p);
+    assert property (@(posedge clk) disable iff (!rst_n)
+        sent_q[p] <= seen_q[p] && seen_q[p] <= count_q[p])
+    else $error("hem_cpl_writer: partition %0d writes completions it does not hold", p);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (sent_q[p] == '0) == !len_valid[p])
+    else $error("hem_cpl_writer: partition %0d burst sizes disagree with entries in flight", p);
 
     assert property (@(posedge clk) disable iff (!rst_n)
         cpl_valid_i && 32'(cpl_i.partition) == p && cpl_free_o[p] != '0 |-> cpl_ready_o)

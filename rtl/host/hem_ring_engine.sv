@@ -4,7 +4,8 @@ module hem_ring_engine
 #(
     parameter hem_cfg_t CFG = HEM_CFG_FULL,
     parameter int unsigned ID_W = 4,
-    localparam int unsigned P = CFG.partitions
+    localparam int unsigned P = CFG.partitions,
+    localparam int unsigned FILL_W = $clog2(CFG.queue_depth + 1)
 ) (
     input  logic                                        clk,
     input  logic                                        rst_n,
@@ -47,7 +48,7 @@ module hem_ring_engine
     output hem_ring_status_t [   P-1:0]                 ring_status_o,
     output logic             [   P-1:0]                 queue_push_o,
     output hem_cmd_t                                    queue_cmd_o,
-    input  logic             [   P-1:0]                 queue_room_i,
+    input  logic             [   P-1:0][    FILL_W-1:0] queue_count_i,
     input  logic                                        cpl_valid_i,
     output logic                                        cpl_ready_o,
     input  hem_cpl_req_t                                cpl_i,
@@ -110,7 +111,7 @@ module hem_ring_engine
       .read_error_resp_o(read_error_resp),
       .queue_push_o     (queue_push_o),
       .queue_cmd_o      (queue_cmd_o),
-      .queue_room_i     (queue_room_i)
+      .queue_count_i    (queue_count_i)
   );
 
   // COMPLETION WRITES

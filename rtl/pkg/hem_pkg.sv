@@ -74,7 +74,7 @@ package hem_pkg;
       partitions: 16,
       ovf_entries: 512,
       frame_len: 10,
-      queue_depth: 4,
+      queue_depth: 8,
       counter_w: 48,
       ptr_w: 17,
       depth4: {32'd78996, 32'd12420, 32'd5124, 32'd4226, 32'd4114, 32'd4100, 32'd0, 32'd0},
@@ -97,7 +97,7 @@ package hem_pkg;
       partitions: 4,
       ovf_entries: 64,  // a full-size table alone is too large to lay out
       frame_len: 10,
-      queue_depth: 4,
+      queue_depth: 8,
       counter_w: 48,
       ptr_w: 15,
       depth4: {32'd9620, 32'd1298, 32'd386, 32'd274, 32'd260, 32'd258, 32'd0, 32'd0},

@@ -365,7 +365,7 @@ module hem_top
 
   logic         [P-1:0]                      queue_push;
   hem_cmd_t                                  queue_push_cmd;
-  logic         [P-1:0]                      queue_room;
+  logic         [P-1:0][$clog2(CFG.queue_depth+1)-1:0] queue_count;
   logic         [P-1:0]                      queue_valid;
   hem_cmd_t     [P-1:0]                      queue_head;
   logic         [P-1:0]                      queue_pop;
@@ -420,7 +420,7 @@ module hem_top
       .ring_status_o (ring_status),
       .queue_push_o  (queue_push),
       .queue_cmd_o   (queue_push_cmd),
-      .queue_room_i  (queue_room),
+      .queue_count_i (queue_count),
       .cpl_valid_i   (cpl_valid),
       .cpl_ready_o   (cpl_ready),
       .cpl_i         (cpl),
@@ -434,7 +434,7 @@ module hem_top
       .rst_n     (rst_sync_n),
       .push_i    (queue_push),
       .push_cmd_i(queue_push_cmd),
-      .room_o    (queue_room),
+      .count_o   (queue_count),
       .valid_o   (queue_valid),
       .head_o    (queue_head),
       .pop_i     (queue_pop),

@@ -7,7 +7,7 @@ module tb;
   localparam int unsigned ID_W = 4;
   localparam int unsigned AXIL_ADDR_W = 16;
   localparam int unsigned CLK_HALF = 5;
-  localparam int unsigned TIMEOUT_CYCLES = 400000;
+  localparam int unsigned TIMEOUT_CYCLES = 1500000;
 
   // REGISTER MAP
   localparam logic [15:0] R_ID = 16'h000;
@@ -156,7 +156,7 @@ module tb;
   hem_map_rsp_t                                            map_rd_rsp;
   logic             [          P-1:0]                      queue_push;
   hem_cmd_t                                                queue_push_cmd;
-  logic             [          P-1:0]                      queue_room;
+  logic             [          P-1:0][$clog2(CFG.queue_depth+1)-1:0] queue_count;
   logic             [          P-1:0]                      queue_valid;
   hem_cmd_t         [          P-1:0]                      queue_head;
   logic             [          P-1:0]                      queue_pop;
@@ -360,7 +360,7 @@ module tb;
       .ring_status_o (ring_status),
       .queue_push_o  (queue_push),
       .queue_cmd_o   (queue_push_cmd),
-      .queue_room_i  (queue_room),
+      .queue_count_i (queue_count),
       .cpl_valid_i   (cpl_valid),
       .cpl_ready_o   (cpl_ready),
       .cpl_i         (cpl),
@@ -374,7 +374,7 @@ module tb;
       .rst_n     (rst_n),
       .push_i    (queue_push),
       .push_cmd_i(queue_push_cmd),
-      .room_o    (queue_room),
+      .count_o   (queue_count),
       .valid_o   (queue_valid),
       .head_o    (queue_head),
       .pop_i     (queue_pop),
@@ -489,7 +489,6 @@ module tb;
   int unsigned                       consumed         [       P];
   int unsigned                       aw_to            [       P];
   int unsigned                       claim_violations;
-  int                                write_parts      [       $];
 
   // SCHEDULER STATE
   // Pops a queue only while the partition has completion credit, holds each
@@ -499,6 +498,9 @@ module tb;
   longint unsigned                   running_until    [       P] [$];
   int unsigned                       pop_percent;
   int unsigned                       max_exec;
+  int unsigned                       fixed_exec;  // when not 0, every command runs this long
+  bit                                serial_exec;  // one command at a time per partition
+  bit                                pop_hold         [       P];
   int unsigned                       cpl_refused;
   int unsigned                       cpl_pick;
 
@@ -547,40 +549,148 @@ module tb;
   end
 
   // AXI4 MEMORY
-  // Sparse 16-byte words. Reads and writes are served in order with random
-  // ready, latency and gaps. Error responses are injected per word address.
-  typedef struct {
-    logic [63:0] addr;
-    int unsigned beats;
-  } read_req_t;
+  // Sparse 16-byte words. Each burst is answered after a random latency.
+  // Read beats of different IDs interleave in random order, and write
+  // responses of different IDs return in random order; one ID keeps its
+  // order. Error responses are injected per word address. A write burst in
+  // error still stores its beats outside the failing words, as a memory that
+  // fails one word of a burst may.
+  localparam int unsigned IDS = 1 << ID_W;
 
-  logic        [127:0] mem                 [logic [63:0]];
-  logic        [  1:0] read_error_at       [logic [63:0]];
-  logic        [  1:0] write_error_at      [logic [63:0]];
-  read_req_t           read_reqs           [$];
-  logic        [ 63:0] write_addrs         [$];
-  logic        [127:0] write_datas         [$];
-  logic        [  1:0] write_resps         [$];
-  int                  read_wait;
-  int                  write_wait;
-  int unsigned         read_beat;
-  int unsigned         ready_percent;
-  int unsigned         max_latency;
-  int unsigned         write_ready_percent;
-  int unsigned         max_write_latency;
-  int unsigned         ar_count;
-  int unsigned         aw_count;
-  int unsigned         protocol_errors;
-  logic        [ 63:0] watch_read_addr;
-  logic        [ 63:0] watch_write_addr;
-  int unsigned         watch_writes;
-  int unsigned         watch_reads;
-  bit                  bresp_hold;  // keeps every write response back
-  bit                  hold_cpl;  // the scheduler model hands over no completion
+  typedef struct {
+    int unsigned     id;
+    logic [63:0]     addr;
+    int unsigned     beats;
+    longint unsigned due;
+  } read_burst_t;
+
+  typedef struct {
+    logic [ID_W-1:0] id;
+    logic [63:0]     addr;
+    int unsigned     beats;
+  } write_burst_t;
+
+  typedef struct {
+    int unsigned     id;
+    logic [1:0]      resp;
+    longint unsigned due;
+    int              part;
+    int unsigned     beats;
+    int unsigned     index;
+  } write_answer_t;
+
+  logic          [127:0] mem                 [logic [63:0]];
+  logic          [  1:0] read_error_at       [logic [63:0]];
+  logic          [  1:0] write_error_at      [logic [63:0]];
+  read_burst_t           read_bursts         [$];  // every ID, each in its own order
+  int unsigned           read_sent           [IDS];  // beats given of each ID's head burst
+  write_burst_t          write_bursts        [$];
+  logic          [127:0] write_beats         [$];
+  logic                  write_lasts         [$];
+  write_answer_t         write_answers       [$];
+  write_answer_t         b_current;
+  longint unsigned       cycle_count;
+  int unsigned           ready_percent;
+  int unsigned           min_latency;
+  int unsigned           max_latency;
+  int unsigned           write_ready_percent;
+  int unsigned           min_write_latency;
+  int unsigned           max_write_latency;
+  int unsigned           ar_count;
+  int unsigned           aw_count;
+  int unsigned           protocol_errors;
+  int unsigned           interleaved_beats;
+  int unsigned           longest_burst;
+  int unsigned           longest_write;
+  int                    last_beat_id;
+  logic          [ 63:0] watch_read_addr;
+  logic          [ 63:0] watch_write_addr;
+  int unsigned           watch_writes;
+  int unsigned           watch_reads;
+  int                    failed_write_index  [P];
+  int unsigned           failed_write_beats  [P];
+  bit                    bresp_hold;  // keeps every write response back
+  bit                    hold_cpl;  // the scheduler model hands over no completion
 
   function automatic logic [127:0] mem_read(logic [63:0] key);
     if (mem.exists(key)) return mem[key];
     return '0;
+  endfunction
+
+  function automatic int cmd_partition_of(logic [63:0] addr);
+    for (int unsigned p = 0; p < P; p++) begin
+      if (addr >= cmd_base(p) && addr < cmd_base(p) + 64'h10_0000) return int'(p);
+    end
+    return -1;
+  endfunction
+
+  function automatic void protocol_fail(string what);
+    protocol_errors++;
+    if (protocol_errors < 10) $display("FAIL at %0t: %s", $time, what);
+  endfunction
+
+  // A burst lies in one ring, on the ring's partition ID, within one 4 KB
+  // page, and a read takes whole commands the queue has room for.
+  function automatic void check_read_request();
+    int          part;
+    int unsigned beats;
+    int unsigned ring_bytes;
+    logic [63:0] last;
+    part       = cmd_partition_of(m_axi_araddr);
+    beats      = int'(m_axi_arlen) + 1;
+    last       = m_axi_araddr + 64'(beats * 16) - 1;
+    if (m_axi_arsize != 3'd4 || m_axi_arburst != 2'b01 || m_axi_arcache != 4'd0
+        || m_axi_arprot != 3'd0 || m_axi_araddr[4:0] != 5'd0 || beats % 2 != 0) begin
+      protocol_fail($sformatf("bad AR attributes addr %h len %0d", m_axi_araddr, m_axi_arlen));
+    end
+    if (beats / 2 > CFG.queue_depth) begin
+      protocol_fail($sformatf("read of %0d commands for a queue of %0d", beats / 2,
+                              CFG.queue_depth));
+    end
+    if (m_axi_araddr[63:12] != last[63:12]) begin
+      protocol_fail($sformatf("read at %h of %0d beats crosses 4 KB", m_axi_araddr, beats));
+    end
+    if (part < 0) begin
+      protocol_fail($sformatf("read at %h outside every command ring", m_axi_araddr));
+      return;
+    end
+    ring_bytes = 32 << sw_cmd_size[part];
+    if (last >= cmd_base(part) + 64'(ring_bytes)) begin
+      protocol_fail($sformatf("read at %h of %0d beats runs past the ring of %0d", m_axi_araddr,
+                              beats, part));
+    end
+    if (int'(m_axi_arid) != part) begin
+      protocol_fail($sformatf("read of partition %0d on ID %0d", part, m_axi_arid));
+    end
+  endfunction
+
+  function automatic void check_write_request();
+    int          part;
+    int unsigned beats;
+    int unsigned ring_bytes;
+    logic [63:0] last;
+    part  = cpl_partition_of(m_axi_awaddr);
+    beats = int'(m_axi_awlen) + 1;
+    last  = m_axi_awaddr + 64'(beats * 16) - 1;
+    if (m_axi_awsize != 3'd4 || m_axi_awburst != 2'b01 || m_axi_awcache != 4'd0
+        || m_axi_awprot != 3'd0 || m_axi_awaddr[3:0] != 4'd0) begin
+      protocol_fail($sformatf("bad AW attributes addr %h len %0d", m_axi_awaddr, m_axi_awlen));
+    end
+    if (m_axi_awaddr[63:12] != last[63:12]) begin
+      protocol_fail($sformatf("write at %h of %0d beats crosses 4 KB", m_axi_awaddr, beats));
+    end
+    if (part < 0) begin
+      protocol_fail($sformatf("write at %h outside every completion ring", m_axi_awaddr));
+      return;
+    end
+    ring_bytes = 16 << sw_cpl_size[part];
+    if (last >= cpl_base(part) + 64'(ring_bytes)) begin
+      protocol_fail($sformatf("write at %h of %0d beats runs past the ring of %0d", m_axi_awaddr,
+                              beats, part));
+    end
+    if (int'(m_axi_awid) != part) begin
+      protocol_fail($sformatf("write of partition %0d on ID %0d", part, m_axi_awid));
+    end
   endfunction
 
   always @(posedge clk) begin
@@ -596,110 +706,148 @@ module tb;
       m_axi_bvalid  <= 1'b0;
       m_axi_bresp   <= '0;
       m_axi_bid     <= '0;
-      read_reqs.delete();
-      write_addrs.delete();
-      write_datas.delete();
-      write_resps.delete();
-      write_parts.delete();
-      read_wait  = -1;
-      write_wait = -1;
-      read_beat  = 0;
+      for (int unsigned id = 0; id < IDS; id++) read_sent[id] = 0;
+      read_bursts.delete();
+      write_answers.delete();
+      write_bursts.delete();
+      write_beats.delete();
+      write_lasts.delete();
+      last_beat_id = -1;
     end else begin
+      cycle_count++;
+
       // Read requests
       if (m_axi_arvalid && m_axi_arready) begin
-        read_req_t request;
+        read_burst_t request;
+        request.id    = int'(m_axi_arid);
         request.addr  = m_axi_araddr;
         request.beats = int'(m_axi_arlen) + 1;
-        read_reqs.push_back(request);
+        request.due   = cycle_count + 64'($urandom_range(min_latency, max_latency));
+        read_bursts.push_back(request);
         ar_count++;
-        if (watch_read_addr == m_axi_araddr) watch_reads++;
-        if (m_axi_arlen != 8'd1 || m_axi_arsize != 3'd4 || m_axi_arburst != 2'b01
-            || m_axi_arcache != 4'd0 || m_axi_arprot != 3'd0 || m_axi_araddr[4:0] != 5'd0) begin
-          protocol_errors++;
-          $display("FAIL at %0t: bad AR attributes addr %h len %0d", $time, m_axi_araddr,
-                   m_axi_arlen);
-        end
+        if (request.beats / 2 > longest_burst) longest_burst = request.beats / 2;
+        check_read_request();
       end
       m_axi_arready <= ($urandom_range(0, 99) < ready_percent);
 
-      // Read data
+      // Read data, a beat of a random ID whose burst is due
       if (m_axi_rvalid && m_axi_rready) begin
         m_axi_rvalid <= 1'b0;
-        read_beat++;
-        if (read_beat == read_reqs[0].beats) begin
-          void'(read_reqs.pop_front());
-          read_beat = 0;
-          read_wait = -1;
-        end
       end
-      if (!(m_axi_rvalid && !m_axi_rready) && read_reqs.size() > 0) begin
-        if (read_wait < 0) begin
-          read_wait = $urandom_range(0, max_latency);
+      if (!(m_axi_rvalid && !m_axi_rready) && $urandom_range(0, 99) < ready_percent) begin
+        int due_at[$];
+        bit seen_id[IDS];
+        due_at.delete();
+        seen_id = '{default: 1'b0};
+        for (int i = 0; i < read_bursts.size(); i++) begin
+          if (!seen_id[read_bursts[i].id]) begin
+            seen_id[read_bursts[i].id] = 1'b1;
+            if (read_bursts[i].due <= cycle_count) due_at.push_back(i);
+          end
         end
-        if (read_wait > 0) begin
-          read_wait--;
-        end else if ($urandom_range(0, 99) < ready_percent) begin
+        if (due_at.size() > 0) begin
+          int          id;
+          int          at;
           logic [63:0] key;
-          key = (read_reqs[0].addr >> 4) + 64'(read_beat);
+          read_burst_t head;
+          at   = due_at[$urandom_range(0, due_at.size() - 1)];
+          head = read_bursts[at];
+          id   = int'(head.id);
+          key  = (head.addr >> 4) + 64'(read_sent[id]);
+          if (last_beat_id >= 0 && id != last_beat_id && read_sent[last_beat_id] % 2 == 1) begin
+            interleaved_beats++;
+          end
+          last_beat_id = id;
           m_axi_rvalid <= 1'b1;
+          m_axi_rid    <= ID_W'(id);
           m_axi_rdata  <= mem_read(key);
           m_axi_rresp  <= read_error_at.exists(key) ? read_error_at[key] : 2'b00;
-          m_axi_rlast  <= (read_beat + 1 == read_reqs[0].beats);
+          m_axi_rlast  <= (read_sent[id] + 1 == head.beats);
+          if (watch_read_addr == (key << 4)) watch_reads++;
+          read_sent[id]++;
+          if (read_sent[id] == head.beats) begin
+            read_sent[id] = 0;
+            read_bursts.delete(at);
+          end
         end
       end
 
       // Write address and data
       if (m_axi_awvalid && m_axi_awready) begin
-        write_addrs.push_back(m_axi_awaddr);
-        if (watch_write_addr == m_axi_awaddr) watch_writes++;
-        write_parts.push_back(cpl_partition_of(m_axi_awaddr));
+        write_bursts.push_back('{id: m_axi_awid, addr: m_axi_awaddr,
+                                 beats: int'(m_axi_awlen) + 1});
         if (cpl_partition_of(m_axi_awaddr) >= 0) aw_to[cpl_partition_of(m_axi_awaddr)]++;
         aw_count++;
-        if (m_axi_awlen != 8'd0 || m_axi_awsize != 3'd4 || m_axi_awburst != 2'b01
-            || m_axi_awcache != 4'd0 || m_axi_awprot != 3'd0 || m_axi_awaddr[3:0] != 4'd0) begin
-          protocol_errors++;
-          $display("FAIL at %0t: bad AW attributes addr %h", $time, m_axi_awaddr);
-        end
-        check_completion_slot(m_axi_awaddr);
+        if (int'(m_axi_awlen) + 1 > longest_write) longest_write = int'(m_axi_awlen) + 1;
+        check_write_request();
       end
       if (m_axi_wvalid && m_axi_wready) begin
-        write_datas.push_back(m_axi_wdata);
-        if (m_axi_wstrb != '1 || !m_axi_wlast) begin
-          protocol_errors++;
-          $display("FAIL at %0t: bad W strobes or last", $time);
-        end
+        write_beats.push_back(m_axi_wdata);
+        write_lasts.push_back(m_axi_wlast);
+        if (m_axi_wstrb != '1) protocol_fail("W strobes not all set");
       end
       m_axi_awready <= ($urandom_range(0, 99) < write_ready_percent);
       m_axi_wready  <= ($urandom_range(0, 99) < write_ready_percent);
 
-      if (write_addrs.size() > 0 && write_datas.size() > 0) begin
-        logic [63:0] key;
-        key = write_addrs.pop_front() >> 4;
-        if (!write_error_at.exists(key)) begin
-          mem[key] = write_datas[0];
+      while (write_bursts.size() > 0 && write_beats.size() >= write_bursts[0].beats) begin
+        write_burst_t  burst;
+        write_answer_t answer;
+        burst        = write_bursts.pop_front();
+        answer.id    = int'(burst.id);
+        answer.resp  = 2'b00;
+        answer.due   = cycle_count + 64'($urandom_range(min_write_latency, max_write_latency));
+        answer.part  = cpl_partition_of(burst.addr);
+        answer.beats = burst.beats;
+        answer.index = (answer.part >= 0) ? int'((burst.addr - cpl_base(answer.part)) >> 4) : 0;
+        for (int unsigned b = 0; b < burst.beats; b++) begin
+          logic [ 63:0] key;
+          logic [127:0] data;
+          bit           last;
+          key  = (burst.addr >> 4) + 64'(b);
+          data = write_beats.pop_front();
+          last = write_lasts.pop_front();
+          if (last != (b + 1 == burst.beats)) protocol_fail("WLAST not on the last beat only");
+          check_completion_slot(key << 4, data);
+          if (watch_write_addr == (key << 4)) watch_writes++;
+          if (write_error_at.exists(key)) begin
+            answer.resp = write_error_at[key];
+          end else begin
+            mem[key] = data;
+          end
         end
-        write_resps.push_back(write_error_at.exists(key) ? write_error_at[key] : 2'b00);
-        void'(write_datas.pop_front());
+        write_answers.push_back(answer);
       end
 
-      // Write responses
+      // Write responses, a random ID whose answer is due
       if (m_axi_bvalid && m_axi_bready) begin
-        int part;
-        part = write_parts.pop_front();
-        if (part >= 0 && m_axi_bresp == 2'b00) written[part]++;
-        m_axi_bvalid <= 1'b0;
-        void'(write_resps.pop_front());
-        write_wait = -1;
-      end
-      if (!(m_axi_bvalid && !m_axi_bready) && write_resps.size() > 0 && !bresp_hold) begin
-        if (write_wait < 0) begin
-          write_wait = $urandom_range(0, max_write_latency);
+        if (b_current.part >= 0) begin
+          if (b_current.resp == 2'b00) written[b_current.part] += b_current.beats;
+          else begin
+            failed_write_index[b_current.part] = int'(b_current.index);
+            failed_write_beats[b_current.part] = b_current.beats;
+          end
         end
-        if (write_wait > 0) begin
-          write_wait--;
-        end else begin
+        m_axi_bvalid <= 1'b0;
+      end
+      if (!(m_axi_bvalid && !m_axi_bready) && !bresp_hold) begin
+        int due_at[$];
+        bit seen_id[IDS];
+        due_at.delete();
+        seen_id = '{default: 1'b0};
+        for (int i = 0; i < write_answers.size(); i++) begin
+          if (!seen_id[write_answers[i].id]) begin
+            seen_id[write_answers[i].id] = 1'b1;
+            if (write_answers[i].due <= cycle_count) due_at.push_back(i);
+          end
+        end
+        if (due_at.size() > 0) begin
+          int at;
+          at = due_at[$urandom_range(0, due_at.size() - 1)];
+          b_current = write_answers[at];
+          write_answers.delete(at);
           m_axi_bvalid <= 1'b1;
-          m_axi_bresp  <= write_resps[0];
+          m_axi_bid    <= ID_W'(b_current.id);
+          m_axi_bresp  <= b_current.resp;
         end
       end
     end
@@ -732,8 +880,10 @@ module tb;
     end
   end
 
-  // A completion slot written by the block must be free in software's view.
-  function automatic void check_completion_slot(logic [63:0] addr);
+  // A completion slot written by the block must be free in software's view,
+  // unless the block writes again what the slot already holds after an
+  // error response on a burst that partly landed.
+  function automatic void check_completion_slot(logic [63:0] addr, logic [127:0] data);
     for (int unsigned p = 0; p < P; p++) begin
       int unsigned size;
       size = 1 << sw_cpl_size[p];
@@ -742,10 +892,9 @@ module tb;
         int unsigned ahead;
         index = int'((addr - cpl_base(p)) >> 4);
         ahead = (index + size - sw_cpl_cons[p]) % size;
-        if (ahead >= size - 1) begin
-          protocol_errors++;
-          $display("FAIL at %0t: partition %0d completion written over unread slot %0d", $time, p,
-                   index);
+        if (ahead >= size - 1 && mem_read(addr >> 4) != data) begin
+          protocol_fail($sformatf("partition %0d completion written over unread slot %0d", p,
+                                  index));
         end
       end
     end
@@ -798,13 +947,15 @@ module tb;
           request.cookie    = queue_head[p].cookie;
           request.status    = hem_status_e'(32'(queue_head[p].cookie[3:0]) % 10);
           running[p].push_back(request);
-          running_until[p].push_back($time + 64'(CLK_HALF * 2 * $urandom_range(0, max_exec)));
+          running_until[p].push_back($time + 64'(CLK_HALF * 2 * ((fixed_exec != 0) ? fixed_exec :
+                                                                  $urandom_range(0, max_exec))));
         end
       end
 
       for (int unsigned p = 0; p < P; p++) begin
         bit pop_now;
-        pop_now = !queue_pop[p] && queue_valid[p] && started[p] < 32'(cpl_free[p])
+        pop_now = !queue_pop[p] && queue_valid[p] && started[p] < 32'(cpl_free[p]) && !pop_hold[p]
+            && !(serial_exec && started[p] != 0)
             && $urandom_range(0, 99) < pop_percent;
         queue_pop[p] <= pop_now;
         if (pop_now) started[p]++;
@@ -1681,7 +1832,11 @@ module tb;
     run_traffic(4'b0011, 4'b0011, 5, 6000, 1'b0);
     axil_read(preg(1, R_PSTATUS), value);
     check(value[0] == 1'b1 && value[2:1] == RESP_DECERR, "write error stops partition 1");
-    expect_reg(preg(1, R_CPL_PROD), 32'(bad_index), "CPL_PROD stays at the failed slot");
+    // CPL_PROD stays at the first completion of the burst that failed.
+    check(failed_write_index[1] >= 0
+          && (bad_index + 4 - failed_write_index[1]) % 4 < failed_write_beats[1],
+          $sformatf("failed burst from %0d holds slot %0d", failed_write_index[1], bad_index));
+    expect_reg(preg(1, R_CPL_PROD), 32'(failed_write_index[1]), "CPL_PROD stays at the failed burst");
     check(exp_cmd[0].size() == 0 && exp_cpl[0].size() == 0, "partition 0 continued");
     check(exp_cpl[1].size() >= 1, "partition 1 keeps its completions");
     write_error_at.delete(key);
@@ -1692,7 +1847,7 @@ module tb;
     check(watch_writes == 1, $sformatf(
           "failed completion written %0d times before RESTART", watch_writes));
     check(exp_cpl[1].size() == pending, "kept completions wait for RESTART");
-    expect_reg(preg(1, R_CPL_PROD), 32'(bad_index), "CPL_PROD held until RESTART");
+    expect_reg(preg(1, R_CPL_PROD), 32'(failed_write_index[1]), "CPL_PROD held until RESTART");
     axil_write(preg(1, R_CTRL), 32'h3);
     run_traffic(4'b0000, 4'b0011, 0, 20000);
     check(watch_writes == 2, "the kept completion is written again after RESTART");
@@ -1890,6 +2045,199 @@ module tb;
     max_exec    = 20;
   endtask
 
+
+  // BURST READ ERRORS
+  // A burst of BURST commands on partition 2 whose command at position
+  // bad_at answers with an error on one of its beats, while partition 3
+  // runs. Commands before it are queued once and in order, CMD_CONS stays
+  // at it, and the room of the dropped commands comes back.
+  localparam int unsigned BURST = 6;
+
+  // Runs commands through partition 2 until CMD_CONS reaches the index.
+  task automatic move_ring_to(input int unsigned p, input int unsigned index);
+    int unsigned size;
+    int unsigned count;
+    size = 1 << sw_cmd_size[p];
+    while (sw_cmd_prod[p] != index) begin
+      submit(p, (index + size - sw_cmd_prod[p]) % size, count);
+      run_traffic('0, 4'(1 << p), 0, 40000);
+    end
+  endtask
+
+  task automatic burst_read_error(input int unsigned start, input int unsigned bad_at,
+                                  input string name);
+    localparam int unsigned PART = 2;
+    int unsigned     size;
+    int unsigned     bad_index;
+    int unsigned     count;
+    int unsigned     popped_before;
+    int unsigned     waited;
+    int unsigned     first_cons;
+    logic     [31:0] value;
+    logic     [63:0] key;
+    logic     [ 1:0] resp;
+    size = 1 << sw_cmd_size[PART];
+    move_ring_to(PART, start);
+    axil_read(preg(PART, R_CMD_CONS), value);
+    sw_cmd_cons[PART] = int'(value);
+    axil_write(R_IRQ_STATUS, 32'h1F);
+    axil_write(R_IRQ_ENABLE, IRQ_RING_ERROR);
+
+    pop_hold[PART] = 1'b1;
+    popped_before  = fetched[PART];
+    first_cons     = sw_cmd_prod[PART];
+    bad_index      = (start + bad_at) % size;
+    resp           = ($urandom_range(0, 1) != 0) ? RESP_SLVERR : RESP_DECERR;
+    key            = (cmd_base(PART) >> 4) + 64'(bad_index * 2 + $urandom_range(0, 1));
+    read_error_at[key] = resp;
+    fork
+      run_traffic(4'b1000, 4'b1000, 10, 200000);
+      begin
+        submit(PART, BURST, count);
+        check(count == BURST, $sformatf("%s: %0d commands submitted", name, count));
+        waited = 0;
+        do begin
+          wait_cycles(20);
+          waited += 20;
+          axil_read(preg(PART, R_PSTATUS), value);
+        end while (!value[0] && waited < 20000);
+        check(value[0] && value[2:1] == resp, $sformatf("%s: read error stops the partition", name));
+      end
+    join
+    wait_cycles(2 * max_latency + 100);
+
+    // Commands ahead of the bad one are queued, nothing at or after it.
+    check(queued[PART].size() == bad_at, $sformatf("%s: %0d commands queued, expected %0d", name,
+                                                   queued[PART].size(), bad_at));
+    for (int unsigned i = 0; i < queued[PART].size() && i < bad_at; i++) begin
+      check(queued[PART][i] == exp_cmd[PART][i], $sformatf("%s: queued command %0d in ring order",
+                                                           name, i));
+    end
+    expect_reg(preg(PART, R_CMD_CONS), 32'(bad_index), $sformatf("%s: CMD_CONS at the bad command",
+                                                                 name));
+    expect_reg(R_RING_STOPPED, 32'(1 << PART), $sformatf("%s: RING_STOPPED", name));
+    axil_read(R_IRQ_STATUS, value);
+    check((value & IRQ_RING_ERROR) != 0 && irq, $sformatf("%s: RING_ERROR interrupt", name));
+    check(exp_cmd[3].size() == 0 && exp_cpl[3].size() == 0, $sformatf(
+          "%s: partition 3 ran on", name));
+
+    // After RESTART the rest comes once and in order, and the queue fills to
+    // its depth, so no room was lost.
+    read_error_at.delete(key);
+    axil_write(R_IRQ_STATUS, 32'h1F);
+    axil_write(preg(PART, R_CTRL), 32'h3);
+    submit(PART, CFG.queue_depth - (BURST - bad_at) - bad_at + 1, count);
+    waited = 0;
+    while (queue_count[PART] != ($clog2(CFG.queue_depth + 1))'(CFG.queue_depth) && waited < 20000)
+    begin
+      wait_cycles(10);
+      waited += 10;
+    end
+    check(queue_count[PART] == ($clog2(CFG.queue_depth + 1))'(CFG.queue_depth), $sformatf(
+          "%s: queue refills to %0d after the restart, holds %0d", name, CFG.queue_depth,
+          queue_count[PART]));
+    pop_hold[PART] = 1'b0;
+    run_traffic('0, 4'(1 << PART), 0, 100000);
+    check(fetched[PART] == popped_before + BURST + count, $sformatf(
+          "%s: %0d commands popped, expected %0d", name, fetched[PART] - popped_before,
+          BURST + count));
+    check(first_cons == start, $sformatf("%s: burst started at %0d", name, first_cons));
+    expect_idle_indices(PART);
+    axil_write(R_IRQ_ENABLE, 32'h0);
+  endtask
+
+  task automatic test_burst_errors();
+    ready_percent       = 80;
+    min_latency         = 60;
+    max_latency         = 200;
+    write_ready_percent = 80;
+    min_write_latency   = 60;
+    max_write_latency   = 200;
+    pop_percent         = 60;
+    max_exec            = 30;
+    axil_write(preg(2, R_CTRL), 32'h0);
+    axil_write(preg(3, R_CTRL), 32'h0);
+    ring_setup(2, 4, 4);
+    ring_setup(3, 5, 5);
+    burst_read_error(0, 0, "first command of a burst");
+    burst_read_error(3, 2, "middle command of a burst");
+    burst_read_error(8, BURST - 1, "last command of a burst");
+    // 13 to 15 and 0 to 2 are two bursts, both in flight when the error comes.
+    burst_read_error(13, 3, "first command after the ring wraps");
+    burst_read_error(13, 1, "middle command before the wrap, next burst in flight");
+    burst_read_error(13, 2, "last command before the wrap");
+    check(interleaved_beats > 0, $sformatf("%0d beats of other IDs inside a command",
+                                           interleaved_beats));
+    check(longest_burst >= BURST / 2, $sformatf("longest read %0d commands", longest_burst));
+    ready_percent       = 70;
+    min_latency         = 0;
+    max_latency         = 8;
+    write_ready_percent = 70;
+    min_write_latency   = 0;
+    max_write_latency   = 8;
+    pop_percent         = 50;
+    max_exec            = 20;
+  endtask
+
+  // LONE PARTITION AT MEMORY LATENCY
+  // One partition, reads and write responses after a fixed round trip, and
+  // a scheduler that runs one command at a time for a fixed time. Once the
+  // first command has arrived the queue must never run dry while the ring
+  // holds commands.
+  int unsigned starved_cycles;
+  bit          starve_watch;
+
+  always @(posedge clk) begin
+    if (rst_n && starve_watch && serial_exec && started[0] == 0 && !queue_valid[0]
+        && !queue_pop[0] && exp_cmd[0].size() > 0) begin
+      starved_cycles++;
+    end
+  end
+
+  task automatic lone_partition_rate(input int unsigned round_trip, input int unsigned exec,
+                                     input int unsigned commands);
+    int unsigned     count;
+    int unsigned     done_before;
+    longint unsigned start;
+    ready_percent       = 100;
+    min_latency         = round_trip;
+    max_latency         = round_trip;
+    write_ready_percent = 100;
+    min_write_latency   = round_trip;
+    max_write_latency   = round_trip;
+    fixed_exec          = exec;
+    serial_exec         = 1'b1;
+    axil_write(preg(0, R_CTRL), 32'h0);
+    ring_setup(0, 7, 7);
+    done_before = fetched[0];
+    submit(0, commands, count);
+    while (fetched[0] == done_before) wait_cycles(1);
+    start          = $time;
+    starved_cycles = 0;
+    starve_watch   = 1'b1;
+    run_traffic('0, 4'b0001, 0, 200000);
+    starve_watch = 1'b0;
+    $display("round trip %0d, %0d cycles a command: %0d commands in %0d cycles, queue empty %0d cycles",
+             round_trip, exec, commands, ($time - start) / (2 * CLK_HALF), starved_cycles);
+    check(starved_cycles == 0, $sformatf(
+          "round trip %0d, %0d cycles a command: the queue ran dry for %0d cycles", round_trip,
+          exec, starved_cycles));
+    expect_idle_indices(0);
+    fixed_exec  = 0;
+    serial_exec = 1'b0;
+  endtask
+
+  task automatic test_lone_partition();
+    lone_partition_rate(200, 45, 100);
+    lone_partition_rate(200, 100, 40);
+    ready_percent       = 70;
+    min_latency         = 0;
+    max_latency         = 8;
+    write_ready_percent = 70;
+    min_write_latency   = 0;
+    max_write_latency   = 8;
+  endtask
+
   // MAIN
   initial begin
     passed              = 0;
@@ -1907,6 +2255,15 @@ module tb;
     pop_percent         = 50;
     max_exec            = 20;
     cpl_pick            = 0;
+    fixed_exec          = 0;
+    serial_exec         = 1'b0;
+    min_latency         = 0;
+    min_write_latency   = 0;
+    cycle_count         = 0;
+    interleaved_beats   = 0;
+    longest_burst       = 0;
+    longest_write       = 0;
+    last_beat_id        = -1;
     bresp_time          = 0;
     bresp_hold          = 1'b0;
     hold_cpl            = 1'b0;
@@ -1937,6 +2294,8 @@ module tb;
       written[p]     = 0;
       consumed[p]    = 0;
       aw_to[p]       = 0;
+      pop_hold[p]    = 1'b0;
+      failed_write_index[p] = -1;
     end
     claim_violations = 0;
     vrf_use_errors   = 0;
@@ -1985,6 +2344,10 @@ module tb;
     test_reset_mid_traffic();
     $display("%0t: test_cpl_consumed_early", $time);
     test_cpl_consumed_early();
+    $display("%0t: test_burst_errors", $time);
+    test_burst_errors();
+    $display("%0t: test_lone_partition", $time);
+    test_lone_partition();
 
     check(protocol_errors == 0, $sformatf("%0d memory-side protocol errors", protocol_errors));
     check(held_violations == 0, "no write response while a map write waits");
@@ -1992,7 +2355,8 @@ module tb;
     check(vrf_use_errors == 0, "queue VRF use matches the queued commands");
     check(reset_sync_errors == 0, "reset synchronizer asserts at once and releases on the second edge");
     check(cpl_refused == 0, $sformatf("completion refused in %0d cycles with credit", cpl_refused));
-    $display("fetched %p, completed %p, AR %0d, AW %0d", fetched, completed, ar_count, aw_count);
+    $display("fetched %p, completed %p, AR %0d, AW %0d, longest read %0d commands, longest write %0d",
+             fetched, completed, ar_count, aw_count, longest_burst, longest_write);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $error("host unit test failed");
     $finish;
