@@ -397,13 +397,15 @@ and wrap.
   (modulo the size) to the ``CMD_PROD`` register, which is the doorbell.
   Software must keep one entry free, so the ring is full when ``CMD_PROD`` +
   1 equals ``CMD_CONS``.
-- The block advances ``CMD_CONS`` past a command once it has been read.
+- The block reads commands in ring order and advances ``CMD_CONS`` past a
+  command once both of its beats have been read with an OKAY response.
   ``CMD_CONS`` only tells software that the entry may be reused. It says
   nothing about completion.
-- The block writes completions at ``CPL_PROD`` and advances it when the
-  write response returns OKAY, so a completion can be seen in memory a few
-  cycles before ``CPL_PROD`` and ``IRQ_STATUS.CPL`` move. It keeps one
-  entry free and writes only while ``CPL_PROD`` + 1 differs from
+- The block writes completions at ``CPL_PROD`` and advances it past the
+  completions of a write burst when the burst's write response returns
+  OKAY, so a completion can be seen in memory a few cycles before
+  ``CPL_PROD`` and ``IRQ_STATUS.CPL`` move. It keeps one entry free and
+  writes only to entries that software has read, never to the entry before
   ``CPL_CONS``. Software reads completions and writes the index of the next
   one it will read to ``CPL_CONS``.
 - The phase bit of the completions of the first pass over the ring is 1, of
@@ -415,10 +417,26 @@ and wrap.
   values. Clearing ``ENABLE`` stops fetching. Commands already fetched still
   run and their completions are still written.
 
-The block reads commands with INCR bursts of 128-bit beats and writes each
-completion as a single beat with every strobe set. ``AxCACHE`` is 0 and
-``AxPROT`` is 0. Reads and writes may be outstanding at once, and IDs are
-not used to reorder anything software can see.
+The manager port uses INCR bursts of 128-bit beats, ``AxCACHE`` 0 and
+``AxPROT`` 0. Partition ``p`` uses AXI ID ``p`` for its reads and its
+writes. ``AXI_ID_W`` (4 by default) must be wide enough to hold every
+partition number.
+
+- A read takes whole commands, two beats each. It takes as many commands as
+  the ring holds beyond those already asked for and as the partition's
+  command queue has room for, counting the commands already asked for. The
+  queue holds 8 commands in the full and reduced configurations and 2 in
+  the proof configuration.
+- A read or a write never crosses the end of its ring or a 4 KB boundary.
+  Where the commands wrap, two reads are made.
+- Completions of one partition that are ready together are written in one
+  burst, one beat per completion, with every strobe set.
+- Reads of one partition and of several may be outstanding at once, and so
+  may writes. The data of reads with different IDs may return in any order
+  and interleaved beat by beat, and the block assembles each command from
+  the beats of its own ID.
+- Software sees commands taken and completions written in ring order
+  whatever order the memory answers in.
 
 AXI errors and restart
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -426,11 +444,20 @@ AXI errors and restart
 An SLVERR or DECERR response on the manager port stops the partition whose
 ring was being accessed. Other partitions continue.
 
-- On a read error, fetching stops. The command whose read failed is not
-  consumed, so ``CMD_CONS`` points at it. Commands fetched before the error
-  run to their end and their completions are still written.
-- On a write error, fetching stops too. The completion is kept and every
-  later completion of that partition waits behind it, in order.
+- On a read error, fetching stops at the first beat of the partition that
+  has the error response. The command of that beat is not consumed, so
+  ``CMD_CONS`` points at the first command whose beats were not all OKAY.
+  The rest of that burst and every later read of the partition still in
+  flight are dropped, and their room in the queue is given back. Commands
+  read wholly OKAY before the error run to their end and their completions
+  are still written.
+- On a write error, fetching stops too. The completions of the failed
+  burst are kept, and every later completion of that partition waits
+  behind them, in order, including those of later bursts of the partition
+  already in flight, whatever their responses. ``CPL_PROD`` stays at the
+  first completion of the failed burst. Part of the failed burst may have
+  reached memory, and such completions are written again after the
+  restart with the same contents.
 - ``ERROR_RESP`` holds the code of the latest error. A RESTART written in
   the same cycle as a new error is lost, so software reads ``STATUS`` after
   a restart.
@@ -440,8 +467,9 @@ ring was being accessed. Other partitions continue.
   resumes at ``CMD_CONS`` and the kept completions are written again, in
   order.
 
-Commands that were already fetched are never dropped by an AXI error. A
-command is therefore never executed twice unless software writes it twice.
+A command read wholly OKAY is never dropped by an AXI error, and a dropped
+command is read again after the restart. A command is therefore never
+executed twice, nor out of ring order, unless software writes it twice.
 
 Partitions
 ----------

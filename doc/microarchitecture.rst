@@ -79,10 +79,11 @@ Units
      - ring geometry, producer and consumer indices, weight, per partition
    * - Ring engine
      - ``hem_ring_engine``
-     - command fetch and completion writes on AXI4
+     - stop and restart, status, with ``hem_ring_fetch`` (burst command
+       reads) and ``hem_cpl_writer`` (completion buffers and burst writes)
    * - Command queues
      - ``hem_cmd_queue``
-     - a few commands per partition
+     - eight commands per partition
    * - Scheduler
      - ``hem_sched``
      - deficit round robin, completion credits, suspended commands
@@ -230,8 +231,8 @@ path from a valid back to itself.
 Update path
 -----------
 
-1. The ring engine fetches commands from rings whose queue has room, in
-   round robin, and pushes them into the partition's queue.
+1. The ring engine fetches commands in bursts from rings whose queue has
+   room, in round robin, and pushes them into the partition's queue.
 2. The scheduler picks a partition by deficit round robin and grants one
    step. It takes a completion place for the command at its first grant.
    While the step runs, ``others_wait_o`` tells the range rewriter
@@ -301,6 +302,119 @@ eligible with a deficit that one more round leaves positive. A partition
 whose charge is still in the pipeline is left out until the charge is
 applied, so a partition that has just finished a step does not hold the
 flag up at the start of the next partition's step.
+
+Ring engine
+-----------
+
+The ring engine keeps the update engine fed when host memory answers in
+hundreds of cycles. Reads of every partition are in flight at once, each
+partition on its own AXI ID, and completions leave in bursts.
+
+Command fetch
+~~~~~~~~~~~~~
+
+``hem_ring_fetch`` keeps per partition the consumer index and the number of
+commands asked for and not yet pushed or dropped. A partition may ask when
+its ring holds commands beyond those asked for and its queue has room, where
+room is the queue depth less the queued commands less those asked for. A
+round-robin arbiter picks one partition a cycle, and the read takes as many
+commands as the ring holds and the room allows, cut at the ring's end and at
+the 4 KB page. The read address is registered, so a partition asks again
+in the cycle after its read was issued, with the count already raised.
+
+Bursts of one ID return in order, so every partition assembles its commands
+from its own beats: a first-beat register of 128 bits and a beat parity per
+partition. A command's second beat writes the command register, and the
+push into the queue follows in the next cycle, one push per cycle at most.
+The asked count drops with the push, in the same edge as the queue's count
+rises, so the room never counts a command twice or not at all.
+
+The first beat of a partition that carries SLVERR or DECERR sets the
+partition's drop flag, pulses its read error and leaves the consumer index
+at that command. While the flag is set every beat of the partition is
+discarded, and each discarded command gives its room back on its second
+beat. The flag clears when the asked count reaches zero, which takes every
+burst still in flight, and the partition asks again only after RESTART.
+Setting ``ENABLE`` drops what the old ring still owes in the same way.
+
+Queue depth
+~~~~~~~~~~~
+
+A lone partition keeps the update engine busy only if the commands in its
+queue and in flight cover the time a freed place takes to be filled again.
+After a pop the fetcher asks in the next cycle or the one after, the memory
+answers after the round trip ``R``, and the two beats and the push register
+add three cycles, so the new command is queued about ``R + 5`` cycles after
+the pop. The engine takes a simple command in about ``t = 45`` cycles at
+best and 100 at worst (see the measured results in the README). During
+``R + 5`` cycles it takes ``(R + 5) / t`` commands, which must already be
+queued, and it needs one more at the end:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Round trip ``R``
+     - ``t`` = 45 cycles
+     - ``t`` = 100 cycles
+   * - 200 cycles
+     - ``ceil(205 / 45) + 1`` = 6
+     - ``ceil(205 / 100) + 1`` = 4
+   * - 300 cycles
+     - ``ceil(305 / 45) + 1`` = 8
+     - ``ceil(305 / 100) + 1`` = 5
+
+We made the queue 8 deep in the full and reduced configurations. That keeps
+the engine busy at ``R`` = 200 with two commands to spare, and up to ``R``
+of about 310 cycles for the fastest commands. The proof configuration
+keeps 2. The host unit testbench runs one partition at a fixed round trip of
+200 cycles with a scheduler model that holds each command 45 cycles, then
+100, and its queue never ran dry once the first command had arrived
+(100 commands in 4,913 cycles and 40 in 4,170, seed 1).
+
+The depth costs area and one compare. Each queue entry is a 256-bit
+command, so the 16 queues of the full size hold 32,768 bits of flops, twice
+what four entries took. The VRF map's refusal rule compares every queued
+command's VRF with the VRF of a map write, now 128 compares of 12 bits
+against one registered VRF, ORed in one cycle.
+
+Completion writes
+~~~~~~~~~~~~~~~~~
+
+``hem_cpl_writer`` keeps a buffer of 8 completions per partition, as deep as
+the command queue, because completions wait in it for their write response
+as commands wait in the queue for their data. Per partition it keeps the
+head, the count, the entries in writes still in flight (``sent``), and the
+entries ever put on the bus since ``CPL_PROD`` (``seen``).
+
+A partition with unsent completions and a free place in its ring asks, and
+the picked partition writes every unsent completion in one burst, cut at
+the ring's end and at the 4 KB page. Its write address is registered and
+its beats are read from the buffer one per cycle. The next burst may start
+when the last beat of the previous one is taken, so writes of one partition
+and of several are in flight at once. A FIFO per partition holds the sizes
+of its bursts in flight, because responses of one ID return in order.
+
+An OKAY response pops the burst's completions, moves ``CPL_PROD`` past them
+and flips the phase at the ring's end. An error response pulses the write
+error, and every later response of the partition pops nothing until no
+write of the partition is in flight, so the failed burst and all after it
+are written again after RESTART. Part of a failed burst may have landed and
+software may already have read it, so the ring's free places count every
+entry up to ``seen`` as used, and only an OKAY response lowers ``seen``.
+A write still in flight when ``ENABLE`` is set again belongs to the old
+ring. The partition waits for it, and it pops its completions without
+moving the new ring's index.
+
+Free places
+~~~~~~~~~~~
+
+The scheduler takes ``cpl_free_o`` to decide eligibility. It is registered
+from the next state of the buffer and the indices, so it drops in the cycle
+after a completion is taken, exactly as the unregistered count did, and the
+scheduler's add-back of that completion still holds. Only ``CPL_CONS`` and
+the ring size reach it a cycle late, and both can only understate the free
+places. The path from the ring registers to the scheduler now ends at this
+register.
 
 Tree update engine
 ------------------
