@@ -45,6 +45,10 @@ module hem_cmd_queue
 
     assign count_o[p] = count;
 
+    // The fetcher counts room itself, so only the assertions read the flag.
+    logic unused_full;
+    assign unused_full = full;
+
     // VRF LIST
     // Empty slots report VRF 0 so that no stale command data reaches the
     // map's compare.

@@ -72,13 +72,13 @@ module hem_cpl_writer
   // Each partition keeps its completions in order from the scheduler's
   // handover until their write is answered OKAY. The first sent_q entries
   // from the head are in writes still in flight.
-  entry_t                  buf_q    [P][BUF_DEPTH];
-  slot_t  [P-1:0]          head_q;
-  fill_t  [P-1:0]          count_q;
-  fill_t  [P-1:0]          sent_q;
-  logic   [P-1:0]          buf_full;
-  logic   [P-1:0]          buf_push;
-  entry_t                  cpl_entry;
+  entry_t         buf_q     [P][BUF_DEPTH];
+  slot_t  [P-1:0] head_q;
+  fill_t  [P-1:0] count_q;
+  fill_t  [P-1:0] sent_q;
+  logic   [P-1:0] buf_full;
+  logic   [P-1:0] buf_push;
+  entry_t         cpl_entry;
 
   assign cpl_entry.status = cpl_i.status;
   assign cpl_entry.cookie = cpl_i.cookie;
@@ -90,7 +90,7 @@ module hem_cpl_writer
     end
   end
 
-  assign cpl_ready_o      = open_q && !buf_full[PART_IDX_W'(cpl_i.partition)];
+  assign cpl_ready_o = open_q && !buf_full[PART_IDX_W'(cpl_i.partition)];
 
   always_ff @(posedge clk) begin
     for (int unsigned p = 0; p < P; p++) begin
@@ -105,35 +105,34 @@ module hem_cpl_writer
   // host can see it and move CPL_CONS past prod_q before the response
   // returns. That holds after an error response too, since part of the
   // failed burst may have landed, so seen_q only drops as prod_q advances.
-  logic [P-1:0][RING_IDX_W-1:0] prod_q;
-  logic [P-1:0]                 phase_q;
-  fill_t [P-1:0]                seen_q;
-  logic [P-1:0][RING_IDX_W-1:0] write_index;
-  logic [P-1:0]                 write_phase;
-  fill_t [P-1:0]                burst_cpls;
-  logic [P-1:0]                 ring_space;
+  logic  [P-1:0][RING_IDX_W-1:0] prod_q;
+  logic  [P-1:0]                 phase_q;
+  fill_t [P-1:0]                 seen_q;
+  logic  [P-1:0][RING_IDX_W-1:0] write_index;
+  logic  [P-1:0]                 write_phase;
+  fill_t [P-1:0]                 burst_cpls;
+  logic  [P-1:0]                 ring_space;
 
   always_comb begin
     for (int unsigned p = 0; p < P; p++) begin
-      logic [RING_IDX_W-1:0] mask;
-      logic [RING_IDX_W-1:0] used;
-      logic [RING_IDX_W-1:0] ring_free;
-      logic [    SPAN_W-1:0] ahead;
-      logic [    SPAN_W-1:0] to_wrap;
-      logic [  PAGE_IDX_W:0] to_page;
-      fill_t                 unsent;
-      mask           = ring_mask(ring_cfg_i[p].cpl_size_log2);
-      used           = (prod_q[p] + RING_IDX_W'(seen_q[p]) - ring_cfg_i[p].cpl_cons) & mask;
-      ring_free      = mask - used;
-      ahead          = SPAN_W'(prod_q[p]) + SPAN_W'(sent_q[p]);
+      logic  [RING_IDX_W-1:0] mask;
+      logic  [RING_IDX_W-1:0] used;
+      logic  [RING_IDX_W-1:0] ring_free;
+      logic  [    SPAN_W-1:0] ahead;
+      logic  [    SPAN_W-1:0] to_wrap;
+      logic  [  PAGE_IDX_W:0] to_page;
+      fill_t                  unsent;
+      mask = ring_mask(ring_cfg_i[p].cpl_size_log2);
+      used = (prod_q[p] + RING_IDX_W'(seen_q[p]) - ring_cfg_i[p].cpl_cons) & mask;
+      ring_free = mask - used;
+      ahead = SPAN_W'(prod_q[p]) + SPAN_W'(sent_q[p]);
       write_index[p] = RING_IDX_W'(ahead) & mask;
       write_phase[p] = phase_q[p] ^ (ahead > SPAN_W'(mask));
-      to_wrap        = SPAN_W'(mask - write_index[p]) + 1'b1;
-      to_page        = (PAGE_IDX_W + 1)'(PAGE_CPLS)
-          - (PAGE_IDX_W + 1)'(write_index[p][PAGE_IDX_W-1:0]);
-      unsent         = count_q[p] - sent_q[p];
+      to_wrap = SPAN_W'(mask - write_index[p]) + 1'b1;
+      to_page = (PAGE_IDX_W + 1)'(PAGE_CPLS) - (PAGE_IDX_W + 1)'(write_index[p][PAGE_IDX_W-1:0]);
+      unsent = count_q[p] - sent_q[p];
 
-      burst_cpls[p]  = unsent;
+      burst_cpls[p] = unsent;
       if (SPAN_W'(burst_cpls[p]) > SPAN_W'(ring_free) + SPAN_W'(seen_q[p] - sent_q[p])) begin
         burst_cpls[p] = fill_t'(ring_free) + seen_q[p] - sent_q[p];
       end
@@ -150,17 +149,17 @@ module hem_cpl_writer
   // WRITE ARBITRATION
   // Every ready completion of the picked ring goes out in one burst on the
   // partition's own ID. A new burst waits for the data of the last one.
-  logic [         P-1:0] eligible;
-  logic                  pick_valid;
-  logic [PART_IDX_W-1:0] pick;
-  logic [         P-1:0] pick_onehot;
-  logic                  aw_valid_q;
-  logic                  w_valid_q;
-  logic                  w_last_q;
-  logic                  issue;
-  logic [         P-1:0] write_error_q;
-  logic [         P-1:0] error_seen_q;
-  fill_t [        P-1:0] stale_q;
+  logic  [         P-1:0] eligible;
+  logic                   pick_valid;
+  logic  [PART_IDX_W-1:0] pick;
+  logic  [         P-1:0] pick_onehot;
+  logic                   aw_valid_q;
+  logic                   w_valid_q;
+  logic                   w_last_q;
+  logic                   issue;
+  logic  [         P-1:0] write_error_q;
+  logic  [         P-1:0] error_seen_q;
+  fill_t [         P-1:0] stale_q;
 
   always_comb begin
     for (int unsigned p = 0; p < P; p++) begin
@@ -189,7 +188,7 @@ module hem_cpl_writer
   logic     [            7:0] aw_len_q;
   logic     [       ID_W-1:0] aw_id_q;
   hem_cpl_t                   w_data_q;
-  logic     [PART_IDX_W-1:0]  w_part_q;
+  logic     [ PART_IDX_W-1:0] w_part_q;
   slot_t                      w_slot_q;
   fill_t                      w_left_q;
   logic                       w_phase_q;
@@ -271,12 +270,12 @@ module hem_cpl_writer
   // WRITE RESPONSES
   // Responses of one ID return in order, so each partition keeps the sizes
   // of its bursts in flight in a small FIFO.
-  logic                  b_take;
-  logic                  b_error;
-  logic [PART_IDX_W-1:0] b_part;
-  logic [         P-1:0] len_valid;
-  fill_t [        P-1:0] len_head;
-  logic [         1:0]   write_resp_q;
+  logic                   b_take;
+  logic                   b_error;
+  logic  [PART_IDX_W-1:0] b_part;
+  logic  [         P-1:0] len_valid;
+  fill_t [         P-1:0] len_head;
+  logic  [           1:0] write_resp_q;
 
   assign m_axi_bready = open_q;
   assign b_take       = m_axi_bvalid && m_axi_bready;
@@ -300,21 +299,22 @@ module hem_cpl_writer
   logic [P-1:0][RING_IDX_W-1:0] free_q;
 
   for (genvar p = 0; p < P; p++) begin : g_part
-    logic                  done;
-    logic                  written;
-    logic                  issued;
-    logic [BUF_FILL_W-1:0] len_count;
-    logic [  BUF_DEPTH-1:0] len_slot_valid;
+    logic                   done;
+    logic                   lengths_full;
+    logic                   written;
+    logic                   issued;
+    logic  [BUF_FILL_W-1:0] len_count;
+    logic  [ BUF_DEPTH-1:0] len_slot_valid;
     fill_t [ BUF_DEPTH-1:0] len_slot;
-    logic                  unused_len;
-    logic [RING_IDX_W-1:0] mask;
-    logic [RING_IDX_W-1:0] prod_next;
-    logic [RING_IDX_W-1:0] advanced;
-    logic                  phase_next;
-    fill_t                 count_next;
-    fill_t                 sent_next;
-    fill_t                 seen_next;
-    fill_t                 flight_next;
+    logic                   unused_len;
+    logic  [RING_IDX_W-1:0] mask;
+    logic  [RING_IDX_W-1:0] prod_next;
+    logic  [RING_IDX_W-1:0] advanced;
+    logic                   phase_next;
+    fill_t                  count_next;
+    fill_t                  sent_next;
+    fill_t                  seen_next;
+    fill_t                  flight_next;
 
     assign done    = b_take && b_part == PART_IDX_W'(p);
     assign written = done && !b_error && !error_seen_q[p];
@@ -329,7 +329,7 @@ module hem_cpl_writer
         .rst_n       (rst_n),
         .push_i      (issued),
         .data_i      (burst_cpls[p]),
-        .full_o      (),
+        .full_o      (lengths_full),
         .pop_i       (done),
         .valid_o     (len_valid[p]),
         .data_o      (len_head[p]),
@@ -338,7 +338,7 @@ module hem_cpl_writer
         .slot_data_o (len_slot)
     );
 
-    assign unused_len = ^{len_slot_valid, len_slot};
+    assign unused_len = ^{len_slot_valid, len_slot, lengths_full};
 
     always_comb begin
       advanced    = (prod_q[p] + RING_IDX_W'(len_head[p])) & mask;
@@ -429,7 +429,7 @@ module hem_cpl_writer
         unwritten   = RING_IDX_W'(count_next - seen_next);
         unclaimed   = (ring_free > unwritten) ? ring_free - unwritten : '0;
         buffer_free = RING_IDX_W'(BUF_DEPTH) - RING_IDX_W'(count_next);
-        free_q[p]   <= (unclaimed < buffer_free) ? unclaimed : buffer_free;
+        free_q[p] <= (unclaimed < buffer_free) ? unclaimed : buffer_free;
       end
     end
   end
@@ -442,7 +442,7 @@ module hem_cpl_writer
   assign write_error_resp_o = write_resp_q;
 
   logic unused_ok;
-  assign unused_ok = ^{m_axi_bresp[0], len_valid};
+  assign unused_ok = ^{m_axi_bresp[0], len_valid, m_axi_bid};
 
   // ASSERTIONS
   // The reset in disable iff looks like a synchronous use of rst_n to lint.
@@ -484,8 +484,7 @@ module hem_cpl_writer
         sent_q[p] <= seen_q[p] && seen_q[p] <= count_q[p])
     else $error("hem_cpl_writer: partition %0d writes completions it does not hold", p);
 
-    assert property (@(posedge clk) disable iff (!rst_n)
-        (sent_q[p] == '0) == !len_valid[p])
+    assert property (@(posedge clk) disable iff (!rst_n) (sent_q[p] == '0) == !len_valid[p])
     else $error("hem_cpl_writer: partition %0d burst sizes disagree with entries in flight", p);
 
     assert property (@(posedge clk) disable iff (!rst_n)

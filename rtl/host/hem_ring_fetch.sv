@@ -80,12 +80,12 @@ module hem_ring_fetch
       logic [    SPAN_W-1:0] to_wrap;
       logic [  PAGE_IDX_W:0] to_page;
       logic [    FILL_W-1:0] room;
-      mask          = ring_mask(ring_cfg_i[p].cmd_size_log2);
+      mask = ring_mask(ring_cfg_i[p].cmd_size_log2);
       next_index[p] = (cons_q[p] + RING_IDX_W'(asked_q[p])) & mask;
-      waiting       = (ring_cfg_i[p].cmd_prod - next_index[p]) & mask;
-      to_wrap       = SPAN_W'(mask - next_index[p]) + 1'b1;
-      to_page       = (PAGE_IDX_W + 1)'(PAGE_CMDS) - (PAGE_IDX_W + 1)'(next_index[p][PAGE_IDX_W-1:0]);
-      room          = fill_t'(DEPTH) - queue_count_i[p] - asked_q[p];
+      waiting = (ring_cfg_i[p].cmd_prod - next_index[p]) & mask;
+      to_wrap = SPAN_W'(mask - next_index[p]) + 1'b1;
+      to_page = (PAGE_IDX_W + 1)'(PAGE_CMDS) - (PAGE_IDX_W + 1)'(next_index[p][PAGE_IDX_W-1:0]);
+      room = fill_t'(DEPTH) - queue_count_i[p] - asked_q[p];
 
       burst_cmds[p] = room;
       if (RING_IDX_W'(burst_cmds[p]) > waiting) begin
@@ -119,7 +119,7 @@ module hem_ring_fetch
   logic                   ar_valid_q;
   logic [           63:0] ar_addr_q;
   logic [            7:0] ar_len_q;
-  logic [     ID_W-1:0] ar_id_q;
+  logic [       ID_W-1:0] ar_id_q;
   logic [HOST_ADDR_W-1:0] pick_addr;
 
   assign issue = pick_valid && (!ar_valid_q || m_axi_arready);
@@ -156,14 +156,14 @@ module hem_ring_fetch
   // READ DATA
   // Bursts of one ID return in order, so each partition assembles its
   // commands from alternate beats of its own ID whatever the interleave.
-  logic                  beat_take;
-  logic [PART_IDX_W-1:0] beat_part;
-  logic                  beat_error;
-  logic                  beat_discard;
-  logic [         P-1:0] second_q;
-  logic [BEAT_W-1:0]     first_beat_q [P];
-  hem_cmd_t              cmd_q;
-  logic [         1:0]   read_resp_q;
+  logic                      beat_take;
+  logic     [PART_IDX_W-1:0] beat_part;
+  logic                      beat_error;
+  logic                      beat_discard;
+  logic     [         P-1:0] second_q;
+  logic     [    BEAT_W-1:0] first_beat_q [P];
+  hem_cmd_t                  cmd_q;
+  logic     [           1:0] read_resp_q;
 
   assign m_axi_rready = open_q;
   assign beat_take    = m_axi_rvalid && m_axi_rready;
@@ -252,7 +252,7 @@ module hem_ring_fetch
   assign read_error_resp_o = read_resp_q;
 
   logic unused_ok;
-  assign unused_ok = ^{m_axi_rlast, m_axi_rresp[0]};
+  assign unused_ok = ^{m_axi_rlast, m_axi_rresp[0], m_axi_rid};
 
   // ASSERTIONS
   // The reset in disable iff looks like a synchronous use of rst_n to lint.
@@ -292,8 +292,7 @@ module hem_ring_fetch
         32'(queue_count_i[p]) + 32'(asked_q[p]) <= DEPTH)
     else $error("hem_ring_fetch: partition %0d asked for more than its queue holds", p);
 
-    assert property (@(posedge clk) disable iff (!rst_n)
-        !(push_q[p] && g_part[p].pair_dropped))
+    assert property (@(posedge clk) disable iff (!rst_n) !(push_q[p] && g_part[p].pair_dropped))
     else $error("hem_ring_fetch: partition %0d retires two commands in one cycle", p);
 
     assert property (@(posedge clk) disable iff (!rst_n) drop_q[p] |-> asked_q[p] != '0)
