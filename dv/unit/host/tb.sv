@@ -947,8 +947,8 @@ module tb;
           request.cookie    = queue_head[p].cookie;
           request.status    = hem_status_e'(32'(queue_head[p].cookie[3:0]) % 10);
           running[p].push_back(request);
-          running_until[p].push_back($time + 64'(CLK_HALF * 2 * ((fixed_exec != 0) ? fixed_exec :
-                                                                  $urandom_range(0, max_exec))));
+          running_until[p].push_back($time + 64'(CLK_HALF * 2 * ((fixed_exec != 0) ? 64'(fixed_exec) :
+                                                                  64'($urandom_range(0, max_exec)))));
         end
       end
 
