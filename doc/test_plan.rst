@@ -905,6 +905,43 @@ Every pass must read every word at least once, a scrubber wave carries one
 operation and no probe, an offer stays on the port unchanged until it is
 taken, and no more than three waves are in flight.
 
+Host unit testbench
+~~~~~~~~~~~~~~~~~~~
+
+``dv/unit/host`` runs the register file, the ring engine and the command
+queues against a model of software, of the scheduler and of host memory.
+The memory answers every burst after a random latency. Read beats of
+different IDs interleave beat by beat in random order, write responses of
+different IDs return in random order, and each ID keeps its own order.
+Error responses are planted per 16-byte word, and a write burst in error
+still stores its other beats. Every read must take whole commands on its
+partition's ID, no more than the queue holds, within its ring and one 4 KB
+page, and every write must lie in its ring on its partition's ID.
+
+.. list-table:: Ring engine checks at memory latency
+   :header-rows: 1
+
+   * - Phase
+     - Stimulus
+     - Checks
+   * - Burst read errors
+     - six commands read in one burst, or in two across the ring's end, with
+       an error on either beat of the first, a middle or the last command,
+       round trips of 60 to 200 cycles, another partition running
+     - commands ahead of the bad one queued once and in ring order, none
+       after it, ``CMD_CONS`` at it, ``STOPPED``, ``ERROR_RESP`` and the
+       interrupt set, the other partition done; after RESTART every
+       command popped once in order and the queue fills to its depth
+   * - Lone partition
+     - round trip of 200 cycles for reads and writes, a scheduler model
+       running one command at a time for 45 and then 100 cycles
+     - the queue never runs dry once the first command has arrived
+   * - Write errors
+     - an error on one completion of a burst
+     - ``CPL_PROD`` at the first completion of the failed burst, the failed
+       completion written once before RESTART and once after, a rewritten
+       slot holds what it held
+
 Top-level tests
 ~~~~~~~~~~~~~~~
 
