@@ -72,13 +72,15 @@ module hem_cpl_writer
   // Each partition keeps its completions in order from the scheduler's
   // handover until their write is answered OKAY. The first sent_q entries
   // from the head are in writes still in flight.
-  entry_t         buf_q     [P][BUF_DEPTH];
   slot_t  [P-1:0] head_q;
   fill_t  [P-1:0] count_q;
   fill_t  [P-1:0] sent_q;
   logic   [P-1:0] buf_full;
   logic   [P-1:0] buf_push;
   entry_t         cpl_entry;
+  entry_t [P-1:0] first_unsent;  // entry at head + sent, the next to write
+  entry_t [P-1:0] stream_entry;  // entry at the slot of the burst's next beat
+  slot_t          w_slot_q;
 
   assign cpl_entry.status = cpl_i.status;
   assign cpl_entry.cookie = cpl_i.cookie;
@@ -92,12 +94,19 @@ module hem_cpl_writer
 
   assign cpl_ready_o = open_q && !buf_full[PART_IDX_W'(cpl_i.partition)];
 
-  always_ff @(posedge clk) begin
-    for (int unsigned p = 0; p < P; p++) begin
+  // Storage is kept per partition, so no array reaches the size that
+  // belongs behind a RAM wrapper.
+  for (genvar p = 0; p < P; p++) begin : g_store
+    entry_t [BUF_DEPTH-1:0] store_q;
+
+    always_ff @(posedge clk) begin
       if (buf_push[p]) begin
-        buf_q[p][slot_t'(head_q[p]+slot_t'(count_q[p]))] <= cpl_entry;
+        store_q[slot_t'(head_q[p]+slot_t'(count_q[p]))] <= cpl_entry;
       end
     end
+
+    assign first_unsent[p] = store_q[slot_t'(head_q[p]+slot_t'(sent_q[p]))];
+    assign stream_entry[p] = store_q[w_slot_q];
   end
 
   // RING SPACE
@@ -189,7 +198,6 @@ module hem_cpl_writer
   logic     [       ID_W-1:0] aw_id_q;
   hem_cpl_t                   w_data_q;
   logic     [ PART_IDX_W-1:0] w_part_q;
-  slot_t                      w_slot_q;
   fill_t                      w_left_q;
   logic                       w_phase_q;
   logic     [HOST_ADDR_W-1:0] pick_addr;
@@ -238,14 +246,14 @@ module hem_cpl_writer
       if (issue) begin
         w_valid_q <= 1'b1;
         w_last_q  <= burst_cpls[pick] == fill_t'(1);
-        w_data_q  <= cpl_word(buf_q[pick][pick_slot], write_phase[pick], pick);
+        w_data_q  <= cpl_word(first_unsent[pick], write_phase[pick], pick);
         w_part_q  <= pick;
         w_slot_q  <= pick_slot + 1'b1;
         w_left_q  <= burst_cpls[pick] - 1'b1;
         w_phase_q <= write_phase[pick];
       end else if (w_next) begin
         w_last_q <= w_left_q == fill_t'(1);
-        w_data_q <= cpl_word(buf_q[w_part_q][w_slot_q], w_phase_q, w_part_q);
+        w_data_q <= cpl_word(stream_entry[w_part_q], w_phase_q, w_part_q);
         w_slot_q <= w_slot_q + 1'b1;
         w_left_q <= w_left_q - 1'b1;
       end else if (m_axi_wready) begin
