@@ -410,11 +410,13 @@ Free places
 
 The scheduler takes ``cpl_free_o`` to decide eligibility. It is registered
 from the next state of the buffer and the indices, so it drops in the cycle
-after a completion is taken, exactly as the unregistered count did, and the
-scheduler's add-back of that completion still holds. Only ``CPL_CONS`` and
-the ring size reach it a cycle late, and both can only understate the free
-places. The path from the ring registers to the scheduler now ends at this
-register.
+after a completion is taken, as the unregistered count did, and the
+scheduler's add-back of that completion still holds. ``CPL_CONS`` is
+registered on entry and the ring size reaches the count a cycle late. Both
+can only understate the free places, because software moves ``CPL_CONS``
+forward and changes the size only while the ring is disabled. The path from
+the ring registers to the scheduler thus starts and ends at a register of
+the ring engine.
 
 Tree update engine
 ------------------

@@ -117,6 +117,20 @@ module hem_cpl_writer
   logic  [P-1:0][RING_IDX_W-1:0] prod_q;
   logic  [P-1:0]                 phase_q;
   fill_t [P-1:0]                 seen_q;
+  logic  [P-1:0][RING_IDX_W-1:0] cons_q;
+
+  // CPL_CONS is taken a cycle late to keep the register port off the free
+  // count's path. Software only moves it forward, so a late copy can only
+  // understate the free places.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cons_q <= '0;
+    end else begin
+      for (int unsigned p = 0; p < P; p++) begin
+        cons_q[p] <= ring_cfg_i[p].cpl_cons;
+      end
+    end
+  end
   logic  [P-1:0][RING_IDX_W-1:0] write_index;
   logic  [P-1:0]                 write_phase;
   fill_t [P-1:0]                 burst_cpls;
@@ -132,7 +146,7 @@ module hem_cpl_writer
       logic  [  PAGE_IDX_W:0] to_page;
       fill_t                  unsent;
       mask = ring_mask(ring_cfg_i[p].cpl_size_log2);
-      used = (prod_q[p] + RING_IDX_W'(seen_q[p]) - ring_cfg_i[p].cpl_cons) & mask;
+      used = (prod_q[p] + RING_IDX_W'(seen_q[p]) - cons_q[p]) & mask;
       ring_free = mask - used;
       ahead = SPAN_W'(prod_q[p]) + SPAN_W'(sent_q[p]);
       write_index[p] = RING_IDX_W'(ahead) & mask;
@@ -432,7 +446,7 @@ module hem_cpl_writer
         logic [RING_IDX_W-1:0] unwritten;
         logic [RING_IDX_W-1:0] unclaimed;
         logic [RING_IDX_W-1:0] buffer_free;
-        used        = (prod_next + RING_IDX_W'(seen_next) - ring_cfg_i[p].cpl_cons) & mask;
+        used        = (prod_next + RING_IDX_W'(seen_next) - cons_q[p]) & mask;
         ring_free   = mask - used;
         unwritten   = RING_IDX_W'(count_next - seen_next);
         unclaimed   = (ring_free > unwritten) ? ring_free - unwritten : '0;
