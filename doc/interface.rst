@@ -491,7 +491,7 @@ answering a pop and taking a freed word within two cycles each:
      - 4
    * - word pops (two per level and a new root) and the cascade
      - 10
-   * - write waves, up to seven, and their drain
+   * - write waves, up to seven
      - 10
    * - deferred free and the completion
      - 2
@@ -766,6 +766,20 @@ These rules cover every case where two requests meet on one resource.
   it, never a mix. A lookup accepted after a completion has been written to
   host memory sees the table with that command applied. A lookup accepted
   while a command is in progress sees either table.
+- A command's completion is posted no earlier than the cycle in which its
+  last write wave is taken into the pipeline, and never before every earlier
+  wave of the command has been taken. It does not wait for that wave to
+  leave the pipeline. The wave writes each memory as the bubble of its
+  reserved slot passes it, and a lookup accepted after that bubble follows
+  it through every stage, so the lookup reads every memory after the write.
+  No lookup is accepted in the bubble's own cycle. The rule above therefore
+  holds for any lookup accepted after the completion, however soon the
+  completion reaches host memory.
+- The words that a command's last write wave unlinks are handed to deferred
+  free no earlier than the cycle in which that wave is taken, and return to
+  their free list at least the lookup latency plus one frame later. Every
+  lookup that can still read such a word was accepted before the wave, so
+  it has answered before the word can be written again.
 - Commands of one partition take effect and complete in ring order.
   Commands of different partitions touch disjoint VRFs and may interleave.
 - A map write and a command for the same VRF cannot overlap, because the map

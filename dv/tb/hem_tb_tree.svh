@@ -295,16 +295,26 @@
     return 1'b1;
   endfunction
 
+  // The copies follow the memory writes. A command completes once its last
+  // write wave is taken, and that wave writes the leaf stage a wave's length
+  // later, so a check of the copies first waits that long.
+  task automatic settle_waves();
+    repeat (off_stage(CFG.stages)) @(posedge clk);
+  endtask
+
   // Checks the tree of one VRF and family and returns its shape. Run only
   // while no command of that VRF is in progress.
-  function automatic void check_tree(int unsigned vrf, logic family, output tree_shape_t shape);
-    hem_root_t    root = mirror_root(0, vrf, family);
-    hem_root_t    other = mirror_root(1, vrf, family);
+  task automatic check_tree(int unsigned vrf, logic family, output tree_shape_t shape);
+    hem_root_t    root;
+    hem_root_t    other;
     hem_ref_table t = model.get_table(vrf, family);
     int unsigned  words                                                         [NUM_CLASSES][$];
     bit           seen                                                          [int];
     string        name = $sformatf("vrf %0d %s", vrf, family ? "IPv6" : "IPv4");
 
+    settle_waves();
+    root = mirror_root(0, vrf, family);
+    other = mirror_root(1, vrf, family);
     shape.valid = 1'b0;
     shape.root_stage = -1;
     shape.entries = 0;
@@ -345,7 +355,7 @@
     checked_table[model.table_id(vrf, family)]   = t;
     checked_entries[model.table_id(vrf, family)] = t.tree_entries();
     checked_name[model.table_id(vrf, family)]    = name;
-  endfunction
+  endtask
 
   // CLASS ACCOUNTS
   // Deferred free is read before and after the free list, and the pair is

@@ -16,9 +16,11 @@ module hem_range_walk
     output logic                                                walk_done_o,
     output hem_walk_rsp_t                                       walk_rsp_o,
     input  logic                                                engine_wave_valid_i,
+    input  logic                                                engine_wave_soon_i,
     output logic                                                engine_wave_ready_o,
     input  hem_wave_t                                           engine_wave_i,
     output logic                                                wave_valid_o,
+    output logic                                                wave_soon_o,
     input  logic                                                wave_ready_i,
     output hem_wave_t                                           wave_o,
     input  logic           [WAVE_ID_W-1:0]                      wave_id_i,
@@ -265,6 +267,8 @@ module hem_range_walk
   // A batch whose writes are all in its leaves hands them to the leaf buffer
   // and goes on to its next probe.
   logic                                  walk_valid;
+  logic                                  walk_soon;
+  logic                                  offer_next;
   hem_wave_t                             walk_wave;
   logic      [LANES-1:0][MAX_STAGES-1:0] leaf_mask;
   logic                                  leaves_only;
@@ -313,7 +317,9 @@ module hem_range_walk
       .probe_i       (state_q == S_PROBE),
       .write_i       (state_q == S_WRITE),
       .read_i        (state_q == S_READ),
+      .offer_next_i  (offer_next),
       .valid_o       (walk_valid),
+      .soon_o        (walk_soon),
       .ready_i       (wave_ready_i),
       .wave_o        (walk_wave),
       .probe_accept_o(probe_accept),
@@ -328,6 +334,14 @@ module hem_range_walk
 
   assign fast = state_q == S_CAPTURE && captured && ahead_ready && ahead_go && !dual_q
       && lane_bad == '0 && root_valid && (pend & ~leaf_mask) == '0 && leaf_idle && !chunk_end;
+
+  // States that offer a wave in the next cycle, as the state machine below
+  // moves. The sequencer reads this in the cycle before slot 0.
+  assign offer_next = (state_q == S_PROBE && !probe_accept) ||
+      (state_q == S_WRITE && !write_accept) || (state_q == S_READ && !read_accept) ||
+      state_q == S_RESUME || state_q == S_BUILD || fast ||
+      (state_q == S_JUDGE && leaf_idle && (lane_retry || (!path_fail && dual_q && path_bad))) ||
+      (state_q == S_NEXT && !sep_beyond && !(chunk_end && (sep_addr_q > req_q.from || hint_room)));
 
   // CONTROL
   logic          done_q;
@@ -456,11 +470,10 @@ module hem_range_walk
             second_valid_q <= second_go;
           end
         end
-        // A chunk that stops leaves its last waves in the pipeline, because
-        // the resume probes in a later frame and sees their writes. A walk
-        // that ends waits for them, so that the completion follows them.
+        // Done once the last write wave is taken. Every later probe and
+        // lookup follows its bubble, so none has to wait for it to leave.
         S_DRAIN: begin
-          if (leaf_idle && (mine_q == '0 || !(finished_q || error_q))) begin
+          if (leaf_idle) begin
             state_q <= S_IDLE;
             done_q  <= 1'b1;
           end
@@ -580,6 +593,7 @@ module hem_range_walk
 
   assign walk_busy = state_q != S_IDLE || done_q;
   assign wave_valid_o = walk_busy ? walk_valid : engine_wave_valid_i;
+  assign wave_soon_o = walk_busy ? walk_soon : engine_wave_soon_i;
   assign wave_o = walk_busy ? walk_wave : engine_wave_i;
   assign engine_wave_ready_o = !walk_busy && wave_ready_i;
 
@@ -620,9 +634,12 @@ module hem_range_walk
   assert property (@(posedge clk) disable iff (!rst_n) walk_busy |-> !engine_wave_ready_o)
   else $error("hem_range_walk: engine wave taken during a walk");
 
+  assert property (@(posedge clk) disable iff (!rst_n) walk_busy && !walk_soon |=> !walk_valid)
+  else $error("hem_range_walk: wave offered without the hint a cycle before");
+
   assert property (@(posedge clk) disable iff (!rst_n)
-      walk_done_o && (walk_rsp_o.finished || walk_rsp_o.error) |-> mine_q == '0)
-  else $error("hem_range_walk: walk ended with a wave in flight");
+      walk_done_o |-> !walk_valid && leaf_idle && ((pend_q & ~leaf_mask) == '0 || walk_rsp_o.error))
+  else $error("hem_range_walk: walk done before its last write wave was taken");
 
   assert property (@(posedge clk) disable iff (!rst_n)
       walk_done_o && !walk_rsp_o.finished && !walk_rsp_o.error |->

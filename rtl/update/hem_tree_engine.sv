@@ -33,6 +33,7 @@ module hem_tree_engine
     input  logic                                                    free_ready_i,
     output hem_free_t                                               free_o,
     output logic                                                    wave_valid_o,
+    output logic                                                    wave_soon_o,
     input  logic                                                    wave_ready_i,
     output hem_wave_t                                               wave_o,
     input  logic               [WAVE_ID_W-1:0]                      wave_id_i,
@@ -71,7 +72,6 @@ module hem_tree_engine
     S_POP        = 5'd11,
     S_BUILD      = 5'd12,
     S_WRITE      = 5'd13,
-    S_DRAIN      = 5'd14,
     S_FREE       = 5'd15,
     S_CPL        = 5'd16,
     S_STEP       = 5'd17,
@@ -668,6 +668,30 @@ module hem_tree_engine
       .frames_o        (frames)
   );
 
+  // COMPLETION AT THE LAST TAKE
+  // A lookup accepted after the bubble of the last write wave follows it
+  // through every memory, so the completion and the freed words need not
+  // wait for the wave to leave the pipeline. The completion goes out in the
+  // take cycle unless words are to be freed or the command goes on.
+  logic                       free_pending;
+  logic                       write_last;  // last write wave of the command
+  logic                       write_taken;  // taken now
+  logic                       cpl_at_take;
+  logic                       cpl_offer;
+  logic                       cpl_offered_q;
+
+  assign write_taken = state_q == S_WRITE && wave_accept && write_last;
+  assign cpl_at_take = write_taken && !free_pending && !pass_more && !walk_after;
+  assign cpl_offer   = state_q == S_CPL || cpl_at_take;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cpl_offered_q <= 1'b0;
+    end else begin
+      cpl_offered_q <= cpl_offer;
+    end
+  end
+
   // DECISION
   hem_decision #(
       .adm_rsp_t(hem_adm_rsp_t)
@@ -681,7 +705,7 @@ module hem_tree_engine
       .read_error_i       (read_error),
       .admit_i            (state_q == S_ADMIT),
       .walk_i             (state_q == S_WALK),
-      .cpl_i              (state_q == S_CPL),
+      .cpl_i              (cpl_offer),
       .bad_i              (cmd_bad),
       .tree_i             (tree_cmd),
       .remove_i           (remove),
@@ -1017,7 +1041,7 @@ module hem_tree_engine
       .decide_i          (state_q == S_DECIDE),
       .write_enter_i     (state_next == S_WRITE && state_q != S_WRITE && state_q != S_BUILD),
       .write_i           (state_q == S_WRITE),
-      .free_i            (state_q == S_FREE),
+      .free_i            (state_q == S_FREE || write_taken),
       .wave_accept_i     (wave_accept),
       .edit_tree_i       (edit_tree),
       .part_i            (part),
@@ -1075,6 +1099,7 @@ module hem_tree_engine
       .inner_write_node_o(inner_write_node),
       .inner_write_ptr_o (inner_write_ptr),
       .free_split_o      (free_split),
+      .free_pending_o    (free_pending),
       .free_valid_o      (free_valid_o),
       .free_ready_i      (free_ready_i),
       .free_o            (free_o)
@@ -1089,6 +1114,7 @@ module hem_tree_engine
       .clk               (clk),
       .rst_n             (rst_n),
       .wave_valid_o      (wave_valid_o),
+      .wave_soon_o       (wave_soon_o),
       .wave_ready_i      (wave_ready_i),
       .wave_accept_i     (wave_accept),
       .wave_o            (wave_o),
@@ -1100,6 +1126,7 @@ module hem_tree_engine
       .offer_o           (offer),
       .want_offer_o      (want_offer),
       .tree_pending_o    (tree_pending),
+      .write_last_o      (write_last),
       .probe_i           (state_q == S_PROBE),
       .read_i            (state_q == S_READ || state_q == S_DECIDE),
       .read_cancel_i     (state_q == S_DECIDE && !read_next),
@@ -1212,11 +1239,13 @@ module hem_tree_engine
       end
       S_BUILD:      if (build_done) state_next = S_WRITE;
       S_WRITE: begin
-        if (!offer && !want_offer && !(edit_tree ? tree_pending : simple_pending)) begin
-          state_next = S_DRAIN;
+        if (cpl_at_take) begin
+          state_next = cpl_ready_i ? S_STEP : S_CPL;
+        end else if (write_taken ||
+                     (!offer && !want_offer && !(edit_tree ? tree_pending : simple_pending))) begin
+          state_next = S_FREE;
         end
       end
-      S_DRAIN:      if (flight == '0) state_next = S_FREE;
       S_FREE: begin
         if (!free_valid_o) begin
           if (pass_more) begin
@@ -1259,8 +1288,8 @@ module hem_tree_engine
       .admit_i        (state_q == S_ADMIT),
       .last_admit_i   (state_last_q == S_ADMIT),
       .walk_i         (state_q == S_WALK),
-      .cpl_i          (state_q == S_CPL),
-      .last_cpl_i     (state_last_q == S_CPL),
+      .cpl_i          (cpl_offer),
+      .last_cpl_i     (cpl_offered_q),
       .step_i         (state_q == S_STEP),
       .part_i         (part),
       .vrf_i          (cmd_vrf),
@@ -1347,8 +1376,11 @@ module hem_tree_engine
   assert property (@(posedge clk) disable iff (!rst_n) step_valid_o |-> cpl_taken == step_o.finished)
   else $error("hem_tree_engine: step and completion disagree");
 
-  assert property (@(posedge clk) disable iff (!rst_n) walk_valid_o |-> flight == '0 && !offer)
-  else $error("hem_tree_engine: walk offered with waves of the engine in flight");
+  // Waves of the engine may still be in the pipeline when the walk starts,
+  // because its first probe follows their bubbles.
+  assert property (@(posedge clk) disable iff (!rst_n)
+      walk_valid_o |-> !offer && !simple_pending && !tree_pending)
+  else $error("hem_tree_engine: walk offered before every write wave of the engine was taken");
 
   assert property (@(posedge clk) disable iff (!rst_n) wave_valid_o |-> !walk_busy)
   else $error("hem_tree_engine: wave offered while a walk runs");
@@ -1371,11 +1403,22 @@ module hem_tree_engine
   ))
   else $error("hem_tree_engine: wave writes a word that goes to deferred free");
 
-  assert property (@(posedge clk) disable iff (!rst_n) free_valid_o |-> flight == '0 && !offer)
-  else $error("hem_tree_engine: word freed while a wave of the command may still write");
+  // A word goes to deferred free, and the completion out, no earlier than
+  // the cycle in which the last write wave is taken, and never while a wave
+  // of the command waits on offer or is still to be built.
+  assert property (@(posedge clk) disable iff (!rst_n)
+      free_valid_o |-> write_taken ||
+      (state_q == S_FREE && !offer && !simple_pending && !tree_pending))
+  else $error("hem_tree_engine: word freed before the last write wave was taken");
 
-  assert property (@(posedge clk) disable iff (!rst_n) cpl_valid_o |-> flight == '0)
-  else $error("hem_tree_engine: completion before the last wave is done");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cpl_valid_o |-> write_taken ||
+      (state_q == S_CPL && !offer && !simple_pending && !tree_pending && !walk_busy))
+  else $error("hem_tree_engine: completion before the last write wave was taken");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      write_taken |=> !simple_pending && !tree_pending)
+  else $error("hem_tree_engine: write wave owed after the last one was taken");
 
   // The cascade splits exactly the nodes that admission paid for.
   assert property (@(posedge clk) disable iff (!rst_n)

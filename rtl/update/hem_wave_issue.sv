@@ -9,6 +9,7 @@ module hem_wave_issue
     input logic clk,
     input logic rst_n,
     output logic wave_valid_o,
+    output logic wave_soon_o,  // a wave is on offer in the next cycle
     input logic wave_ready_i,
     input logic wave_accept_i,
     output hem_wave_t wave_o,
@@ -20,6 +21,7 @@ module hem_wave_issue
     output logic offer_o,
     output logic want_offer_o,
     output logic tree_pending_o,
+    output logic write_last_o,  // the offered wave is the last write the command owes
     input logic probe_i,  // engine in its probe state
     input logic read_i,  // engine in its sibling read or decide state
     input logic read_cancel_i,  // decision goes on without reads
@@ -125,6 +127,16 @@ module hem_wave_issue
 
   assign tree_pending = left_pending_i != '0 || right_pending_i != '0 || new_root_pending_i ||
       link_pending_i;
+  // LAST WRITE
+  // The picks travel with the offered wave, so what stays pending after it
+  // is known while it is on offer.
+  logic tree_rest;
+
+  assign tree_rest = (left_pending_i & ~left_pick_q) != '0 ||
+      (right_pending_i & ~right_pick_q) != '0 || (new_root_pending_i && !new_root_pick_q) ||
+      (link_pending_i && !link_pick_q);
+  assign write_last_o = offer_q && write_i && (edit_tree_i ? !tree_rest : simple_pending_i);
+
   assign want_offer = 32'(flight_q) < MAX_WAVES && (probe_i ||
       (read_i && read_pending_i != '0) ||
       (write_i && (edit_tree_i ? tree_pending : simple_pending_i)));
@@ -193,11 +205,15 @@ module hem_wave_issue
   // The first read wave is built in the decision from the registered reads,
   // and a decision without reads only cancels its offer. This keeps the
   // decision logic and the plan off the wave register.
+  logic offer_d;
+
+  assign offer_d = want_offer && !wave_accept_i && !read_cancel_i;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       offer_q <= 1'b0;
     end else begin
-      offer_q <= want_offer && !wave_accept_i && !read_cancel_i;
+      offer_q <= offer_d;
     end
   end
 
@@ -212,6 +228,7 @@ module hem_wave_issue
   end
 
   assign wave_valid_o    = offer_q;
+  assign wave_soon_o     = offer_d;
   assign wave_o          = wave_q;
 
   assign flight_o        = flight_q;

@@ -1,4 +1,4 @@
-// Tree writes still owed by a command, and the words it frees once its waves are done.
+// Tree writes still owed by a command, and the words it frees once its last wave is taken.
 module hem_write_set
   import hem_pkg::*;
 (
@@ -8,7 +8,7 @@ module hem_write_set
     input logic decide_i,  // engine in its decide state
     input logic write_enter_i,  // writes start without a cascade
     input logic write_i,  // engine in its write state
-    input logic free_i,  // engine in its free state
+    input logic free_i,  // last write wave taken now, or the engine in its free state
     input logic wave_accept_i,
     input logic edit_tree_i,
     input logic [PART_W-1:0] part_i,
@@ -66,14 +66,16 @@ module hem_write_set
     output hem_node_t inner_write_node_o,
     output logic [PTR_W-1:0] inner_write_ptr_o,
     output logic [MAX_STAGES-1:0] free_split_o,
+    output logic free_pending_o,  // words still to hand over
     output logic free_valid_o,
     input logic free_ready_i,
     output hem_free_t free_o
 );
 
   // DEFERRED FREE
-  // Replaced words are handed over one per cycle once every wave of the
-  // command is done. The engine holds a word until the allocator takes it.
+  // Replaced words are handed over one per cycle from the cycle in which the
+  // last write wave is taken, which is the wave that unlinks them. The engine
+  // holds a word until the allocator takes it.
   logic      [MAX_STAGES-1:0] free_split_q;  // old words of the rebuilt path nodes
   logic      [MAX_STAGES-1:0] free_sibling_q;  // old words of the rebuilt siblings
   logic                       free_one_pending_q;
@@ -105,7 +107,8 @@ module hem_write_set
     end
   end
 
-  assign free_valid_o = free_i && (free_one_pending_q || free_split_q != '0 || free_sibling_q != '0);
+  assign free_pending_o = free_one_pending_q || free_split_q != '0 || free_sibling_q != '0;
+  assign free_valid_o = free_i && free_pending_o;
   assign free_o = free_one_pending_q ? free_one_i : free_split;
   assign free_split_o = free_split_q;
 
@@ -198,7 +201,7 @@ module hem_write_set
 
       if (decide_i) begin
         free_one_pending_q <= decide_free_i && decide_status_i == ST_SUCCESS;
-      end else if (free_i && free_ready_i && free_valid_o && free_one_pending_q) begin
+      end else if (free_valid_o && free_ready_i && free_one_pending_q) begin
         free_one_pending_q <= 1'b0;
       end
 
@@ -238,7 +241,10 @@ module hem_write_set
         right_pending_q    <= right_pending_q & ~right_pick_i;
         new_root_pending_q <= new_root_pending_q && !new_root_pick_i;
         link_pending_q     <= link_pending_q && !link_pick_i;
-      end else if (free_i && free_ready_i && free_valid_o && !free_one_pending_q) begin
+      end
+
+      // The first word can go in the cycle of the last take.
+      if (free_valid_o && free_ready_i && !free_one_pending_q) begin
         free_split_q   <= free_split_q & ~free_pick;
         free_sibling_q <= free_sibling_q & ~free_sibling_pick;
       end

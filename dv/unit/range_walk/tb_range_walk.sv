@@ -57,6 +57,7 @@ module tb;
   logic walk_ready;
   hem_walk_req_t walk_req = '0;
   logic walk_done;
+  logic wave_soon;  // read by the rewriter's own check only
   hem_walk_rsp_t walk_rsp;
   logic engine_wave_valid = 1'b0;
   logic engine_wave_ready;
@@ -84,9 +85,11 @@ module tb;
       .walk_done_o        (walk_done),
       .walk_rsp_o         (walk_rsp),
       .engine_wave_valid_i(engine_wave_valid),
+      .engine_wave_soon_i (engine_wave_valid),
       .engine_wave_ready_o(engine_wave_ready),
       .engine_wave_i      (engine_wave),
       .wave_valid_o       (wave_valid),
+      .wave_soon_o        (wave_soon),
       .wave_ready_i       (wave_ready),
       .wave_o             (wave),
       .wave_id_i          (wave_id),
@@ -717,6 +720,26 @@ module tb;
     check(bad == 0, $sformatf("%s: %0d words differ from the reference", what, bad));
   endfunction
 
+  // The walk is done once its last write wave is taken, not when that wave
+  // leaves the pipeline. The tables are compared after every wave it took has
+  // passed its memories, which is what a lookup accepted after the done sees.
+  task automatic settle_walk();
+    bit pending;
+    bit late;
+    longint done_cycle;
+    done_cycle = cycle;
+    late = 0;
+    do begin
+      pending = 0;
+      foreach (flights[f]) begin
+        if (flights[f].walk) pending = 1;
+        if (flights[f].walk && flights[f].accept > done_cycle) late = 1;
+      end
+      if (pending) @(negedge clk);
+    end while (pending);
+    check(!late, "walk wave taken after the done");
+  endtask
+
   // WALK DRIVER
   // Runs one walk request and checks its response.
   task automatic run_chunk(hem_walk_req_t req, output hem_walk_rsp_t rsp);
@@ -737,6 +760,7 @@ module tb;
       end
     end
     rsp = walk_rsp;
+    if (rsp.finished || rsp.error) settle_walk();
     walk_frames += int'(rsp.frames) - int'(req.frames);
     check(int'(rsp.frames) == int'(req.frames) + frame_count,
           $sformatf("frames %0d, expected %0d", rsp.frames, int'(req.frames) + frame_count));
@@ -787,6 +811,7 @@ module tb;
     last = rsp;
     check(chunks <= 5000, "walk did not finish in 5000 chunks");
   endtask
+
 
   function automatic hem_walk_req_t random_req(logic family, int vrf, logic [ADDR_W-1:0] addrs[$],
                                                int near);

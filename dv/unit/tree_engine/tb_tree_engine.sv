@@ -1248,9 +1248,11 @@ module tb_tree_engine;
   logic drv_cpl_ready;
 
   // RANGE WALK MODEL
-  // A walk is taken when no wave of the engine is in flight and answered
-  // after a random delay. Its rewrite goes to both memory copies at the done,
-  // which a lookup between two bubbles may see at any point of a real walk.
+  // A walk is answered after a random delay, and no earlier than the last
+  // write wave of the engine has passed its memories, because a real walk
+  // probes behind that wave's bubble. Its rewrite goes to both memory copies
+  // at the done, which a lookup between two bubbles may see at any point of
+  // a real walk.
   // With walk_stop_pct a walk stops early at a random entry address and
   // returns it as the next key.
   logic drv_walk_ready;
@@ -1328,10 +1330,6 @@ module tb_tree_engine;
       fail($sformatf("%s: walk carries %0d frames, %0d seen since the grant", cmd_text(),
                      req.frames, slot0_count));
     end
-    foreach (flights[i]) begin
-      if (!flights[i].scrub) fail($sformatf("%s: walk taken with a wave of the engine in flight",
-                                            cmd_text()));
-    end
   endfunction
 
   // Rewrites every node of the tree that holds an entry in [from, high].
@@ -1388,7 +1386,7 @@ module tb_tree_engine;
       walk_due = walk_hold_frames != 0 ? cycle + 10 * walk_hold_frames : cycle + 10 + random_below(50);
       walk_count++;
       walk_total++;
-    end else if (walk_running && cycle >= walk_due) begin
+    end else if (walk_running && cycle >= walk_due && !write_waves_in_flight()) begin
       high = walk_held.to;
       drv_walk_rsp = '0;
       drv_walk_rsp.finished = 1'b1;
@@ -2033,6 +2031,14 @@ module tb_tree_engine;
     action_t action;
     while (actions.size() > 0) begin
       action = actions.pop_front();
+      // The tables are set up directly only once the last command's write
+      // waves have passed their memories, because its completion may come
+      // before that.
+      if (action.kind inside {ACT_PRELOAD, ACT_UNLOAD, ACT_ECC} && write_waves_in_flight()) begin
+        actions.push_front(action);
+        idle_gap = 1;
+        return 1'b1;
+      end
       case (action.kind)
         ACT_CMD: begin
           start_command(action);
@@ -2116,7 +2122,6 @@ module tb_tree_engine;
       end else if (!cmd_cpl_posted) begin
         cmd_cpl_posted  = 1'b1;
         cpl_first_cycle = cycle;
-        if (write_waves_in_flight()) fail("completion posted before its write wave is done");
       end
       if (cpl_waiting && cpl_seen != cpl_held) fail("completion changed while waiting");
       if (cpl_ready) begin
@@ -2188,7 +2193,6 @@ module tb_tree_engine;
     drv_wave_done_id = '0;
     drv_free_ready = 1'b0;
     flights.delete();
-    free_checks.delete();
     if (first_bubble_id >= 0) bubble_id = WAVE_ID_W'(first_bubble_id);
     else bubble_id = WAVE_ID_W'(random_below(1 << WAVE_ID_W));
     drv_wave_id = bubble_id;
@@ -2247,10 +2251,12 @@ module tb_tree_engine;
       // A function that reads an output itself can see the value after this
       // clock edge in Verilator, which builds this testbench with its
       // functions out of line.
+      // A wave is taken ahead of the completion and the frees of its cycle,
+      // which may name it as the last.
       map_step(part_query, route_delta);
+      lanes_step(slot, wave_ready, wave_id, wave_valid, wave, engine_vrf);
       alloc_step(adm_valid, adm, adm_release, pop_valid, pop_class, free_valid, free_ready, free);
       sched_step(grant_ready, step_valid, step, cpl_valid, cpl);
-      lanes_step(slot, wave_ready, wave_id, wave_valid, wave, engine_vrf);
       walk_step(walk_valid, walk_req, fault);
 
       slot <= slot == SLOT_W'(CFG.frame_len - 1) ? '0 : slot + 1'b1;

@@ -61,8 +61,8 @@ package tb_tree_engine_env_pkg;
   // BEHAVIOURAL MEMORIES
   // Words never written read as the empty node that init leaves behind. The
   // lane copy takes each operation as its bubble passes the memory. The view
-  // takes every write of a wave at once when the wave is done, so it is the
-  // table that a lookup between two bubbles sees, and the checks read it.
+  // takes every write of a wave at once when the wave is taken, so it is the
+  // table that a lookup accepted after that bubble sees, and the checks read it.
   hem_node_t node_mem[int];
   hem_root_t root_mem[int];
   hem_default_t default_mem[int];
@@ -397,16 +397,6 @@ package tb_tree_engine_env_pkg;
 
   int fault_wave;  // write wave whose writes are dropped, to prove the checks see it
   int write_wave_count;
-
-  // Words handed to deferred free while the wave that unlinks them may still
-  // be in flight. Each is checked once that wave is done.
-  typedef struct {
-    int word;
-    int vrf;
-    int serial;
-  } free_check_t;
-
-  free_check_t free_checks[$];
 
   function automatic bit write_waves_in_flight();
     foreach (flights[i]) if (!flights[i].scrub && flights[i].writes) return 1'b1;
@@ -1856,7 +1846,11 @@ package tb_tree_engine_env_pkg;
       int words[$];
       int class_id;
       class_id = word / NODE_SPACE;
-      if (class_id == CLASS_OVF) return;
+      if (class_id == CLASS_OVF) begin
+        if (ovf_mem.exists(word % NODE_SPACE) && ovf_mem[word % NODE_SPACE].valid)
+          fail($sformatf("overflow entry %0d freed while valid", word % NODE_SPACE));
+        return;
+      end
       void'(walk_tree(class_family(class_id), vrf, 1'b0, entries, words));
       foreach (words[i]) begin
         if (words[i] == word) begin
@@ -1886,14 +1880,7 @@ package tb_tree_engine_env_pkg;
         fail($sformatf("word %0d of class %0d freed twice", free.ptr, free.class_id));
         return;
       end
-      if (free.class_id == CLASS_OVF) begin
-        if (lane_ovf_mem.exists(free.ptr) && lane_ovf_mem[free.ptr].valid)
-          fail($sformatf("overflow entry %0d freed while valid", free.ptr));
-      end else if (write_waves_in_flight()) begin
-        free_checks.push_back('{word: word, vrf: word_vrf[word], serial: wave_serial});
-      end else begin
-        free_link_check(word, word_vrf[word]);
-      end
+      free_link_check(word, word_vrf[word]);
       if (free.partition < MAX_PARTITIONS) part_used[free.partition][free.class_id]--;
       word_state[word] = WORD_DEFERRED;
       deferred_word.push_back(word);
@@ -2096,6 +2083,7 @@ package tb_tree_engine_env_pkg;
         write_wave_count++;
       end
       flight.dropped = flight.writes && write_wave_count == fault_wave;
+      foreach (wave.ops[i]) view_apply(wave.ops[i], flight.dropped);
       foreach (wave.ops[i]) if (wave.ops[i].valid && wave.ops[i].op == MNT_WRITE) cmd_write_ops++;
       for (int lane = 0; lane < 2; lane++) flight.live[lane] = wave.probe[lane].valid;
       flights.push_back(flight);
@@ -2358,14 +2346,6 @@ package tb_tree_engine_env_pkg;
       hem_entry_t entries[$];
       int words[$];
       if (flight.scrub || !flight.writes) return;
-      foreach (flight.wave.ops[i]) view_apply(flight.wave.ops[i], flight.dropped);
-      for (int i = 0; i < free_checks.size(); i++) begin
-        if (free_checks[i].serial <= flight.serial) begin
-          free_link_check(free_checks[i].word, free_checks[i].vrf);
-          free_checks.delete(i);
-          i--;
-        end
-      end
       if (flight.cmd_serial != cmd_serial) return;
       if (cmd_kind == KIND_TREE) void'(walk_tree(cmd.family, cmd.vrf, 1'b0, entries, words));
       check_lookups(cmd.family, cmd.vrf, probe_keys, routes_old, routes_new,
