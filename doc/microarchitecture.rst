@@ -192,8 +192,12 @@ node memories, and the lanes show the word on the table's tap.
      - Meaning
    * - ``wave_valid_i``, ``wave_ready_o``, ``wave_i``
      - in, out, in
-     - engine wave. Ready is high in every slot-0 cycle after init, except
-       while the scrubber offers a wave that goes first
+     - engine wave. Ready is a register, high in a slot-0 cycle after init
+       unless the scrubber was given that slot in the cycle before
+   * - ``wave_soon_i``
+     - in
+     - the engine side offers a wave in the next cycle (a hint, read in the
+       last cycle of the frame)
    * - ``wave_id_o``
      - out
      - id of the bubble in this slot-0 cycle
@@ -202,7 +206,8 @@ node memories, and the lanes show the word on the table's tap.
      - pulse 27 cycles after a wave was taken, with its id
    * - ``scrub_valid_i``, ``scrub_ready_o``, ``scrub_wave_i``
      - in, out, in
-     - scrubber wave, operations only. Its probes are ignored
+     - scrubber wave, operations only. Its probes are ignored. Ready is a
+       register like the engine's, and the two are never high together
    * - ``scrub_period_i``
      - in
      - ``SCRUB_PERIOD``
@@ -221,11 +226,26 @@ scrubber wave is numbered and finished like an engine wave.
 
 The sequencer expects the same handshake on both ports. A source raises
 its valid without looking at its ready, and holds it with the wave
-unchanged until the wave is taken, which assertions check. Neither ready
-depends on its own valid. The engine's
-ready depends on the scrubber's valid and wave, and the scrubber's ready on
-the engine's valid and the scrubber's wave, so there is no combinational
-path from a valid back to itself.
+unchanged until the wave is taken, which assertions check. Both readies
+are registers. The owner of slot 0 is chosen in the last cycle of the frame
+(slot 9) from what the ports show then, so no path runs from a valid or a
+wave to a ready. The scrubber is given the slot when it offers in slot 9
+and either goes first or the engine side neither offers nor raises
+``wave_soon_i``. Otherwise the engine is ready in slot 0.
+
+Because the readies are registers, both sources show their offers a cycle
+ahead of slot 0:
+
+- The engine side raises ``wave_soon_i`` in the cycle before its valid. The
+  engine drives it from the input of its offer register and the range
+  rewriter from the states that offer in the next cycle. An engine wave
+  first offered in slot 0 therefore still keeps an idle frame from the
+  scrubber, and the engine's first write wave takes the first slot after
+  its plan. A wrong hint costs a slot but never breaks the handshake.
+- The scrubber raises a write-back neither in slot 0 nor in slot 9. A
+  write-back on offer in slot 0 was therefore on offer in slot 9, so no
+  engine wave is taken while one waits. A scrubber read first offered in
+  slot 0 waits for the next frame.
 
 Update path
 -----------
@@ -243,9 +263,9 @@ Update path
 4. The engine asks the allocator for every word the command may need, at
    once, and refuses the command before any write if one is missing.
 5. The engine writes in one or more waves and hands the completion to the
-   ring engine after the last write wave has passed the last stage.
-6. Words that a command unlinks go to deferred free and return to their
-   free list after the pipeline has drained.
+   ring engine in the cycle in which its last write wave is taken.
+6. Words that a command unlinks go to deferred free from that cycle on and
+   return to their free list after the pipeline latency.
 
 Scheduler
 ---------
@@ -420,9 +440,15 @@ A tree command runs through these steps:
    per memory and three per wave. The link (the rewritten parent or the
    root table entry) goes in the wave of the last new word. A leaf split
    takes two write waves, because its two halves share a memory.
-7. After every wave of the command is done, the replaced words are handed
-   to deferred free one at a time, each held until the allocator takes it,
-   and then the completion is offered.
+7. In the cycle in which the last write wave is taken, the replaced words
+   start to go to deferred free, one a cycle, each held until the allocator
+   takes it. The completion is offered in that same cycle when no word is
+   to be freed and no pass or walk follows, and otherwise in the cycle after
+   the last word is handed over. The engine does not wait for the wave to
+   leave the pipeline. Its bubble passes every memory ahead of any later
+   lookup or probe, so the next pass, the walk and the next command all see
+   its writes. Assertions check that neither the completion nor a freed word
+   comes before the last write wave is taken.
 
 An insert whose leaf has room and a delete that keeps its leaf at least at
 the minimum rewrite the leaf in place in one wave. The first insert into an
@@ -459,8 +485,10 @@ rewriter. We need a walk when the probes reach different leaves, when lane
 0's path holds an internal entry in ``[s, e+1]``, and when a route that
 ends at the all-ones address starts in a leaf that is not the last one
 (some child index on the path is below its node's count). The walk is
-offered only with none of the engine's waves in flight, and the engine
-offers no wave while it runs.
+offered only once every write wave of the engine has been taken, and the
+engine offers no wave while it runs. Engine waves may still be in the
+pipeline when the walk starts, because its first probe follows their
+bubbles.
 
 A delete needs no walk when its boundary is held in an internal node on
 lane 0's path and no other internal entry on that path has an address in
@@ -613,7 +641,7 @@ Range rewriter
 The range rewriter (``hem_range_walk``) sits between the engine's wave port
 and the sequencer. While no walk runs it is a wire: the engine's waves go
 to the sequencer unchanged and the engine sees the sequencer's ready. The
-engine offers a walk only with none of its own waves in flight, and from
+engine offers a walk only once all of its write waves are taken, and from
 acceptance to the done pulse the rewriter owns the slot, so the engine's
 ready is low. The scrubber's write detection watches the rewriter's output,
 so it sees the walk's writes too.
@@ -658,8 +686,8 @@ in flight and the pass-through to the sequencer. Its submodules are:
      - walk request (``hem_walk_req_t``)
    * - ``walk_done_o``, ``walk_rsp_o``
      - out
-     - one-cycle pulse once the walk has stopped and its last wave is done,
-       with ``hem_walk_rsp_t``
+     - one-cycle pulse once the walk has stopped and its last write wave is
+       taken, with ``hem_walk_rsp_t``
    * - ``engine_wave_valid_i``, ``engine_wave_ready_o``, ``engine_wave_i``
      - in, out, in
      - the engine's waves
@@ -733,17 +761,17 @@ Chunks
 The rewriter counts every slot-0 cycle from acceptance to the done pulse on
 top of the frames that the request brings. At each batch boundary it stops
 when that count has reached B or ``others_wait_i`` is set, and then waits
-until its write waves have been taken. A walk that ends also waits for its
-last wave to leave the pipeline, so that the engine's completion follows
-every write. A chunk that stops does not, because its resume probes in a
-later frame and sees those writes, and the next step can take the
-following slot. A batch boundary comes only after a batch has been
-judged and written, so a chunk that stops for another partition has still
-finished one node. The flag also holds back the early probe of the next
-batch, which would otherwise start a second path. The last batch and the
-drain take at most 12 frames at full size: one frame for the probe's slot,
-four until the answers are judged, four write waves and three frames for the
-last wave to pass the leaf stage.
+until its write waves have been taken. The done pulse follows two or three
+cycles after the last take, whether the walk ends or a chunk stops. Nothing
+waits for the last wave to leave the pipeline: the engine's completion, its
+next probe and a resumed chunk all follow that wave's bubble through every
+memory. A batch boundary comes only after a batch has been judged and
+written, so a chunk that stops for another partition has still finished
+one node. The flag also holds back the early probe of the next batch, which
+would otherwise start a second path. The last batch takes at most nine
+frames at full size (one frame for the probe's slot, four until the answers
+are judged and four write waves), within the 12 frames that the
+specification allows.
 
 With another partition waiting throughout, a walk takes one chunk per
 batch. In the unit testbench (seed 3) a wide IPv4 tree of 135 leaves takes

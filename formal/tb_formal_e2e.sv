@@ -36,12 +36,14 @@ module tb_formal_e2e
   // MAINTENANCE SEQUENCER
   // The scrubber stays idle.
   logic wave_valid;
+  logic wave_soon;
   logic wave_ready;
   hem_wave_t wave;
   logic [WAVE_ID_W-1:0] wave_id;
   logic wave_done;
   logic [WAVE_ID_W-1:0] wave_done_id;
   logic engine_wave_valid;
+  logic engine_wave_soon;
   logic engine_wave_ready;
   hem_wave_t engine_wave;
   hem_probe_t [1:0] probe;
@@ -60,6 +62,7 @@ module tb_formal_e2e
       .slot_i        (slot),
       .init_done_o   (seq_init_done),
       .wave_valid_i  (wave_valid),
+      .wave_soon_i   (wave_soon),
       .wave_ready_o  (wave_ready),
       .wave_i        (wave),
       .wave_id_o     (wave_id),
@@ -255,6 +258,7 @@ module tb_formal_e2e
       .free_ready_i   (free_ready),
       .free_o         (free),
       .wave_valid_o   (engine_wave_valid),
+      .wave_soon_o    (engine_wave_soon),
       .wave_ready_i   (engine_wave_ready),
       .wave_o         (engine_wave),
       .wave_id_i      (wave_id),
@@ -288,9 +292,11 @@ module tb_formal_e2e
       .walk_done_o        (walk_done),
       .walk_rsp_o         (walk_rsp),
       .engine_wave_valid_i(engine_wave_valid),
+      .engine_wave_soon_i (engine_wave_soon),
       .engine_wave_ready_o(engine_wave_ready),
       .engine_wave_i      (engine_wave),
       .wave_valid_o       (wave_valid),
+      .wave_soon_o        (wave_soon),
       .wave_ready_i       (wave_ready),
       .wave_o             (wave),
       .wave_id_i          (wave_id),

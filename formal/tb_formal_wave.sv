@@ -13,6 +13,7 @@ module tb_formal_wave
     input hem_req_t        [             1:0] req_i,
     input hem_ovf_result_t [             1:0] ovf_result_i,
     input logic                               wave_valid_i,
+    input logic                               wave_soon_i,     // any hint, right or wrong
     input wave_ctl_t                          wave_ctl_i,
     input hem_probe_t      [             1:0] wave_probe_i,
     input logic                               scrub_valid_i,
@@ -85,6 +86,7 @@ module tb_formal_wave
       .slot_i        (slot),
       .init_done_o   (init_done),
       .wave_valid_i  (wave_valid_i),
+      .wave_soon_i   (wave_soon_i),
       .wave_ready_o  (wave_ready),
       .wave_i        (wave_i),
       .wave_id_o     (),

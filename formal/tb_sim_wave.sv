@@ -14,6 +14,7 @@ module tb
   hem_req_t        [             1:0] req;
   hem_ovf_result_t [             1:0] ovf_result;
   logic                               wave_valid;
+  logic                               wave_soon;
   wave_ctl_t                          wave_ctl;
   hem_probe_t      [             1:0] wave_probe;
   logic                               scrub_valid;
@@ -32,6 +33,7 @@ module tb
       .req_i         (req),
       .ovf_result_i  (ovf_result),
       .wave_valid_i  (wave_valid),
+      .wave_soon_i   (wave_soon),
       .wave_ctl_i    (wave_ctl),
       .wave_probe_i  (wave_probe),
       .scrub_valid_i (scrub_valid),
@@ -129,6 +131,7 @@ module tb
     scrub_period = 8'($urandom_range(0, 4));
     track_wave = 1'b0;
     wave_valid = 1'b0;
+    wave_soon = 1'b0;
     wave_ctl = '0;
     wave_probe = '0;
     scrub_valid = 1'b0;
@@ -156,6 +159,7 @@ module tb
             || cycle > 10 * TARGET_FRAME + 2);
         scrub_ctl = random_ops(1'b0);
       end
+      wave_soon = 1'($urandom);
       track_wave = cycle >= 10 * TARGET_FRAME - 1 && cycle <= 10 * TARGET_FRAME + 1;
       for (int lane = 0; lane < 2; lane++) begin
         req[lane] = random_req(lane);

@@ -107,6 +107,7 @@ module hem_top
 
   // MAINTENANCE SEQUENCER
   logic                                             wave_valid;
+  logic                                             wave_soon;
   logic                                             wave_ready;
   hem_wave_t                                        wave;
   logic             [WAVE_ID_W-1:0]                 wave_id;
@@ -118,6 +119,7 @@ module hem_top
   logic             [          7:0]                 scrub_period;
   logic             [  CHUNK_W-1:0]                 walk_chunk;
   logic                                             engine_wave_valid;
+  logic                                             engine_wave_soon;
   logic                                             engine_wave_ready;
   hem_wave_t                                        engine_wave;
   logic                                             scrub_done;
@@ -136,6 +138,7 @@ module hem_top
       .slot_i        (slot),
       .init_done_o   (seq_init_done),
       .wave_valid_i  (wave_valid),
+      .wave_soon_i   (wave_soon),
       .wave_ready_o  (wave_ready),
       .wave_i        (wave),
       .wave_id_o     (wave_id),
@@ -586,6 +589,7 @@ module hem_top
       .free_ready_i   (free_ready),
       .free_o         (free),
       .wave_valid_o   (engine_wave_valid),
+      .wave_soon_o    (engine_wave_soon),
       .wave_ready_i   (engine_wave_ready),
       .wave_o         (engine_wave),
       .wave_id_i      (wave_id),
@@ -622,9 +626,11 @@ module hem_top
       .walk_done_o        (walk_done),
       .walk_rsp_o         (walk_rsp),
       .engine_wave_valid_i(engine_wave_valid),
+      .engine_wave_soon_i (engine_wave_soon),
       .engine_wave_ready_o(engine_wave_ready),
       .engine_wave_i      (engine_wave),
       .wave_valid_o       (wave_valid),
+      .wave_soon_o        (wave_soon),
       .wave_ready_i       (wave_ready),
       .wave_o             (wave),
       .wave_id_i          (wave_id),

@@ -12,6 +12,7 @@ module hem_maint_seq
     input  logic                                             wave_valid_i,
     output logic                                             wave_ready_o,
     input  hem_wave_t                                        wave_i,
+    input  logic                                             wave_soon_i,     // offers next cycle
     output logic             [WAVE_ID_W-1:0]                 wave_id_o,
     output logic                                             wave_done_o,
     output logic             [WAVE_ID_W-1:0]                 wave_done_id_o,
@@ -77,15 +78,21 @@ module hem_maint_seq
   // SOURCE ARBITRATION
   // The engine has slot 0 unless the scrubber goes first: in its guaranteed
   // frame, or with a write-back. The scrubber otherwise fills idle frames.
-  // Neither ready depends on its own valid, and the scrubber's ready looks
-  // at its wave only, so an offer held over several frames is taken in the
-  // first slot 0 in which its source is served.
+  // Both readies are registered, so the owner of slot 0 is picked in the
+  // last cycle of the frame from the offers on the ports then. The engine
+  // side also tells whether it offers in the next cycle, so an engine wave
+  // raised in slot 0 still keeps an idle frame from the scrubber. The two
+  // readies are never high together, whatever that hint says.
   logic [7:0] scrub_frame_q;
   logic [7:0] scrub_frame_base;
   logic       guaranteed;
   logic       scrub_writes;
   logic       scrub_first;
+  logic       scrub_claim;
+  logic       slot_last;
   logic       take_slot;
+  logic       wave_ready_q;
+  logic       scrub_ready_q;
   logic       accept_wave;
   logic       accept_scrub;
   logic       accept;
@@ -98,10 +105,23 @@ module hem_maint_seq
   end
 
   assign take_slot = init_done_q && slot_i == '0;
+  assign slot_last = !init_run_q && slot_i == SLOT_W'(CFG.frame_len - 1);
   assign guaranteed = scrub_period_i != '0 && scrub_frame_q == '0;
   assign scrub_first = guaranteed || scrub_writes;
-  assign wave_ready_o = take_slot && !(scrub_first && scrub_valid_i);
-  assign scrub_ready_o = take_slot && (scrub_first || !wave_valid_i);
+  assign scrub_claim = scrub_valid_i && (scrub_first || !(wave_valid_i || wave_soon_i));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wave_ready_q  <= 1'b0;
+      scrub_ready_q <= 1'b0;
+    end else begin
+      wave_ready_q  <= slot_last && !scrub_claim;
+      scrub_ready_q <= slot_last && scrub_claim;
+    end
+  end
+
+  assign wave_ready_o = wave_ready_q;
+  assign scrub_ready_o = scrub_ready_q;
   assign accept_wave = wave_valid_i && wave_ready_o;
   assign accept_scrub = scrub_valid_i && scrub_ready_o;
   assign accept = accept_wave || accept_scrub;
@@ -277,6 +297,9 @@ module hem_maint_seq
   assert property (@(posedge clk) disable iff (!rst_n)
       (wave_ready_o || scrub_ready_o) |-> slot_i == '0 && init_done_o)
   else $error("hem_maint_seq: wave ready outside slot 0");
+
+  assert property (@(posedge clk) disable iff (!rst_n) !(wave_ready_o && scrub_ready_o))
+  else $error("hem_maint_seq: both sources ready in one slot");
 
   assert property (@(posedge clk) disable iff (!rst_n) !(accept_wave && accept_scrub))
   else $error("hem_maint_seq: two waves taken in one slot");

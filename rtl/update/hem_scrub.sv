@@ -236,7 +236,9 @@ module hem_scrub
   // sequencer takes it. The sequencer serves a write-back ahead of the
   // engine, so no engine wave can be taken while one waits and a write-back
   // that is clean when offered is still clean when taken. A write-back is
-  // not raised in a slot-0 cycle, whose engine take is seen one cycle later.
+  // not raised in a slot-0 cycle, whose engine take is seen one cycle later,
+  // nor in the cycle before it, in which the sequencer picks the owner of
+  // slot 0 from the offers already on its ports.
   logic      offer_q;
   logic      offer_write_q;
   position_t offer_position_q;
@@ -252,6 +254,7 @@ module hem_scrub
   assign any_entry = |entry_valid_q;
   assign writeback_clean = !writeback_dirty_q && !written(snoop_q, writeback_addr_q);
   assign raise_writeback = init_done_i && !offer_q && writeback_q && writeback_clean
+      && slot_i != SLOT_W'(CFG.frame_len - 1)
       && slot_i != '0;
   assign raise_read = init_done_i && !offer_q && enable_i && !writeback_q && !capture_q
       && (cursor_q.mem == active_mem_q || !any_entry);

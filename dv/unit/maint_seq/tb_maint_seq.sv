@@ -33,6 +33,7 @@ module tb;
   // DUT
   logic                                   init_done;
   logic                                   wave_valid = 1'b0;
+  logic                                   wave_soon = 1'b0;
   logic                                   wave_ready;
   hem_wave_t                              wave = '0;
   logic             [    WAVE_ID_W-1:0]   wave_id;
@@ -58,6 +59,7 @@ module tb;
       .slot_i       (slot),
       .init_done_o  (init_done),
       .wave_valid_i (wave_valid),
+      .wave_soon_i  (wave_soon),
       .wave_ready_o (wave_ready),
       .wave_i       (wave),
       .wave_id_o     (wave_id),
@@ -321,6 +323,7 @@ module tb;
   int        ops_seen = 0;
   int        reads_seen = 0;
   int        late_offers = 0;  // offers made outside slot 0
+  int        soon_raised = 0;  // engine offers first seen in slot 0
   int        max_flights = 0;
   int        accepted = 0;
   int        scrub_accepted = 0;
@@ -455,19 +458,26 @@ module tb;
     scrub_done_count += int'(scrub_done);
   endtask
 
-  // Readies follow the arbitration rules and never a later offer. The
-  // scrubber goes first in its guaranteed frame and with a wave that writes.
+  // Readies follow the arbitration rules, applied to the offers of the
+  // cycle before slot 0, and never a later offer. The scrubber goes first in
+  // its guaranteed frame and with a wave that writes, and takes an idle
+  // frame when the engine neither offers nor says it will.
+  bit scrub_claim_q = 1'b0;
+
+  always @(posedge clk) begin
+    scrub_claim_q <= scrub_valid && ((scrub_period != '0 && model_frame == 0) ||
+        writes(scrub_wave) || !(wave_valid || wave_soon));
+  end
+
   task automatic handshake_sample();
     bit take;
-    bit first;
     take = init_done && slot == '0;
-    first = (scrub_period != '0 && model_frame == 0) || writes(scrub_wave);
-    `CHECK(wave_ready == (take && !(first && scrub_valid)), $sformatf(
-          "wave ready %0b (slot %0d, frame %0d, scrub offer %0b)", wave_ready, slot, model_frame,
-          scrub_valid));
-    `CHECK(scrub_ready == (take && (first || !wave_valid)), $sformatf(
-          "scrub ready %0b (slot %0d, frame %0d, engine offer %0b)", scrub_ready, slot,
-          model_frame, wave_valid));
+    `CHECK(wave_ready == (take && !scrub_claim_q), $sformatf(
+          "wave ready %0b (slot %0d, frame %0d, scrubber claim %0b)", wave_ready, slot,
+          model_frame, scrub_claim_q));
+    `CHECK(scrub_ready == (take && scrub_claim_q), $sformatf(
+          "scrub ready %0b (slot %0d, frame %0d, scrubber claim %0b)", scrub_ready, slot,
+          model_frame, scrub_claim_q));
     if (slot == '0) begin
       `CHECK(wave_id == model_id, $sformatf("wave id %0d, expected %0d", wave_id, model_id));
     end
@@ -542,18 +552,25 @@ module tb;
   // next wave right after an accept, which keeps every frame busy. A
   // scrubber that goes first in every frame holds the engine off, so the
   // count covers both sources.
+  // The engine side decides each offer a cycle ahead and shows it on
+  // wave_soon, which is wrong one time in ten.
   task automatic run_waves(int count, int engine_gap, int scrub_gap);
     int  start;
     bit  offering;
+    bit  offer_next;
     start = accepted + scrub_accepted;
     offering = 1'b1;
+    offer_next = 1'b0;
     while (offering || wave_valid || scrub_valid || flights.size() != 0) begin
-      if (offering && !wave_valid && (engine_gap == 0
-          || $urandom_range(int'($urandom_range(engine_gap * CFG.frame_len))) == 0)) begin
+      if (offer_next && !wave_valid) begin
         wave = random_wave();
         wave_valid = 1'b1;
         late_offers += int'(slot != '0);
+        soon_raised += int'(slot == '0);
       end
+      offer_next = offering && (engine_gap == 0
+          || $urandom_range(int'($urandom_range(engine_gap * CFG.frame_len))) == 0);
+      wave_soon = offer_next ^ ($urandom_range(9) == 0);
       if (offering && !scrub_valid && (scrub_gap == 0
           || $urandom_range(int'($urandom_range(scrub_gap * CFG.frame_len))) == 0)) begin
         scrub_wave = random_scrub_wave();
@@ -660,6 +677,7 @@ module tb;
     `CHECK(scrub_won > WAVES / 50, $sformatf("scrubber won its frame %0d times", scrub_won));
     `CHECK(write_won > 0, "no scrubber write went ahead of the engine outside its frame");
     `CHECK(late_offers > WAVES / 8, $sformatf("only %0d offers outside slot 0", late_offers));
+    `CHECK(soon_raised > 0, "no engine offer raised in slot 0");
     `CHECK(reads_seen > 0, "no maintenance read seen");
     $display("waves %0d (scrubber %0d, %0d won against the engine, %0d by a write), operations %0d",
              waves_done, scrub_accepted, scrub_won, write_won, ops_seen);
