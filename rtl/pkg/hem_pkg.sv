@@ -169,6 +169,15 @@ package hem_pkg;
     return family ? cfg.key_w6 : cfg.key_w4;
   endfunction
 
+  // Request key of a tree address: IPv6 fills the top of the key, IPv4 the
+  // bottom.
+  function automatic logic [KEY_W-1:0] request_key(hem_cfg_t cfg, logic family,
+                                                  logic [ADDR_W-1:0] addr);
+    logic [ADDR_W-1:0] bits;
+    bits = addr & ~({ADDR_W{1'b1}} << key_width(cfg, family));
+    return family ? KEY_W'(bits) << (KEY_W - key_width(cfg, family)) : KEY_W'(bits);
+  endfunction
+
   function automatic int unsigned levels(hem_cfg_t cfg, logic family);
     return family ? cfg.levels6 : cfg.levels4;
   endfunction

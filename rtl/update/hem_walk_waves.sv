@@ -105,17 +105,6 @@ module hem_walk_waves
   end
 
   // PROBE WAVE
-  function automatic logic [KEY_W-1:0] request_key(logic family, logic [ADDR_W-1:0] addr);
-    logic [KEY_W-1:0] key;
-    key = '0;
-    if (family) begin
-      key[KEY_W-1-:CFG.key_w6] = addr[CFG.key_w6-1:0];
-    end else begin
-      key[CFG.key_w4-1:0] = addr[CFG.key_w4-1:0];
-    end
-    return key;
-  endfunction
-
   hem_wave_t probe_wave;
 
   always_comb begin
@@ -127,7 +116,7 @@ module hem_walk_waves
           wave: '0,
           vrf: req_i.vrf,
           family: req_i.family,
-          key: request_key(req_i.family, key_i[lane]),
+          key: request_key(CFG, req_i.family, key_i[lane]),
           code: code_i[lane]
       };
     end

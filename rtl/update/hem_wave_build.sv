@@ -62,23 +62,12 @@ module hem_wave_build
 
   localparam int unsigned LEAF_STAGE = CFG.stages - 1;
 
-  function automatic logic [KEY_W-1:0] request_key(logic family, logic [ADDR_W-1:0] addr);
-    logic [KEY_W-1:0] key;
-    key = '0;
-    if (family) begin
-      key[KEY_W-1-:CFG.key_w6] = addr[CFG.key_w6-1:0];
-    end else begin
-      key[CFG.key_w4-1:0] = addr[CFG.key_w4-1:0];
-    end
-    return key;
-  endfunction
-
   logic [ KEY_W-1:0] start_key;
   logic [ KEY_W-1:0] bound_key;
   logic [CODE_W-1:0] code;
 
-  assign start_key = request_key(family_i, start_i);
-  assign bound_key = request_key(family_i, bound_valid_i ? bound_i : start_i);
+  assign start_key = request_key(CFG, family_i, start_i);
+  assign bound_key = request_key(CFG, family_i, bound_valid_i ? bound_i : start_i);
   assign code      = len_i[CODE_W-1:0];
 
   // TREE EDIT PICKS
