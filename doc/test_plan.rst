@@ -172,7 +172,10 @@ Tree checks
 Every level memory and the root table keep a testbench copy of each word
 written to them. After a command completes, and while no other command of
 its VRF runs, the checker walks that VRF's tree through these copies. It
-checks invariants only. Answers still come from the model.
+first waits one wave length (27 cycles), because the completion can come as
+soon as the last write wave is taken, and that wave writes the leaf stage
+that much later. It checks invariants only. Answers still come from the
+model.
 
 - Both lanes' replicas of the root entry and of every node are equal and
   known.
@@ -1298,7 +1301,11 @@ Deferred free
 
 The queue of the allocator runs alone with a tracked word chosen by the
 solver. A lookup can be accepted in every cycle, handovers respect the
-queue's ready and the release is taken when offered. The harness asserts
+queue's ready and the release is taken when offered. The rule covers the
+engine's handover: a word is handed over no earlier than the cycle in
+which the write wave that unlinks it is taken, and no lookup is accepted
+in that cycle, so every lookup that can still read the word was accepted
+before the handover. The harness asserts
 where the tracked word sits (queue memory, read, head or release stage),
 its stamp and its age, which makes the return rule inductive at depth 3.
 That the free list then gives out only returned words is part of the
@@ -1387,7 +1394,9 @@ harness assumes:
 
 - Both lanes are offered a request in every cycle.
 - The engine and the scrubber hold a wave until it is taken, and every
-  operation of a wave names a distinct memory that exists.
+  operation of a wave names a distinct memory that exists. The engine's
+  hint of an offer in the next cycle is left free, so the proof holds for
+  any hint.
 - The tracked lookup of a lane is the one request with the tracked family
   and tree key, and the only one with the tracked tag.
 

@@ -270,6 +270,8 @@
     return 1'b1;
   endfunction
 
+  // Returns once every command has completed and its write waves have
+  // passed the memories, so that a test may read or plant words directly.
   task automatic wait_commands(int unsigned timeout = 200000);
     longint unsigned start = cyc;
     while (!commands_idle()) begin
@@ -290,6 +292,7 @@
         finish_fail($sformatf("commands not completed after %0d cycles", timeout));
       end
     end
+    settle_waves();
   endtask
 
   task automatic wait_partition(int unsigned p, int unsigned timeout = 200000);

@@ -455,6 +455,7 @@
     end
     ring_doorbell(CASE_PART);
     wait_stored(CASE_PART);
+    settle_waves();
     if (!drop_written) fail($sformatf("vrf %0d: no engine write of word %0d seen", vrf, target));
     reads = drop_reads;
   endtask
@@ -465,6 +466,7 @@
     inject_arm(TARGET_NODE, 0, LAST_STAGE, int'(FAM_V4), 1'b0, target, 1);
     insert_route(CASE_PART, second_route(vrf, FAM_V4));
     wait_stored(CASE_PART);
+    settle_waves();
     inject.armed = 1'b0;
     planted = inject_hits != hits_before && int'(root_of(0, vrf, FAM_V4).ptr) == target;
     if (!planted) fail($sformatf("vrf %0d: no flip planted in its root leaf %0d", vrf, target));

@@ -743,6 +743,7 @@
     inject_hits = 0;
     inject_arm(TARGET_NODE, lane, stage, int'(family), 1'b1, 0, flips);
     grow_until(vrf, family, 200, done);
+    settle_waves();
     inject.armed = 1'b0;
     if (!done) begin
       fail($sformatf("family %0d stage %0d: no write to flip", family, stage));
@@ -1323,6 +1324,7 @@
     inject_hits = 0;
     inject_arm(TARGET_NODE, lane, int'(root.stage), int'(FAM_V4), 1'b0, int'(root.ptr), flips);
     grow_until(vrf, FAM_V4, 100, done);
+    settle_waves();
     inject.armed = 1'b0;
     if (!done) fail($sformatf("vrf %0d: root never rewritten", vrf));
     ptr = int'(root.ptr);
