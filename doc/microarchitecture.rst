@@ -691,6 +691,10 @@ in flight and the pass-through to the sequencer. Its submodules are:
    * - ``engine_wave_valid_i``, ``engine_wave_ready_o``, ``engine_wave_i``
      - in, out, in
      - the engine's waves
+   * - ``engine_wave_soon_i``, ``wave_soon_o``
+     - in, out
+     - a wave is offered in the next cycle, the engine's while no walk runs
+       and the rewriter's own otherwise
    * - ``wave_valid_o``, ``wave_ready_i``, ``wave_o``
      - out, in, out
      - to the sequencer
