@@ -443,8 +443,9 @@ A tree command runs through these steps:
 7. In the cycle in which the last write wave is taken, the replaced words
    start to go to deferred free, one a cycle, each held until the allocator
    takes it. The completion is offered in that same cycle when no word is
-   to be freed and no pass or walk follows, and otherwise in the cycle after
-   the last word is handed over. The engine does not wait for the wave to
+   to be freed and no pass or walk follows, and otherwise two cycles after
+   the last word is handed over, or after the walk or the passes that
+   follow. The engine does not wait for the wave to
    leave the pipeline. Its bubble passes every memory ahead of any later
    lookup or probe, so the next pass, the walk and the next command all see
    its writes. Assertions check that neither the completion nor a freed word
@@ -765,9 +766,10 @@ Chunks
 The rewriter counts every slot-0 cycle from acceptance to the done pulse on
 top of the frames that the request brings. At each batch boundary it stops
 when that count has reached B or ``others_wait_i`` is set, and then waits
-until its write waves have been taken. The done pulse follows two or three
-cycles after the last take, whether the walk ends or a chunk stops. Nothing
-waits for the last wave to leave the pipeline: the engine's completion, its
+until its write waves have been taken. The done pulse comes once the walk
+has stopped and its last write wave is taken, at the earliest two cycles
+after that take, whether the walk ends or a chunk stops. Nothing waits for
+the last wave to leave the pipeline: the engine's completion, its
 next probe and a resumed chunk all follow that wave's bubble through every
 memory. A batch boundary comes only after a batch has been judged and
 written, so a chunk that stops for another partition has still finished
