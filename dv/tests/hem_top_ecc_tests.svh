@@ -1289,14 +1289,22 @@
   endtask
 
   // Polls the counts until they change or the scrubber has had time for
-  // a whole pass.
+  // a whole pass. The four counts are read one after another, so a change
+  // is read again until two reads agree, which keeps a word's counts whole.
   task automatic scrub_wait(scrub_counts_t start_counts, output scrub_counts_t after);
     longint unsigned start = cyc;
+    scrub_counts_t again;
     forever begin
       repeat (500) @(posedge clk);
       kick();
       scrub_counts(after);
-      if (after != start_counts) return;
+      if (after != start_counts) begin
+        do begin
+          again = after;
+          scrub_counts(after);
+        end while (after != again);
+        return;
+      end
       if (cyc - start > scrub_pass_cycles() + SCRUB_MARGIN) begin
         fail($sformatf("scrubber found nothing in %0d cycles", scrub_pass_cycles() + SCRUB_MARGIN));
         return;
