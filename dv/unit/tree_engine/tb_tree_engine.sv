@@ -133,6 +133,7 @@ module tb_tree_engine;
       .free_ready_i   (free_ready),
       .free_o         (free),
       .wave_valid_o   (wave_valid),
+      .wave_soon_o    (),
       .wave_ready_i   (wave_ready),
       .wave_id_i      (wave_id),
       .wave_o         (wave),

@@ -70,6 +70,7 @@ module tb_tree_engine_full;
       .free_ready_i   (1'b1),
       .free_o         (free),
       .wave_valid_o   (wave_valid),
+      .wave_soon_o    (),
       .wave_ready_i   (1'b0),
       .wave_id_i      ('0),
       .wave_o         (wave),
