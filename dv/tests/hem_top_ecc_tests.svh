@@ -743,6 +743,7 @@
     inject_hits = 0;
     inject_arm(TARGET_NODE, lane, stage, int'(family), 1'b1, 0, flips);
     grow_until(vrf, family, 200, done);
+    settle_waves();
     inject.armed = 1'b0;
     if (!done) begin
       fail($sformatf("family %0d stage %0d: no write to flip", family, stage));
@@ -1288,14 +1289,22 @@
   endtask
 
   // Polls the counts until they change or the scrubber has had time for
-  // a whole pass.
+  // a whole pass. The four counts are read one after another, so a change
+  // is read again until two reads agree, which keeps a word's counts whole.
   task automatic scrub_wait(scrub_counts_t start_counts, output scrub_counts_t after);
     longint unsigned start = cyc;
+    scrub_counts_t again;
     forever begin
       repeat (500) @(posedge clk);
       kick();
       scrub_counts(after);
-      if (after != start_counts) return;
+      if (after != start_counts) begin
+        do begin
+          again = after;
+          scrub_counts(after);
+        end while (after != again);
+        return;
+      end
       if (cyc - start > scrub_pass_cycles() + SCRUB_MARGIN) begin
         fail($sformatf("scrubber found nothing in %0d cycles", scrub_pass_cycles() + SCRUB_MARGIN));
         return;
@@ -1323,6 +1332,7 @@
     inject_hits = 0;
     inject_arm(TARGET_NODE, lane, int'(root.stage), int'(FAM_V4), 1'b0, int'(root.ptr), flips);
     grow_until(vrf, FAM_V4, 100, done);
+    settle_waves();
     inject.armed = 1'b0;
     if (!done) fail($sformatf("vrf %0d: root never rewritten", vrf));
     ptr = int'(root.ptr);

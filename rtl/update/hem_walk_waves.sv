@@ -24,7 +24,9 @@ module hem_walk_waves
     input logic probe_i,
     input logic write_i,
     input logic read_i,
+    input logic offer_next_i,  // a probe, read or write wave is on offer in the next cycle
     output logic valid_o,
+    output logic soon_o,  // a wave is on offer in the next cycle
     input logic ready_i,
     output hem_wave_t wave_o,
     output logic probe_accept_o,
@@ -103,17 +105,6 @@ module hem_walk_waves
   end
 
   // PROBE WAVE
-  function automatic logic [KEY_W-1:0] request_key(logic family, logic [ADDR_W-1:0] addr);
-    logic [KEY_W-1:0] key;
-    key = '0;
-    if (family) begin
-      key[KEY_W-1-:CFG.key_w6] = addr[CFG.key_w6-1:0];
-    end else begin
-      key[CFG.key_w4-1:0] = addr[CFG.key_w4-1:0];
-    end
-    return key;
-  endfunction
-
   hem_wave_t probe_wave;
 
   always_comb begin
@@ -125,7 +116,7 @@ module hem_walk_waves
           wave: '0,
           vrf: req_i.vrf,
           family: req_i.family,
-          key: request_key(req_i.family, key_i[lane]),
+          key: request_key(CFG, req_i.family, key_i[lane]),
           code: code_i[lane]
       };
     end
@@ -215,6 +206,9 @@ module hem_walk_waves
   assign write_accept_o = accept && !leaf_hold_q && write_i;
   assign read_accept_o  = accept && !leaf_hold_q && read_i;
   assign leaf_accept_o  = accept && leaf_hold_q;
+
+  // A held leaf write hides the wave of the state behind it, so either counts.
+  assign soon_o = leaf_start || (leaf_hold_q && !leaf_accept_o) || offer_next_i;
 
   logic unused_ok;
   assign unused_ok = ^{req_i.from, req_i.to, req_i.below, req_i.len, req_i.value, req_i.frames};
