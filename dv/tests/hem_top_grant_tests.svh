@@ -49,7 +49,7 @@
   function automatic longint unsigned grant_bound_cycles(int unsigned period,
                                                          int unsigned weight,
                                                          int unsigned others[$]);
-    longint unsigned n = (period == 1) ? 2 : period;  // a write of 1 is stored as 2
+    int unsigned n = (period == 1) ? 2 : period;  // a write of 1 is stored as 2
     longint unsigned step = grant_step_scrub_frames(n, GRANT_SCRUB_CHUNK);
     longint unsigned w = (weight == 0) ? 1 : weight;
     longint unsigned rounds = (step * GRANT_MAX_WEIGHT + w - 1) / w;
