@@ -181,8 +181,9 @@
   task automatic wait_room(int unsigned p);
     longint unsigned start = cyc;
     logic [31:0] cons;
+    // The consumer index is read again before the doorbell is rung early,
+    // because a stale copy would ring for part of a batch.
     while ((sw_cmd_prod[p] + 1) % cmd_size[p] == sw_cmd_cons[p]) begin
-      if (submitted[p].size() != 0 && !submitted[p][$].rung) ring_doorbell(p);
       reg_read(preg(p, P_CMD_CONS), cons);
       sw_cmd_cons[p] = int'(cons[15:0]);
       if (sw_cmd_cons[p] >= cmd_size[p]) begin
@@ -196,6 +197,7 @@
       end
       if (trace_host) note($sformatf("partition %0d: CMD_CONS reads %0d", p, sw_cmd_cons[p]));
       if ((sw_cmd_prod[p] + 1) % cmd_size[p] != sw_cmd_cons[p]) break;
+      if (submitted[p].size() != 0 && !submitted[p][$].rung) ring_doorbell(p);
       repeat (20) @(posedge clk);
       kick();
       if (cyc - start > 200000) finish_fail($sformatf("partition %0d command ring stays full", p));
