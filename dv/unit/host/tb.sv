@@ -7,7 +7,7 @@ module tb;
   localparam int unsigned ID_W = 4;
   localparam int unsigned AXIL_ADDR_W = 16;
   localparam int unsigned CLK_HALF = 5;
-  localparam int unsigned TIMEOUT_CYCLES = 1500000;
+  localparam int unsigned TIMEOUT_CYCLES = 200000;  // a passing run takes about 52,000
 
   // REGISTER MAP
   localparam logic [15:0] R_ID = 16'h000;
@@ -556,6 +556,7 @@ module tb;
   // error still stores its beats outside the failing words, as a memory that
   // fails one word of a burst may.
   localparam int unsigned IDS = 1 << ID_W;
+  localparam int unsigned MAX_OPEN_READS = 64;
 
   typedef struct {
     int unsigned     id;
@@ -590,6 +591,7 @@ module tb;
   write_answer_t         write_answers       [$];
   write_answer_t         b_current;
   longint unsigned       cycle_count;
+  int unsigned           most_open_reads;
   int unsigned           ready_percent;
   int unsigned           min_latency;
   int unsigned           max_latency;
@@ -728,7 +730,12 @@ module tb;
         if (request.beats / 2 > longest_burst) longest_burst = request.beats / 2;
         check_read_request();
       end
-      m_axi_arready <= ($urandom_range(0, 99) < ready_percent);
+      // The memory accepts a bounded number of reads, as an interconnect
+      // would. A block that asks without end then slows to the cap instead
+      // of growing this list and the simulator's time per cycle with it.
+      m_axi_arready <= read_bursts.size() < MAX_OPEN_READS
+          && ($urandom_range(0, 99) < ready_percent);
+      if (read_bursts.size() > most_open_reads) most_open_reads = read_bursts.size();
 
       // Read data, a beat of a random ID whose burst is due
       if (m_axi_rvalid && m_axi_rready) begin
@@ -2260,6 +2267,7 @@ module tb;
     min_latency         = 0;
     min_write_latency   = 0;
     cycle_count         = 0;
+    most_open_reads     = 0;
     interleaved_beats   = 0;
     longest_burst       = 0;
     longest_write       = 0;
@@ -2355,8 +2363,9 @@ module tb;
     check(vrf_use_errors == 0, "queue VRF use matches the queued commands");
     check(reset_sync_errors == 0, "reset synchronizer asserts at once and releases on the second edge");
     check(cpl_refused == 0, $sformatf("completion refused in %0d cycles with credit", cpl_refused));
-    $display("fetched %p, completed %p, AR %0d, AW %0d, longest read %0d commands, longest write %0d",
-             fetched, completed, ar_count, aw_count, longest_burst, longest_write);
+    $display("fetched %p, completed %p, AR %0d, AW %0d, longest read %0d commands, longest write %0d, most reads open %0d",
+             fetched, completed, ar_count, aw_count, longest_burst, longest_write,
+             most_open_reads);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $error("host unit test failed");
     $finish;
