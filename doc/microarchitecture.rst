@@ -455,18 +455,35 @@ A write still in flight when ``ENABLE`` is set again belongs to the old
 ring. The partition waits for it, and it pops its completions without
 moving the new ring's index.
 
+Completion port
+~~~~~~~~~~~~~~~
+
+``cpl_ready_o`` is a register, so no path runs from ``cpl_i`` to it. A
+completion taken for a partition whose buffer is full waits in a skid slot
+of one entry, and the ready stays low until the slot has drained into that
+buffer. The scheduler starts a command only with a free place for it, and
+the free places count the buffer, so a completion never meets a full buffer
+while that rule holds, and the port stays open. A
+completion is therefore pushed in the cycle it is taken, as before.
+
 Free places
 ~~~~~~~~~~~
 
 The scheduler takes ``cpl_free_o`` to decide eligibility. It is registered
-from the next state of the buffer and the indices, so it drops in the cycle
-after a completion is taken, as the unregistered count did, and the
-scheduler's add-back of that completion still holds. ``CPL_CONS`` is
-registered on entry and the ring size reaches the count a cycle late. Both
-can only understate the free places, because software moves ``CPL_CONS``
-forward and changes the size only while the ring is disabled. The path from
-the ring registers to the scheduler thus starts and ends at a register of
-the ring engine.
+from the next state of the buffer, the skid slot and the indices, so it
+drops in the cycle after a completion is taken, as the unregistered count
+did, and the scheduler's add-back of that completion still holds.
+``CPL_CONS`` and ``CPL_SIZE`` are registered on entry, so both reach the
+count a cycle late. That can only understate the free places, because
+software moves ``CPL_CONS`` forward and changes the size only while the ring
+is disabled. The path from the ring registers to the scheduler thus starts
+and ends at a register of the ring engine.
+
+Synthesized alone at the full size against the unit budget (40% of the
+cycle on each side of its ports), the ring engine meets the clock with
+201 ps to spare, in 76,223 cells. Before the size was registered and the
+ready taken off ``cpl_i`` it missed by 851 ps on the path from ``cpl_i`` to
+``cpl_ready_o`` and by 442 ps from ``CPL_SIZE`` to the free places.
 
 Tree update engine
 ------------------

@@ -78,6 +78,7 @@ module hem_cpl_writer
   logic   [P-1:0] buf_full;
   logic   [P-1:0] buf_push;
   entry_t         cpl_entry;
+  entry_t         push_entry;
   entry_t [P-1:0] first_unsent;  // entry at head + sent, the next to write
   entry_t [P-1:0] stream_entry;  // entry at the slot of the burst's next beat
   slot_t          w_slot_q;
@@ -85,14 +86,56 @@ module hem_cpl_writer
   assign cpl_entry.status = cpl_i.status;
   assign cpl_entry.cookie = cpl_i.cookie;
 
+  // COMPLETION PORT
+  // The ready is registered, so a completion can arrive for a partition
+  // whose buffer is full. It waits in the skid slot, and the port stays
+  // closed until the slot has drained into its buffer. The scheduler's
+  // credits keep a place in the buffer for every command it starts, so
+  // the slot holds a completion only when that rule is broken.
+  logic                    ready_q;
+  logic                    skid_valid_q;
+  logic   [PART_IDX_W-1:0] skid_part_q;
+  entry_t                  skid_entry_q;
+  logic   [PART_IDX_W-1:0] cpl_part;
+  logic                    cpl_take;
+  logic                    skid_load;
+  logic                    skid_drain;
+  logic                    skid_valid_next;
+  logic   [PART_IDX_W-1:0] skid_part_next;
+
+  assign cpl_part        = PART_IDX_W'(cpl_i.partition);
+  assign cpl_take        = cpl_valid_i && ready_q;
+  assign skid_load       = cpl_take && buf_full[cpl_part];
+  assign skid_drain      = skid_valid_q && !buf_full[skid_part_q];
+  assign skid_valid_next = skid_load || (skid_valid_q && !skid_drain);
+  assign skid_part_next  = skid_load ? cpl_part : skid_part_q;
+  assign push_entry      = skid_valid_q ? skid_entry_q : cpl_entry;
+
   always_comb begin
     for (int unsigned p = 0; p < P; p++) begin
       buf_full[p] = count_q[p] == fill_t'(BUF_DEPTH);
-      buf_push[p] = cpl_valid_i && cpl_ready_o && cpl_i.partition == PART_W'(p);
+      buf_push[p] = (cpl_take && !buf_full[p] && cpl_part == PART_IDX_W'(p))
+          || (skid_drain && skid_part_q == PART_IDX_W'(p));
     end
   end
 
-  assign cpl_ready_o = open_q && !buf_full[PART_IDX_W'(cpl_i.partition)];
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ready_q      <= 1'b0;
+      skid_valid_q <= 1'b0;
+      skid_part_q  <= '0;
+      skid_entry_q <= '0;
+    end else begin
+      ready_q      <= open_q && !skid_valid_next;
+      skid_valid_q <= skid_valid_next;
+      if (skid_load) begin
+        skid_part_q  <= cpl_part;
+        skid_entry_q <= cpl_entry;
+      end
+    end
+  end
+
+  assign cpl_ready_o = ready_q;
 
   // Storage is kept per partition, so no array reaches the size that
   // belongs behind a RAM wrapper.
@@ -101,7 +144,7 @@ module hem_cpl_writer
 
     always_ff @(posedge clk) begin
       if (buf_push[p]) begin
-        store_q[slot_t'(head_q[p]+slot_t'(count_q[p]))] <= cpl_entry;
+        store_q[slot_t'(head_q[p]+slot_t'(count_q[p]))] <= push_entry;
       end
     end
 
@@ -114,20 +157,24 @@ module hem_cpl_writer
   // host can see it and move CPL_CONS past prod_q before the response
   // returns. That holds after an error response too, since part of the
   // failed burst may have landed, so seen_q only drops as prod_q advances.
-  logic  [P-1:0][RING_IDX_W-1:0] prod_q;
-  logic  [P-1:0]                 phase_q;
-  fill_t [P-1:0]                 seen_q;
-  logic  [P-1:0][RING_IDX_W-1:0] cons_q;
+  logic  [P-1:0][ RING_IDX_W-1:0] prod_q;
+  logic  [P-1:0]                  phase_q;
+  fill_t [P-1:0]                  seen_q;
+  logic  [P-1:0][ RING_IDX_W-1:0] cons_q;
+  logic  [P-1:0][RING_LOG2_W-1:0] size_q;
 
-  // CPL_CONS is taken a cycle late to keep the register port off the free
-  // count's path. Software only moves it forward, so a late copy can only
-  // understate the free places.
+  // CPL_CONS and the ring size are taken a cycle late to keep the register
+  // port off the free count's path. Software only moves CPL_CONS forward
+  // and changes the size only while the ring is disabled, so a late copy
+  // can only understate the free places.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cons_q <= '0;
+      size_q <= '0;
     end else begin
       for (int unsigned p = 0; p < P; p++) begin
         cons_q[p] <= ring_cfg_i[p].cpl_cons;
+        size_q[p] <= ring_cfg_i[p].cpl_size_log2;
       end
     end
   end
@@ -145,7 +192,7 @@ module hem_cpl_writer
       logic  [    SPAN_W-1:0] to_wrap;
       logic  [  PAGE_IDX_W:0] to_page;
       fill_t                  unsent;
-      mask = ring_mask(ring_cfg_i[p].cpl_size_log2);
+      mask = ring_mask(size_q[p]);
       used = (prod_q[p] + RING_IDX_W'(seen_q[p]) - cons_q[p]) & mask;
       ring_free = mask - used;
       ahead = SPAN_W'(prod_q[p]) + SPAN_W'(sent_q[p]);
@@ -341,7 +388,7 @@ module hem_cpl_writer
     assign done    = b_take && b_part == PART_IDX_W'(p);
     assign written = done && !b_error && !error_seen_q[p];
     assign issued  = issue && pick_onehot[p];
-    assign mask    = ring_mask(ring_cfg_i[p].cpl_size_log2);
+    assign mask    = ring_mask(size_q[p]);
 
     hem_fifo #(
         .T    (fill_t),
@@ -435,22 +482,27 @@ module hem_cpl_writer
 
     // FREE PLACES
     // Registered from the next state, so the count drops in the cycle after
-    // a completion is taken, as it would unregistered. Only CPL_CONS and the
-    // ring size are a cycle old, which can only understate the places.
+    // a completion is taken, as it would unregistered. A completion in the
+    // skid slot counts as held. Only CPL_CONS and the ring size are a cycle
+    // old, which can only understate the places.
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         free_q[p] <= '0;
       end else begin
+        logic                  in_skid;
+        logic [RING_IDX_W-1:0] held;
         logic [RING_IDX_W-1:0] used;
         logic [RING_IDX_W-1:0] ring_free;
         logic [RING_IDX_W-1:0] unwritten;
         logic [RING_IDX_W-1:0] unclaimed;
         logic [RING_IDX_W-1:0] buffer_free;
+        in_skid     = skid_valid_next && skid_part_next == PART_IDX_W'(p);
+        held        = RING_IDX_W'(count_next) + RING_IDX_W'(in_skid);
         used        = (prod_next + RING_IDX_W'(seen_next) - cons_q[p]) & mask;
         ring_free   = mask - used;
-        unwritten   = RING_IDX_W'(count_next - seen_next);
+        unwritten   = held - RING_IDX_W'(seen_next);
         unclaimed   = (ring_free > unwritten) ? ring_free - unwritten : '0;
-        buffer_free = RING_IDX_W'(BUF_DEPTH) - RING_IDX_W'(count_next);
+        buffer_free = (held < RING_IDX_W'(BUF_DEPTH)) ? RING_IDX_W'(BUF_DEPTH) - held : '0;
         free_q[p] <= (unclaimed < buffer_free) ? unclaimed : buffer_free;
       end
     end
@@ -512,7 +564,16 @@ module hem_cpl_writer
     assert property (@(posedge clk) disable iff (!rst_n)
         cpl_valid_i && 32'(cpl_i.partition) == p && cpl_free_o[p] != '0 |-> cpl_ready_o)
     else $error("hem_cpl_writer: partition %0d refused a completion it had room for", p);
+
+    assert property (@(posedge clk) disable iff (!rst_n) buf_push[p] |-> !buf_full[p])
+    else $error("hem_cpl_writer: partition %0d pushed into a full buffer", p);
   end
+
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(buf_push))
+  else $error("hem_cpl_writer: two completions pushed in one cycle");
+
+  assert property (@(posedge clk) disable iff (!rst_n) skid_valid_q |-> !cpl_ready_o)
+  else $error("hem_cpl_writer: completion port open with the skid slot taken");
 `endif
   // verilator lint_on SYNCASYNCNET
 
