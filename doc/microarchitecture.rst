@@ -464,7 +464,11 @@ of one entry, and the ready stays low until the slot has drained into that
 buffer. The scheduler starts a command only with a free place for it, and
 the free places count the buffer, so a completion never meets a full buffer
 while that rule holds, and the port stays open. A
-completion is therefore pushed in the cycle it is taken, as before.
+completion is therefore pushed in the cycle it is taken, as before. The host
+unit testbench breaks the rule on purpose, starting commands without credit
+while every write response is held, and checks that the slot holds the
+completion with the port closed and that every completion is then written
+once and in order.
 
 Free places
 ~~~~~~~~~~~

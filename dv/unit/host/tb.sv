@@ -501,6 +501,7 @@ module tb;
   int unsigned                       fixed_exec;  // when not 0, every command runs this long
   bit                                serial_exec;  // one command at a time per partition
   bit                                pop_hold         [       P];
+  bit                                credit_ignore;  // pops without completion credit
   int unsigned                       cpl_refused;
   int unsigned                       cpl_pick;
 
@@ -961,7 +962,8 @@ module tb;
 
       for (int unsigned p = 0; p < P; p++) begin
         bit pop_now;
-        pop_now = !queue_pop[p] && queue_valid[p] && started[p] < 32'(cpl_free[p]) && !pop_hold[p]
+        pop_now = !queue_pop[p] && queue_valid[p]
+            && (credit_ignore || started[p] < 32'(cpl_free[p])) && !pop_hold[p]
             && !(serial_exec && started[p] != 0)
             && $urandom_range(0, 99) < pop_percent;
         queue_pop[p] <= pop_now;
@@ -2053,6 +2055,53 @@ module tb;
   endtask
 
 
+  // COMPLETION AT A FULL BUFFER
+  // The scheduler model starts commands without completion credit while
+  // every write response is held, so a completion arrives for a buffer that
+  // is full. It must wait in the skid slot with the port closed, and every
+  // completion must still be written once, in order, after the responses
+  // return.
+  task automatic test_cpl_skid();
+    localparam int unsigned PART = 1;
+    localparam int unsigned COMMANDS = CFG.queue_depth + 3;
+    localparam int unsigned WAIT_LIMIT = 4000;
+    int unsigned count;
+    int unsigned done_before;
+    int unsigned refused_before;
+    int unsigned waited;
+    axil_write(preg(PART, R_CTRL), 32'h0);
+    ring_setup(PART, 5, 5);
+    done_before    = completed[PART];
+    refused_before = cpl_refused;
+    bresp_hold     = 1'b1;
+    credit_ignore  = 1'b1;
+    submit(PART, COMMANDS, count);
+    check(count == COMMANDS, $sformatf("%0d of %0d commands submitted", count, COMMANDS));
+
+    waited = 0;
+    while (u_ring_engine.u_cpl_writer.skid_valid_q !== 1'b1 && waited < WAIT_LIMIT) begin
+      wait_cycles(1);
+      waited++;
+    end
+    check(u_ring_engine.u_cpl_writer.skid_valid_q === 1'b1,
+          "completion for a full buffer held in the skid slot");
+    wait_cycles(2);
+    check(cpl_ready === 1'b0, "completion port closed while the skid slot is taken");
+    wait_cycles(200);
+    check(cpl_refused > refused_before, "completions refused while the buffer is full");
+
+    credit_ignore = 1'b0;
+    bresp_hold    = 1'b0;
+    run_traffic('0, 4'(1 << PART), 0, 20000);
+    check(completed[PART] == done_before + COMMANDS, $sformatf(
+          "%0d of %0d completions after the buffer was full", completed[PART] - done_before,
+          COMMANDS));
+    check(u_ring_engine.u_cpl_writer.skid_valid_q === 1'b0 && cpl_ready === 1'b1,
+          "skid slot drained and the port open again");
+    expect_idle_indices(PART);
+    cpl_refused = refused_before;
+  endtask
+
   // BURST READ ERRORS
   // A burst of BURST commands on partition 2 whose command at position
   // bad_at answers with an error on one of its beats, while partition 3
@@ -2276,6 +2325,7 @@ module tb;
     bresp_hold          = 1'b0;
     hold_cpl            = 1'b0;
     credit_watch        = 1'b0;
+    credit_ignore       = 1'b0;
     map_answer_time     = 0;
     axil_busy           = 1'b0;
     init_done           = 1'b0;
@@ -2352,6 +2402,8 @@ module tb;
     test_reset_mid_traffic();
     $display("%0t: test_cpl_consumed_early", $time);
     test_cpl_consumed_early();
+    $display("%0t: test_cpl_skid", $time);
+    test_cpl_skid();
     $display("%0t: test_burst_errors", $time);
     test_burst_errors();
     $display("%0t: test_lone_partition", $time);
