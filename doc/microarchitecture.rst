@@ -452,8 +452,12 @@ are written again after RESTART. Part of a failed burst may have landed and
 software may already have read it, so the ring's free places count every
 entry up to ``seen`` as used, and only an OKAY response lowers ``seen``.
 A write still in flight when ``ENABLE`` is set again belongs to the old
-ring. The partition waits for it, and it pops its completions without
-moving the new ring's index.
+ring. The partition waits for it, and an OKAY response pops its completions
+without moving the new ring's index. An error response on such a write is
+handled as any write error: it stops the partition, and its completions
+stay in the buffer and are written into the new ring after RESTART. Read
+data of the old ring, error or not, is dropped instead. The host unit
+testbench does not cover the error case.
 
 Completion port
 ~~~~~~~~~~~~~~~
