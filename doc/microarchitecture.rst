@@ -456,8 +456,8 @@ ring. The partition waits for it, and an OKAY response pops its completions
 without moving the new ring's index. An error response on such a write is
 handled as any write error: it stops the partition, and its completions
 stay in the buffer and are written into the new ring after RESTART. Read
-data of the old ring, error or not, is dropped instead. The host unit
-testbench does not cover the error case.
+data of the old ring, error or not, is dropped instead. No test covers the
+error case.
 
 Completion port
 ~~~~~~~~~~~~~~~
