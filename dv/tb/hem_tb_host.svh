@@ -14,7 +14,6 @@
   int unsigned cpl_cons_written[PARTS];
   int unsigned hw_cpl_index[PARTS];
   bit hw_phase[PARTS];
-  hem_ref_cmd submitted[PARTS][$];  // rung or written, not yet completed
   hem_ref_cmd unread[PARTS][$];  // completed, not yet read by software
   int unsigned epoch = 0;
   int unsigned poll_interval = 16;

@@ -151,6 +151,7 @@
     int              status;
   } cpl_sighting_t;
 
+  hem_ref_cmd      submitted[PARTS][$];  // rung or written, not yet completed
   cpl_sighting_t   cpl_seen[longint unsigned];  // by cookie
   longint unsigned port_decided = 0;  // lookups judged with a posted command decided
 
