@@ -444,6 +444,25 @@ reads of different IDs out of order and interleaved.
        after the last completion, alone and then against partition 1
        flooding at weight 16 (design review R14)
      - median under the flood at most twice the median alone
+   * - ``host_stress``
+     - the long round trip with 20% ready gaps; all four partitions post,
+       on four VRFs each, a random mix of IPv6 and IPv4 inserts, deletes,
+       replaces, covering routes (IPv4 /8 to /12, IPv6 /16 to /40) over
+       clustered routes, default routes and overflow routes, in three
+       phases that grow the tables past one leaf, mix, and shrink them;
+       now and then SLVERR on one beat of the next command written to a
+       random ring; now and then a VRF emptied through its partition and
+       mapped to another, with a map write of a VRF that holds routes on
+       the way; lookups on both lanes all along (design review R12, R16)
+     - every lookup against the model with the ordering rule, every
+       completion's status, cookie, order and ring place; status 9 never;
+       at each stop ``CMD_CONS`` at the first command not read whole and
+       ``STATUS`` stopped with SLVERR, then running again after
+       ``RESTART``; one restart per read error; map writes taken or
+       refused as the model predicts; trees checked after each phase, with
+       fewer leaves at the end than after growth; no partition without a
+       completion for 150,000 cycles while it has commands, and the test
+       within 6 million cycles
 
 .. list-table:: Tree growth and shrinkage
    :header-rows: 1
@@ -1337,6 +1356,24 @@ success nothing is faulted.
        bound for its period, computed with the scrubber's reads and
        write-backs in one function of the test; scrubber passes, corrected
        copies and dropped write-backs printed
+   * - ``scrub_grant_writeback``
+     - ``SCRUB_PERIOD`` written 1 and then 0, each after a reset; single
+       flips planted in lane 0's copy, lane 1's or both of the root leaves
+       of as many IPv4 VRFs as one longest step can lose write-backs to
+       the scrubber (C + 3 at the shortest period, C + 1 at 0, with C =
+       124 at B = 16), taken in a row of the leaf memory; the scrubber
+       walks the upper levels with the engine idle, and partition 1 floods
+       while partitions 2 and 3 send one command at a time before it
+       reaches the planted words
+     - no copy corrected before the streams start; every command of the
+       three partitions completes, from the later of its read data and
+       its partition's last completion, within the grant bound of the
+       period with the write-backs counted (``C_N`` of the specification,
+       Q = 2, weights 1), plus 300 host cycles; ``SCRUB_CORRECTED`` equals
+       the flipped copies, nothing uncorrectable, lost or dropped, empty
+       ``SCRUB_LOG`` and ECC log, no ECC or scrub interrupt; lookups
+       correct at least one word per planted word before the scrub and
+       none after it; every lookup answer checked (design review R15)
    * - ``ecc_sibling_partial``
      - a delete whose walk has written and whose borrow or merge then
        reads a left sibling with two flips in both copies, IPv4 and IPv6

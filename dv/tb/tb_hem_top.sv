@@ -27,6 +27,7 @@ module tb_hem_top;
   `include "hem_top_review_tests.svh"
   `include "hem_top_update_tests.svh"
   `include "hem_top_host_tests.svh"
+  `include "hem_top_check_tests.svh"
 
   // MAIN
   initial begin

@@ -1398,6 +1398,7 @@
     if (review_number(name) != 0) test_go = review_number(name);
     if (update_number(name) != 0) test_go = update_number(name);
     if (host_number(name) != 0) test_go = host_number(name);
+    if (check_number(name) != 0) test_go = check_number(name);
     if (test_go == 0) finish_fail({"unknown test ", name});
     wait (test_go == 0);
     final_checks();
