@@ -233,7 +233,7 @@
     lead = wb_frames_to_leaf(first_word);
     reg_write(REG_SCRUB_CTRL, SCRUB_ENABLE);
     if (lead > WB_LEAD_WORDS) begin
-      repeat (FRAME * (lead - WB_LEAD_WORDS)) @(posedge clk);
+      repeat (int'(FRAME * (lead - WB_LEAD_WORDS))) @(posedge clk);
     end
     scrub_counts(at_busy);
 
@@ -332,7 +332,7 @@
   localparam int unsigned STRESS_QUEUE = 6;  // software queue kept per partition
   localparam int unsigned STRESS_ERROR_GAP = 3000;  // mean cycles between read errors
   localparam longint unsigned STRESS_LIMIT = 6000000;  // cycles of the whole test
-  localparam longint unsigned STRESS_STALL = 150000;  // cycles a partition may go without a completion
+  localparam int unsigned STRESS_STALL = 150000;  // cycles a partition may go without a completion
 
   typedef enum int unsigned {
     STRESS_GROW,
