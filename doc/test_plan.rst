@@ -390,9 +390,11 @@ node, so none of these commands may complete with status 9.
 Host path at memory latency and the scheduler's debt
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-These tests live in ``dv/tests/hem_top_host_tests.svh``. The long round
-trip is 200 cycles plus or minus 50 for reads and for write responses, with
-reads of different IDs out of order and interleaved.
+These tests live in ``dv/tests/hem_top_host_tests.svh``, except
+``host_stress``, which is in ``dv/tests/hem_top_check_tests.svh`` with
+``scrub_grant_writeback``. The long round trip is 200 cycles plus or minus
+50 for reads and for write responses, with reads of different IDs out of
+order and interleaved.
 
 .. list-table:: Host path and debt
    :header-rows: 1
