@@ -95,6 +95,18 @@ def read_list(path, first_only):
     return runs, simulator_only
 
 
+def read_known(path):
+    """Names of the tests in the known-issues list, which may be absent."""
+    names = set()
+    if path and os.path.exists(path):
+        with open(path) as handle:
+            for line in handle:
+                fields = line.split("#", 1)[0].split()
+                if fields:
+                    names.add(fields[0])
+    return names
+
+
 def read_bin_lines(log, bins):
     """Bin counts that the testbench printed at the end of a simulator run."""
     found = False
@@ -182,6 +194,8 @@ def main():
     parser.add_argument("--exclusions", required=True)
     parser.add_argument("--waived-bins", required=True, help="functional bins left unhit, with reasons")
     parser.add_argument("--out", required=True)
+    parser.add_argument("--known", default="dv/known_issues.list",
+                        help="known issues: a listed test that failed is noted without data, not failed")
     parser.add_argument("--rtl", default="rtl/")
     args = parser.parse_args()
     os.makedirs(args.out, exist_ok=True)
@@ -206,12 +220,19 @@ def main():
         if unknown:
             cost.append("  runs without a time in their log: " + ", ".join(unknown))
 
+    # A failing run stops at $fatal, before Verilator writes its data. A known
+    # issue's failure is noted with the run, since its lines cannot count.
+    known = read_known(args.known)
+    notes = []
     for folder, (name, seed, outcome) in missing_runs:
-        if (name, seed) not in with_data:
+        if (name, seed) in with_data:
+            continue
+        if name in known and outcome != "PASS":
+            notes.append(f"no coverage data from {name} seed {seed} ({outcome}), a known issue")
+        else:
             failures.append(f"no coverage data from {name} seed {seed} ({outcome}) in {folder}")
 
     # Runs of the list that are not in the results
-    notes = []
     if args.list:
         listed, simulator_only = read_list(args.list, args.seeds == "first")
         for name, seed in sorted(listed - runs):
