@@ -2,7 +2,7 @@
   localparam int unsigned COV_TEST_BASE = 6000;
 
   string cov_tests[$] = '{"ecc_sibling_partial", "scrub_dropped", "scrub_tables", "scrub_grant",
-                           "random_accounts"};
+                           "random_accounts", "cpl_restart", "cpl_reenable", "fetch_page"};
 
   // Dispatch number of a test of this list, 0 when it is not one
   function automatic int unsigned cov_number(string name);
@@ -754,6 +754,143 @@
     u_axil.delay_pct = 30;
   endtask
 
+  // COMPLETION WRITES AFTER AN ERROR
+  // The first completion write of a batch is answered SLVERR, so the batch
+  // waits behind it until the restart. With a batch of one, the write after
+  // the restart holds exactly the kept completion. With a lead of commands
+  // that leaves the completion index two places before the ring end, the
+  // burst after the restart stops at the end and the rest follows from
+  // index 0.
+  task automatic cpl_restart_case(int unsigned p, int unsigned vrf, int unsigned lead,
+                                  int unsigned batch);
+    logic [31:0] data;
+    longint unsigned start;
+    int unsigned stored;
+    int unsigned size = cpl_size[p];
+    map_vrf(vrf, p, 1'b1);
+    for (int i = 0; i < lead; i++) begin
+      ins(p, vrf, FAM_V4, ip4(10, p, i, 0), 24, 20'(i));
+      wait_partition(p);
+    end
+    repeat (100) @(posedge clk);
+    reg_expect(preg(p, P_CPL_PROD), lead % size, 32'hFFFF, "CPL_PROD after the lead");
+
+    u_mem.arm_write_error(cpl_base[p], cpl_base[p] + 64'(16 * size), 0);
+    stored = stored_count[p];
+    for (int i = 0; i < batch; i++) begin
+      ins(p, vrf, FAM_V4, ip4(10, p, lead + i, 0), 24, 20'(lead + i), i == batch - 1);
+    end
+    start = cyc;
+    do begin
+      reg_read(REG_RING_STOPPED, data);
+      kick();
+      if (cyc - start > 50000) finish_fail($sformatf("RING_STOPPED bit %0d never set", p));
+    end while (!data[p]);
+    reg_expect(preg(p, P_STATUS), 32'h5, 32'h7, "STATUS after the failed write (STOPPED, SLVERR)");
+
+    // Every command of the batch runs to its end while the partition is held
+    repeat (3000) @(posedge clk);
+    kick();
+    if (stored_count[p] != stored || submitted[p].size() != batch) begin
+      fail($sformatf(
+           "partition %0d: %0d completions stored and %0d left after the failed write, expected 0 and %0d",
+           p,
+           stored_count[p] - stored,
+           submitted[p].size(),
+           batch
+           ));
+    end
+    reg_expect(preg(p, P_CPL_PROD), lead % size, 32'hFFFF, "CPL_PROD held at the failed write");
+
+    reg_write(REG_IRQ_STATUS, IRQ_RING_ERROR);
+    reg_write(preg(p, P_CTRL), CTRL_ENABLE | CTRL_RESTART);
+    wait_partition(p);
+    repeat (100) @(posedge clk);
+    reg_expect(preg(p, P_STATUS), 32'h0, 32'h1, "STATUS.STOPPED after the restart");
+    reg_expect(preg(p, P_CPL_PROD), (lead + batch) % size, 32'hFFFF, "CPL_PROD after the restart");
+  endtask
+
+  task automatic test_cpl_restart();
+    start_test(5, 4);
+    cpl_restart_case(1, 150, 0, 1);
+    cpl_restart_case(2, 151, 14, 4);
+    expect_status_count(ST_SUCCESS, 19);
+    sweep('{150, 151}, 4);
+  endtask
+
+  // RING ENABLED AGAIN WITH A WRITE IN FLIGHT
+  // Write responses take 400 cycles. Once the completion has landed, the
+  // ring is set up again before its response returns. That response belongs
+  // to the old ring and moves no index of the new one, and the next
+  // completion is written at index 0 with phase 1.
+  task automatic test_cpl_reenable();
+    int unsigned vrf = 152;
+    longint unsigned start;
+    start_test(5, 5);
+    map_vrf(vrf, 1, 1'b1);
+    ins(1, vrf, FAM_V4, ip4(10, 1, 0, 0), 24, 20'd1);
+    wait_partition(1);
+    repeat (100) @(posedge clk);
+    reg_expect(preg(1, P_CPL_PROD), 1, 32'hFFFF, "CPL_PROD after the first command");
+
+    hold_cpl[1] = 1'b1;
+    u_mem.set_latency(2, 400, 0, 0);
+    ins(1, vrf, FAM_V4, ip4(10, 1, 1, 0), 24, 20'd2);
+    start = cyc;
+    while (stored_count[1] != 2) begin
+      @(posedge clk);
+      if (cyc - start > 50000) finish_fail("second completion never written");
+    end
+    start = cyc;
+    unread[1].delete();
+    ring_setup(1, 5, 5);
+    if (cyc - start > 300) begin
+      fail($sformatf("ring set up again only %0d cycles after the write", cyc - start));
+    end
+    repeat (800) @(posedge clk);
+    reg_expect(preg(1, P_CPL_PROD), 0, 32'hFFFF, "CPL_PROD of the new ring after the old response");
+    reg_expect(preg(1, P_STATUS), 32'h0, 32'h7, "STATUS after the old write's response");
+
+    hold_cpl[1] = 1'b0;
+    u_mem.set_backpressure(100, 2, 2);
+    ins(1, vrf, FAM_V4, ip4(10, 1, 2, 0), 24, 20'd3);
+    wait_partition(1);
+    repeat (100) @(posedge clk);
+    reg_expect(preg(1, P_CPL_PROD), 1, 32'hFFFF, "CPL_PROD of the new ring after its first write");
+    expect_status_count(ST_SUCCESS, 3);
+    sweep('{vrf}, 4);
+  endtask
+
+  // COMMAND READ AT A PAGE BOUNDARY
+  // A ring of 256 commands spans two 4 KB pages. With the queue empty and
+  // CMD_CONS at 125, eight commands are rung at once: the first read stops
+  // at the page boundary after three commands and the next starts at 128.
+  task automatic test_fetch_page();
+    int unsigned vrf = 153;
+    int unsigned first_fetch;
+    bit at_boundary = 1'b0;
+    start_test(8, 5);
+    for (int i = 0; i < 125; i++) ins(0, vrf, FAM_V4, ip4(20, i, 0, 0), 16, 20'(i));
+    wait_commands();
+    reg_expect(preg(0, P_CMD_CONS), 125, 32'hFFFF, "CMD_CONS after 125 commands");
+
+    first_fetch = fetches[0].size();
+    for (int i = 125; i < 133; i++) ins(0, vrf, FAM_V4, ip4(20, i, 0, 0), 16, 20'(i), i == 132);
+    wait_commands();
+    reg_expect(preg(0, P_CMD_CONS), 133, 32'hFFFF, "CMD_CONS after 133 commands");
+    for (int i = first_fetch; i < fetches[0].size(); i++) begin
+      int unsigned last = fetches[0][i].first + fetches[0][i].beats / 2 - 1;
+      if (fetches[0][i].first / 128 != last / 128) begin
+        fail($sformatf(
+             "read of commands %0d to %0d crosses a 4 KB boundary", fetches[0][i].first, last));
+      end
+      if (fetches[0][i].first == 125 && fetches[0][i].beats == 6) at_boundary = 1'b1;
+    end
+    if (!at_boundary) fail("no read of the three commands from 125 to the page boundary");
+    expect_status_count(ST_SUCCESS, 133);
+    sweep('{vrf}, 4);
+  endtask
+
   // DISPATCH
   initial
     forever begin
@@ -791,5 +928,26 @@
     forever begin
       wait (test_go == COV_TEST_BASE + 5);
       test_random_accounts();
+      test_go = 0;
+    end
+
+  initial
+    forever begin
+      wait (test_go == COV_TEST_BASE + 6);
+      test_cpl_restart();
+      test_go = 0;
+    end
+
+  initial
+    forever begin
+      wait (test_go == COV_TEST_BASE + 7);
+      test_cpl_reenable();
+      test_go = 0;
+    end
+
+  initial
+    forever begin
+      wait (test_go == COV_TEST_BASE + 8);
+      test_fetch_page();
       test_go = 0;
     end
