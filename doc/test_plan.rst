@@ -1372,8 +1372,15 @@ target is 90% of the lines and 90% of the branches of every file.
   ``scripts/coverage/exclusions.tsv`` with its line range, a text that the
   first line must hold, and the reason. An entry whose text has moved, or
   whose points are all covered, fails the report.
+- Verilator places no counter in a branch arm that ends in ``return``
+  inside a function, so such a point reads 0 however often it runs. It is
+  excluded as not countable, with the function named in its reason.
 - Every uncovered point that is not excluded is written to
   ``uncovered.txt`` beside the report.
+- A Verilator run of ``dv/tests.list`` without data fails the report,
+  except for a failing test listed in ``dv/known_issues.list``. Its
+  ``$fatal`` ends the model before the data is written, so the report
+  names the run among its notes and its lines count for nothing.
 
 The functional bins are sampled at the ports of the update units and the
 ECC log. The testbench also counts them itself and prints the counts at

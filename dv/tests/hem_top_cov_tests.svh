@@ -2,7 +2,8 @@
   localparam int unsigned COV_TEST_BASE = 6000;
 
   string cov_tests[$] = '{"ecc_sibling_partial", "scrub_dropped", "scrub_tables", "scrub_grant",
-                           "random_accounts", "cpl_restart", "cpl_reenable", "fetch_page"};
+                           "random_accounts", "cpl_restart", "cpl_reenable", "fetch_page",
+                           "ecc_split_copies"};
 
   // Dispatch number of a test of this list, 0 when it is not one
   function automatic int unsigned cov_number(string name);
@@ -891,6 +892,101 @@
     sweep('{vrf}, 4);
   endtask
 
+  // ONE COPY BAD AT EACH OF TWO LEVELS
+  // The root node of a two-level tree is bad in copy 0 and its first leaf
+  // in copy 1, so each word is clean in one copy. A command on a key of
+  // that leaf probes again with both lanes on the key. Lane 0 stops at the
+  // root and lane 1 reads the leaf uncorrectable, so the command stops with
+  // ECC error before any write and the VRF is faulted.
+  task automatic test_ecc_split_copies();
+    int unsigned vrf = 154;
+    int unsigned leaf_stage = CFG.stages - 1;
+    int unsigned grown = 0;
+    int unsigned hits_before;
+    int unsigned leaf_ptr;
+    logic [ADDR_W-1:0] separator;
+    logic [KEY_W-1:0] key;
+    hem_root_t root;
+    hem_node_t parent;
+    hem_node_t leaf;
+    route_t route;
+    longint unsigned errors_seen[LANES];
+    start_test();
+    ecc_setup();
+
+    // Two levels
+    root = root_of(0, vrf, FAM_V4);
+    while (!root.valid || root.stage == leaf_stage) begin
+      insert_route(0, grow_route(vrf, FAM_V4));
+      wait_commands();
+      grown++;
+      root = root_of(0, vrf, FAM_V4);
+      if (grown > 300) finish_fail("vrf 154: no second level after 300 inserts");
+    end
+    if (root.stage != leaf_stage - 1) begin
+      fail($sformatf("vrf 154: root at stage %0d after a root split", root.stage));
+      return;
+    end
+    parent = written_node(root.stage, FAM_V4, int'(root.ptr));
+    leaf_ptr = int'(parent.children[0]);
+    separator = parent.entries[0].addr;
+    leaf = written_node(leaf_stage, FAM_V4, leaf_ptr);
+    key = KEY_W'(leaf.entries[0].addr[31:0]);
+
+    // Leaf bad in copy 1
+    hits_before = inject_hits;
+    inject_arm(TARGET_NODE, 1, leaf_stage, int'(FAM_V4), 1'b0, leaf_ptr, 2);
+    ins(0, vrf, FAM_V4, key, 32, 20'h54001);
+    wait_commands();
+    inject.armed = 1'b0;
+    if (inject_hits == hits_before) begin
+      fail($sformatf("vrf 154: leaf %0d not written in place", leaf_ptr));
+      return;
+    end
+
+    // Root bad in copy 0, written when a leaf above the separator splits
+    hits_before = inject_hits;
+    inject_arm(TARGET_NODE, 0, root.stage, int'(FAM_V4), 1'b0, int'(root.ptr), 2);
+    for (int i = 0; i < 400 && inject.armed; i++) begin
+      route = grow_route(vrf, FAM_V4);
+      if (ADDR_W'(route.prefix[31:0]) <= separator) continue;
+      insert_route(0, route);
+      wait_commands();
+    end
+    inject.armed = 1'b0;
+    if (inject_hits == hits_before) begin
+      fail("vrf 154: root not rewritten by the inserts above the separator");
+      return;
+    end
+    if (root_of(0, vrf, FAM_V4) != root ||
+        written_node(root.stage, FAM_V4, int'(root.ptr)).children[0] != PTR_W'(leaf_ptr)) begin
+      fail("vrf 154: root or its first leaf moved while the flips were planted");
+      return;
+    end
+
+    // Lookups answer error on both lanes
+    error_node[0] = '{valid: 1'b1, vrf: vrf, family: FAM_V4, stage: root.stage, ptr: root.ptr};
+    error_node[1] = '{valid: 1'b1, vrf: vrf, family: FAM_V4, stage: leaf_stage, ptr: leaf_ptr};
+    errors_seen = error_responses;
+    sweep('{vrf}, 8);
+    if (error_responses[0] == errors_seen[0] || error_responses[1] == errors_seen[1]) begin
+      fail($sformatf("vrf 154: %0d and %0d error answers on lanes 0 and 1",
+                     error_responses[0] - errors_seen[0], error_responses[1] - errors_seen[1]));
+    end
+
+    // The command stops before any write
+    reg_write(REG_IRQ_STATUS, IRQ_FAULT);
+    submit_refused(0, OP_INSERT, FAM_V4, vrf, key, 32);
+    wait_commands();
+    expect_fault(vrf, 1'b1, 1, vrf, "insert under a root bad in copy 0 into a leaf bad in copy 1");
+    expect_irq_fault("insert under a root bad in copy 0 into a leaf bad in copy 1");
+    sweep('{vrf}, 8);
+    errors_clear();
+    if (special_status.num() != 0) begin
+      fail($sformatf("%0d predicted completions never seen", special_status.num()));
+    end
+  endtask
+
   // DISPATCH
   initial
     forever begin
@@ -949,5 +1045,12 @@
     forever begin
       wait (test_go == COV_TEST_BASE + 8);
       test_fetch_page();
+      test_go = 0;
+    end
+
+  initial
+    forever begin
+      wait (test_go == COV_TEST_BASE + 9);
+      test_ecc_split_copies();
       test_go = 0;
     end
