@@ -3,7 +3,7 @@
 
   string cov_tests[$] = '{"ecc_sibling_partial", "scrub_dropped", "scrub_tables", "scrub_grant",
                            "random_accounts", "cpl_restart", "cpl_reenable", "fetch_page",
-                           "ecc_split_copies"};
+                           "ecc_split_copies", "insert_held_partial"};
 
   // Dispatch number of a test of this list, 0 when it is not one
   function automatic int unsigned cov_number(string name);
@@ -759,18 +759,34 @@
   // The first completion write of a batch is answered SLVERR, so the batch
   // waits behind it until the restart. With a batch of one, the write after
   // the restart holds exactly the kept completion. With a lead of commands
-  // that leaves the completion index two places before the ring end, the
-  // burst after the restart stops at the end and the rest follows from
-  // index 0.
+  // that leaves the completion index two places before the ring end, or
+  // before a 4 KB boundary of a ring of 512, the burst after the restart
+  // stops there and the rest follows in a second burst.
+  typedef struct {
+    int unsigned first;
+    int unsigned beats;
+  } cpl_burst_t;
+
+  cpl_burst_t cpl_bursts[PARTS][$];
+
+  always @(posedge clk) begin
+    if (rst_n && m_axi_awvalid && m_axi_awready && cpl_ring_of(m_axi_awaddr) >= 0) begin
+      cpl_bursts[cpl_ring_of(m_axi_awaddr)].push_back('{
+          first: int'((m_axi_awaddr - cpl_base[cpl_ring_of(m_axi_awaddr)]) >> 4),
+          beats: int'(m_axi_awlen) + 1});
+    end
+  end
+
   task automatic cpl_restart_case(int unsigned p, int unsigned vrf, int unsigned lead,
                                   int unsigned batch);
     logic [31:0] data;
     longint unsigned start;
     int unsigned stored;
     int unsigned size = cpl_size[p];
+    int unsigned room = (size < 256) ? size - lead % size : 256 - lead % 256;  // to the end or page
     map_vrf(vrf, p, 1'b1);
     for (int i = 0; i < lead; i++) begin
-      ins(p, vrf, FAM_V4, ip4(10, p, i, 0), 24, 20'(i));
+      ins(p, vrf, FAM_V4, ip4(10 + i / 256, p, i % 256, 0), 24, 20'(i));
       wait_partition(p);
     end
     repeat (100) @(posedge clk);
@@ -779,7 +795,8 @@
     u_mem.arm_write_error(cpl_base[p], cpl_base[p] + 64'(16 * size), 0);
     stored = stored_count[p];
     for (int i = 0; i < batch; i++) begin
-      ins(p, vrf, FAM_V4, ip4(10, p, lead + i, 0), 24, 20'(lead + i), i == batch - 1);
+      ins(p, vrf, FAM_V4, ip4(10 + (lead + i) / 256, p, (lead + i) % 256, 0), 24, 20'(lead + i),
+          i == batch - 1);
     end
     start = cyc;
     do begin
@@ -804,8 +821,16 @@
     reg_expect(preg(p, P_CPL_PROD), lead % size, 32'hFFFF, "CPL_PROD held at the failed write");
 
     reg_write(REG_IRQ_STATUS, IRQ_RING_ERROR);
+    cpl_bursts[p].delete();
     reg_write(preg(p, P_CTRL), CTRL_ENABLE | CTRL_RESTART);
     wait_partition(p);
+    if (cpl_bursts[p].size() == 0 || cpl_bursts[p][0].first != lead % size ||
+        cpl_bursts[p][0].beats != ((batch < room) ? batch : room)) begin
+      fail($sformatf("partition %0d: first burst after the restart of %0d at %0d, expected %0d at %0d",
+                     p, (cpl_bursts[p].size() != 0) ? cpl_bursts[p][0].beats : 0,
+                     (cpl_bursts[p].size() != 0) ? cpl_bursts[p][0].first : 0,
+                     (batch < room) ? batch : room, lead % size));
+    end
     repeat (100) @(posedge clk);
     reg_expect(preg(p, P_STATUS), 32'h0, 32'h1, "STATUS.STOPPED after the restart");
     reg_expect(preg(p, P_CPL_PROD), (lead + batch) % size, 32'hFFFF, "CPL_PROD after the restart");
@@ -815,8 +840,10 @@
     start_test(5, 4);
     cpl_restart_case(1, 150, 0, 1);
     cpl_restart_case(2, 151, 14, 4);
-    expect_status_count(ST_SUCCESS, 19);
-    sweep('{150, 151}, 4);
+    ring_setup(3, 5, 9);
+    cpl_restart_case(3, 156, 254, 4);
+    expect_status_count(ST_SUCCESS, 277);
+    sweep('{150, 151, 156}, 4);
   endtask
 
   // RING ENABLED AGAIN WITH A WRITE IN FLIGHT
@@ -987,6 +1014,93 @@
     end
   endtask
 
+  // TWO-LEAF INSERT STOPPED AT ITS START PASS
+  // The leaves on either side of a separator of the root are both full, so
+  // the insert's boundary pass splits its leaf and rewrites the root, and
+  // the words of the start pass are admitted with it and held. The root is
+  // written with flips in both copies, so the start pass meets it
+  // uncorrectable after the boundary pass has written. The insert completes
+  // as partly applied, its held words go back, and the VRF is faulted.
+  // Every lookup of the family then answers error on both lanes.
+  task automatic test_insert_held_partial();
+    int unsigned vrf = 155;
+    logic family = FAM_V4;
+    int unsigned full = max_entries(CFG, family);
+    int unsigned hits_before;
+    int unsigned faulted;
+    bit found = 1'b0;
+    tree_shape_t shape;
+    hem_node_t node;
+    hem_node_t left;
+    hem_node_t right;
+    order_key_t separator;
+    order_key_t start_key;
+    order_key_t end_key;
+    search_t start_search;
+    search_t end_search;
+    tree_addr_t start;
+    int unsigned len;
+    int unsigned root_ptr;
+    int id;
+    start_test();
+    tree_test_defaults();
+    ecc_setup();
+    damaged.delete();
+    reg_write(REG_IRQ_ENABLE, FAULT_IRQ_BIT);
+    grow_to(family, vrf, LAST_PARENT, -1, 1'b0, shape);
+    if (shape.root_stage != int'(LAST_PARENT)) begin
+      fail($sformatf("vrf %0d: root in stage %0d, planned %0d", vrf, shape.root_stage, LAST_PARENT));
+      return;
+    end
+    root_ptr = shape.ptrs[LAST_PARENT][0];
+    node = mirror_node(0, family, LAST_PARENT, root_ptr);
+
+    // A route over a separator of the root, both its leaves filled
+    for (int index = 0; index < int'(node.count) && !found; index++) begin
+      separator = entry_key(node, index);
+      left = leaf_node(family, node.children[index]);
+      right = leaf_node(family, node.children[index+1]);
+      found = span_route(vrf, family, separator, entry_key(left, 0),
+                         entry_key(right, right.count - 1), start, len);
+    end
+    if (!found) begin
+      fail($sformatf("vrf %0d: no route spans a separator of the root", vrf));
+      return;
+    end
+    start_key = {start, CODE_W'(len)};
+    end_key   = {start + block_size(family, len), CODE_W'(0)};
+    fill_leaf(vrf, family, start_key, full, shape);
+    fill_leaf(vrf, family, end_key, full, shape);
+    search_tree(vrf, family, start_key, start_search);
+    search_tree(vrf, family, end_key, end_search);
+    if (start_search.leaf < 0 || end_search.leaf < 0 || start_search.leaf == end_search.leaf ||
+        start_search.leaf_count != int'(full) || end_search.leaf_count != int'(full) ||
+        shape.root_stage != int'(LAST_PARENT) || shape.ptrs[LAST_PARENT][0] != root_ptr) begin
+      fail($sformatf("vrf %0d: set-up missed, leaves %0d and %0d holding %0d and %0d entries",
+                     vrf, start_search.leaf, end_search.leaf, start_search.leaf_count,
+                     end_search.leaf_count));
+      return;
+    end
+
+    // The root's rewrite takes the flips
+    id = model.table_id(vrf, family);
+    error_expected[0][id] = ERR_ONLY;
+    error_expected[1][id] = ERR_ONLY;
+    hits_before = inject_hits;
+    inject_arm(TARGET_NODE, BOTH_LANES, LAST_PARENT, int'(family), 1'b0, root_ptr, 2);
+    ecc_case(route_cmd(OP_INSERT, family, vrf, start, len, 20'h7E001), ST_PARTIAL, 1'b1,
+             "two-leaf insert whose start pass meets the root rewritten by its boundary pass");
+    inject.armed = 1'b0;
+    if (inject_hits == hits_before || inject_hit_address != root_ptr) begin
+      fail($sformatf("vrf %0d: flips landed in word %0d, the root is %0d", vrf,
+                     inject_hit_address, root_ptr));
+    end
+    errors_clear();
+    if (special_status.num() != 0) begin
+      fail($sformatf("%0d predicted completions never seen", special_status.num()));
+    end
+  endtask
+
   // DISPATCH
   initial
     forever begin
@@ -1052,5 +1166,12 @@
     forever begin
       wait (test_go == COV_TEST_BASE + 9);
       test_ecc_split_copies();
+      test_go = 0;
+    end
+
+  initial
+    forever begin
+      wait (test_go == COV_TEST_BASE + 10);
+      test_insert_held_partial();
       test_go = 0;
     end
