@@ -1416,6 +1416,48 @@ A bin that no test of ``make test`` can hit is listed in
 ``scripts/coverage/waived_bins.tsv`` with its reason, and a waived bin that
 is hit fails the report.
 
+These top-level tests were written to reach points that no other test
+reached.
+
+.. list-table:: Tests written for coverage
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Checks
+   * - ``cpl_restart``
+     - the first completion write of a batch answered SLVERR, with a batch
+       of one, with the completion index two places before the end of a
+       ring of 16, and two places before the 4 KB boundary of a ring of
+       512, then RESTART
+     - the partition stopped with ``CPL_PROD`` held and no completion
+       stored; after the restart the first burst starts at the failed index
+       and holds the batch, or stops at the ring end or the boundary, and
+       ``CPL_PROD`` ends past the batch
+   * - ``cpl_reenable``
+     - write responses delayed 400 cycles, and the ring set up again
+       between a completion's write and its response
+     - ``CPL_PROD`` of the new ring stays 0 after the old response, and
+       the next completion is written at index 0 with phase 1
+   * - ``fetch_page``
+     - a command ring of 256 entries, 125 commands run, then eight rung
+       with the queue empty
+     - no read crosses a 4 KB boundary, one read takes the three commands
+       from 125, and ``CMD_CONS`` reaches 133
+   * - ``ecc_split_copies``
+     - the root of a two-level IPv4 tree with two flips in copy 0 and its
+       first leaf with two flips in copy 1, then an insert into that leaf
+     - lookups answer error on both lanes, the insert completes with ECC
+       error before any write, and the VRF is faulted with
+       ``IRQ_STATUS.FAULT``
+   * - ``insert_held_partial``
+     - a two-leaf insert over a separator of the root with both leaves
+       full, and the root's rewrite by its boundary pass given two flips in
+       both copies
+     - the insert completes as partly applied, the VRF is faulted with the
+       interrupt, and every lookup of the family answers error on both
+       lanes
+
 Formal proofs
 -------------
 
