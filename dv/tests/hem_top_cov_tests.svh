@@ -2,7 +2,8 @@
   localparam int unsigned COV_TEST_BASE = 6000;
 
   string cov_tests[$] = '{"ecc_sibling_partial", "scrub_dropped", "scrub_tables", "scrub_grant",
-                           "random_accounts"};
+                           "random_accounts", "cpl_restart", "cpl_reenable", "fetch_page",
+                           "ecc_split_copies", "insert_held_partial"};
 
   // Dispatch number of a test of this list, 0 when it is not one
   function automatic int unsigned cov_number(string name);
@@ -754,6 +755,352 @@
     u_axil.delay_pct = 30;
   endtask
 
+  // COMPLETION WRITES AFTER AN ERROR
+  // The first completion write of a batch is answered SLVERR, so the batch
+  // waits behind it until the restart. With a batch of one, the write after
+  // the restart holds exactly the kept completion. With a lead of commands
+  // that leaves the completion index two places before the ring end, or
+  // before a 4 KB boundary of a ring of 512, the burst after the restart
+  // stops there and the rest follows in a second burst.
+  typedef struct {
+    int unsigned first;
+    int unsigned beats;
+  } cpl_burst_t;
+
+  cpl_burst_t cpl_bursts[PARTS][$];
+
+  always @(posedge clk) begin
+    if (rst_n && m_axi_awvalid && m_axi_awready && cpl_ring_of(m_axi_awaddr) >= 0) begin
+      cpl_bursts[cpl_ring_of(m_axi_awaddr)].push_back('{
+          first: int'((m_axi_awaddr - cpl_base[cpl_ring_of(m_axi_awaddr)]) >> 4),
+          beats: int'(m_axi_awlen) + 1});
+    end
+  end
+
+  task automatic cpl_restart_case(int unsigned p, int unsigned vrf, int unsigned lead,
+                                  int unsigned batch);
+    logic [31:0] data;
+    longint unsigned start;
+    int unsigned stored;
+    int unsigned size = cpl_size[p];
+    int unsigned room = (size < 256) ? size - lead % size : 256 - lead % 256;  // to the end or page
+    map_vrf(vrf, p, 1'b1);
+    for (int i = 0; i < lead; i++) begin
+      ins(p, vrf, FAM_V4, ip4(10 + i / 256, p, i % 256, 0), 24, 20'(i));
+      wait_partition(p);
+    end
+    repeat (100) @(posedge clk);
+    reg_expect(preg(p, P_CPL_PROD), lead % size, 32'hFFFF, "CPL_PROD after the lead");
+
+    u_mem.arm_write_error(cpl_base[p], cpl_base[p] + 64'(16 * size), 0);
+    stored = stored_count[p];
+    for (int i = 0; i < batch; i++) begin
+      ins(p, vrf, FAM_V4, ip4(10 + (lead + i) / 256, p, (lead + i) % 256, 0), 24, 20'(lead + i),
+          i == batch - 1);
+    end
+    start = cyc;
+    do begin
+      reg_read(REG_RING_STOPPED, data);
+      kick();
+      if (cyc - start > 50000) finish_fail($sformatf("RING_STOPPED bit %0d never set", p));
+    end while (!data[p]);
+    reg_expect(preg(p, P_STATUS), 32'h5, 32'h7, "STATUS after the failed write (STOPPED, SLVERR)");
+
+    // Every command of the batch runs to its end while the partition is held
+    repeat (3000) @(posedge clk);
+    kick();
+    if (stored_count[p] != stored || submitted[p].size() != batch) begin
+      fail($sformatf(
+           "partition %0d: %0d completions stored and %0d left after the failed write, expected 0 and %0d",
+           p,
+           stored_count[p] - stored,
+           submitted[p].size(),
+           batch
+           ));
+    end
+    reg_expect(preg(p, P_CPL_PROD), lead % size, 32'hFFFF, "CPL_PROD held at the failed write");
+
+    reg_write(REG_IRQ_STATUS, IRQ_RING_ERROR);
+    cpl_bursts[p].delete();
+    reg_write(preg(p, P_CTRL), CTRL_ENABLE | CTRL_RESTART);
+    wait_partition(p);
+    if (cpl_bursts[p].size() == 0 || cpl_bursts[p][0].first != lead % size ||
+        cpl_bursts[p][0].beats != ((batch < room) ? batch : room)) begin
+      fail($sformatf("partition %0d: first burst after the restart of %0d at %0d, expected %0d at %0d",
+                     p, (cpl_bursts[p].size() != 0) ? cpl_bursts[p][0].beats : 0,
+                     (cpl_bursts[p].size() != 0) ? cpl_bursts[p][0].first : 0,
+                     (batch < room) ? batch : room, lead % size));
+    end
+    repeat (100) @(posedge clk);
+    reg_expect(preg(p, P_STATUS), 32'h0, 32'h1, "STATUS.STOPPED after the restart");
+    reg_expect(preg(p, P_CPL_PROD), (lead + batch) % size, 32'hFFFF, "CPL_PROD after the restart");
+  endtask
+
+  task automatic test_cpl_restart();
+    start_test(5, 4);
+    cpl_restart_case(1, 150, 0, 1);
+    cpl_restart_case(2, 151, 14, 4);
+    ring_setup(3, 5, 9);
+    cpl_restart_case(3, 156, 254, 4);
+    expect_status_count(ST_SUCCESS, 277);
+    sweep('{150, 151, 156}, 4);
+  endtask
+
+  // RING ENABLED AGAIN WITH A WRITE IN FLIGHT
+  // Write responses take 400 cycles. Once the completion has landed, the
+  // ring is set up again before its response returns. That response belongs
+  // to the old ring and moves no index of the new one, and the next
+  // completion is written at index 0 with phase 1.
+  task automatic test_cpl_reenable();
+    int unsigned vrf = 152;
+    longint unsigned start;
+    start_test(5, 5);
+    map_vrf(vrf, 1, 1'b1);
+    ins(1, vrf, FAM_V4, ip4(10, 1, 0, 0), 24, 20'd1);
+    wait_partition(1);
+    repeat (100) @(posedge clk);
+    reg_expect(preg(1, P_CPL_PROD), 1, 32'hFFFF, "CPL_PROD after the first command");
+
+    hold_cpl[1] = 1'b1;
+    u_mem.set_latency(2, 400, 0, 0);
+    ins(1, vrf, FAM_V4, ip4(10, 1, 1, 0), 24, 20'd2);
+    start = cyc;
+    while (stored_count[1] != 2) begin
+      @(posedge clk);
+      if (cyc - start > 50000) finish_fail("second completion never written");
+    end
+    start = cyc;
+    unread[1].delete();
+    ring_setup(1, 5, 5);
+    if (cyc - start > 300) begin
+      fail($sformatf("ring set up again only %0d cycles after the write", cyc - start));
+    end
+    repeat (800) @(posedge clk);
+    reg_expect(preg(1, P_CPL_PROD), 0, 32'hFFFF, "CPL_PROD of the new ring after the old response");
+    reg_expect(preg(1, P_STATUS), 32'h0, 32'h7, "STATUS after the old write's response");
+
+    hold_cpl[1] = 1'b0;
+    u_mem.set_backpressure(100, 2, 2);
+    ins(1, vrf, FAM_V4, ip4(10, 1, 2, 0), 24, 20'd3);
+    wait_partition(1);
+    repeat (100) @(posedge clk);
+    reg_expect(preg(1, P_CPL_PROD), 1, 32'hFFFF, "CPL_PROD of the new ring after its first write");
+    expect_status_count(ST_SUCCESS, 3);
+    sweep('{vrf}, 4);
+  endtask
+
+  // COMMAND READ AT A PAGE BOUNDARY
+  // A ring of 256 commands spans two 4 KB pages. With the queue empty and
+  // CMD_CONS at 125, eight commands are rung at once: the first read stops
+  // at the page boundary after three commands and the next starts at 128.
+  task automatic test_fetch_page();
+    int unsigned vrf = 153;
+    int unsigned first_fetch;
+    bit at_boundary = 1'b0;
+    start_test(8, 5);
+    for (int i = 0; i < 125; i++) ins(0, vrf, FAM_V4, ip4(20, i, 0, 0), 16, 20'(i));
+    wait_commands();
+    reg_expect(preg(0, P_CMD_CONS), 125, 32'hFFFF, "CMD_CONS after 125 commands");
+
+    first_fetch = fetches[0].size();
+    for (int i = 125; i < 133; i++) ins(0, vrf, FAM_V4, ip4(20, i, 0, 0), 16, 20'(i), i == 132);
+    wait_commands();
+    reg_expect(preg(0, P_CMD_CONS), 133, 32'hFFFF, "CMD_CONS after 133 commands");
+    for (int i = first_fetch; i < fetches[0].size(); i++) begin
+      int unsigned last = fetches[0][i].first + fetches[0][i].beats / 2 - 1;
+      if (fetches[0][i].first / 128 != last / 128) begin
+        fail($sformatf(
+             "read of commands %0d to %0d crosses a 4 KB boundary", fetches[0][i].first, last));
+      end
+      if (fetches[0][i].first == 125 && fetches[0][i].beats == 6) at_boundary = 1'b1;
+    end
+    if (!at_boundary) fail("no read of the three commands from 125 to the page boundary");
+    expect_status_count(ST_SUCCESS, 133);
+    sweep('{vrf}, 4);
+  endtask
+
+  // ONE COPY BAD AT EACH OF TWO LEVELS
+  // The root node of a two-level tree is bad in copy 0 and its first leaf
+  // in copy 1, so each word is clean in one copy. A command on a key of
+  // that leaf probes again with both lanes on the key. Lane 0 stops at the
+  // root and lane 1 reads the leaf uncorrectable, so the command stops with
+  // ECC error before any write and the VRF is faulted.
+  task automatic test_ecc_split_copies();
+    int unsigned vrf = 154;
+    int unsigned leaf_stage = CFG.stages - 1;
+    int unsigned grown = 0;
+    int unsigned hits_before;
+    int unsigned leaf_ptr;
+    logic [ADDR_W-1:0] separator;
+    logic [KEY_W-1:0] key;
+    hem_root_t root;
+    hem_node_t parent;
+    hem_node_t leaf;
+    route_t route;
+    longint unsigned errors_seen[LANES];
+    start_test();
+    ecc_setup();
+
+    // Two levels
+    root = root_of(0, vrf, FAM_V4);
+    while (!root.valid || root.stage == leaf_stage) begin
+      insert_route(0, grow_route(vrf, FAM_V4));
+      wait_commands();
+      grown++;
+      root = root_of(0, vrf, FAM_V4);
+      if (grown > 300) finish_fail("vrf 154: no second level after 300 inserts");
+    end
+    if (root.stage != leaf_stage - 1) begin
+      fail($sformatf("vrf 154: root at stage %0d after a root split", root.stage));
+      return;
+    end
+    parent = written_node(root.stage, FAM_V4, int'(root.ptr));
+    leaf_ptr = int'(parent.children[0]);
+    separator = parent.entries[0].addr;
+    leaf = written_node(leaf_stage, FAM_V4, leaf_ptr);
+    key = KEY_W'(leaf.entries[0].addr[31:0]);
+
+    // Leaf bad in copy 1
+    hits_before = inject_hits;
+    inject_arm(TARGET_NODE, 1, leaf_stage, int'(FAM_V4), 1'b0, leaf_ptr, 2);
+    ins(0, vrf, FAM_V4, key, 32, 20'h54001);
+    wait_commands();
+    inject.armed = 1'b0;
+    if (inject_hits == hits_before) begin
+      fail($sformatf("vrf 154: leaf %0d not written in place", leaf_ptr));
+      return;
+    end
+
+    // Root bad in copy 0, written when a leaf above the separator splits
+    hits_before = inject_hits;
+    inject_arm(TARGET_NODE, 0, root.stage, int'(FAM_V4), 1'b0, int'(root.ptr), 2);
+    for (int i = 0; i < 400 && inject.armed; i++) begin
+      route = grow_route(vrf, FAM_V4);
+      if (ADDR_W'(route.prefix[31:0]) <= separator) continue;
+      insert_route(0, route);
+      wait_commands();
+    end
+    inject.armed = 1'b0;
+    if (inject_hits == hits_before) begin
+      fail("vrf 154: root not rewritten by the inserts above the separator");
+      return;
+    end
+    if (root_of(0, vrf, FAM_V4) != root ||
+        written_node(root.stage, FAM_V4, int'(root.ptr)).children[0] != PTR_W'(leaf_ptr)) begin
+      fail("vrf 154: root or its first leaf moved while the flips were planted");
+      return;
+    end
+
+    // Lookups answer error on both lanes
+    error_node[0] = '{valid: 1'b1, vrf: vrf, family: FAM_V4, stage: root.stage, ptr: root.ptr};
+    error_node[1] = '{valid: 1'b1, vrf: vrf, family: FAM_V4, stage: leaf_stage, ptr: leaf_ptr};
+    errors_seen = error_responses;
+    sweep('{vrf}, 8);
+    if (error_responses[0] == errors_seen[0] || error_responses[1] == errors_seen[1]) begin
+      fail($sformatf("vrf 154: %0d and %0d error answers on lanes 0 and 1",
+                     error_responses[0] - errors_seen[0], error_responses[1] - errors_seen[1]));
+    end
+
+    // The command stops before any write
+    reg_write(REG_IRQ_STATUS, IRQ_FAULT);
+    submit_refused(0, OP_INSERT, FAM_V4, vrf, key, 32);
+    wait_commands();
+    expect_fault(vrf, 1'b1, 1, vrf, "insert under a root bad in copy 0 into a leaf bad in copy 1");
+    expect_irq_fault("insert under a root bad in copy 0 into a leaf bad in copy 1");
+    sweep('{vrf}, 8);
+    errors_clear();
+    if (special_status.num() != 0) begin
+      fail($sformatf("%0d predicted completions never seen", special_status.num()));
+    end
+  endtask
+
+  // TWO-LEAF INSERT STOPPED AT ITS START PASS
+  // The leaves on either side of a separator of the root are both full, so
+  // the insert's boundary pass splits its leaf and rewrites the root, and
+  // the words of the start pass are admitted with it and held. The root is
+  // written with flips in both copies, so the start pass meets it
+  // uncorrectable after the boundary pass has written. The insert completes
+  // as partly applied, its held words go back, and the VRF is faulted.
+  // Every lookup of the family then answers error on both lanes.
+  task automatic test_insert_held_partial();
+    int unsigned vrf = 155;
+    logic family = FAM_V4;
+    int unsigned full = max_entries(CFG, family);
+    int unsigned hits_before;
+    int unsigned faulted;
+    bit found = 1'b0;
+    tree_shape_t shape;
+    hem_node_t node;
+    hem_node_t left;
+    hem_node_t right;
+    order_key_t separator;
+    order_key_t start_key;
+    order_key_t end_key;
+    search_t start_search;
+    search_t end_search;
+    tree_addr_t start;
+    int unsigned len;
+    int unsigned root_ptr;
+    int id;
+    start_test();
+    tree_test_defaults();
+    ecc_setup();
+    damaged.delete();
+    reg_write(REG_IRQ_ENABLE, FAULT_IRQ_BIT);
+    grow_to(family, vrf, LAST_PARENT, -1, 1'b0, shape);
+    if (shape.root_stage != int'(LAST_PARENT)) begin
+      fail($sformatf("vrf %0d: root in stage %0d, planned %0d", vrf, shape.root_stage, LAST_PARENT));
+      return;
+    end
+    root_ptr = shape.ptrs[LAST_PARENT][0];
+    node = mirror_node(0, family, LAST_PARENT, root_ptr);
+
+    // A route over a separator of the root, both its leaves filled
+    for (int index = 0; index < int'(node.count) && !found; index++) begin
+      separator = entry_key(node, index);
+      left = leaf_node(family, node.children[index]);
+      right = leaf_node(family, node.children[index+1]);
+      found = span_route(vrf, family, separator, entry_key(left, 0),
+                         entry_key(right, right.count - 1), start, len);
+    end
+    if (!found) begin
+      fail($sformatf("vrf %0d: no route spans a separator of the root", vrf));
+      return;
+    end
+    start_key = {start, CODE_W'(len)};
+    end_key   = {start + block_size(family, len), CODE_W'(0)};
+    fill_leaf(vrf, family, start_key, full, shape);
+    fill_leaf(vrf, family, end_key, full, shape);
+    search_tree(vrf, family, start_key, start_search);
+    search_tree(vrf, family, end_key, end_search);
+    if (start_search.leaf < 0 || end_search.leaf < 0 || start_search.leaf == end_search.leaf ||
+        start_search.leaf_count != int'(full) || end_search.leaf_count != int'(full) ||
+        shape.root_stage != int'(LAST_PARENT) || shape.ptrs[LAST_PARENT][0] != root_ptr) begin
+      fail($sformatf("vrf %0d: set-up missed, leaves %0d and %0d holding %0d and %0d entries",
+                     vrf, start_search.leaf, end_search.leaf, start_search.leaf_count,
+                     end_search.leaf_count));
+      return;
+    end
+
+    // The root's rewrite takes the flips
+    id = model.table_id(vrf, family);
+    error_expected[0][id] = ERR_ONLY;
+    error_expected[1][id] = ERR_ONLY;
+    hits_before = inject_hits;
+    inject_arm(TARGET_NODE, BOTH_LANES, LAST_PARENT, int'(family), 1'b0, root_ptr, 2);
+    ecc_case(route_cmd(OP_INSERT, family, vrf, start, len, 20'h7E001), ST_PARTIAL, 1'b1,
+             "two-leaf insert whose start pass meets the root rewritten by its boundary pass");
+    inject.armed = 1'b0;
+    if (inject_hits == hits_before || inject_hit_address != root_ptr) begin
+      fail($sformatf("vrf %0d: flips landed in word %0d, the root is %0d", vrf,
+                     inject_hit_address, root_ptr));
+    end
+    errors_clear();
+    if (special_status.num() != 0) begin
+      fail($sformatf("%0d predicted completions never seen", special_status.num()));
+    end
+  endtask
+
   // DISPATCH
   initial
     forever begin
@@ -791,5 +1138,40 @@
     forever begin
       wait (test_go == COV_TEST_BASE + 5);
       test_random_accounts();
+      test_go = 0;
+    end
+
+  initial
+    forever begin
+      wait (test_go == COV_TEST_BASE + 6);
+      test_cpl_restart();
+      test_go = 0;
+    end
+
+  initial
+    forever begin
+      wait (test_go == COV_TEST_BASE + 7);
+      test_cpl_reenable();
+      test_go = 0;
+    end
+
+  initial
+    forever begin
+      wait (test_go == COV_TEST_BASE + 8);
+      test_fetch_page();
+      test_go = 0;
+    end
+
+  initial
+    forever begin
+      wait (test_go == COV_TEST_BASE + 9);
+      test_ecc_split_copies();
+      test_go = 0;
+    end
+
+  initial
+    forever begin
+      wait (test_go == COV_TEST_BASE + 10);
+      test_insert_held_partial();
       test_go = 0;
     end
