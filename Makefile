@@ -16,6 +16,9 @@ TOP ?= hem_top
 # Simulation models of the SRAM macros. Synthesis keeps every module they
 # declare as a black box.
 MODELS ?= $(wildcard dv/models/*.sv dv/models/*.v)
+# Checkers bound to the design in simulation only. They stay out of
+# synthesis and of the lint of the synthesized build.
+CHECKERS ?= rtl/update/hem_tree_engine_check.sv
 MACROS = $(shell sed -n 's/^[[:space:]]*module[[:space:]]\+\([A-Za-z_][A-Za-z0-9_]*\).*/\1/p' $(MODELS) /dev/null)
 
 # Shipped builds and their configuration
@@ -36,6 +39,8 @@ LINT_RUNS := $(foreach build,$(BUILDS),$(foreach mode,sim synth,\
   lint-verilator-$(build)-$(mode) lint-slang-$(build)-$(mode)))
 DEFINE_sim :=
 DEFINE_synth := SYNTHESIS
+FILES_sim = $(CHECKERS)
+FILES_synth :=
 VLT_WAIVERS_sim := lint/verilator_sim.vlt
 VLT_WAIVERS_synth :=
 
@@ -66,14 +71,14 @@ $(filter lint-verilator-%,$(LINT_RUNS)): lint-verilator-%: | $(BUILD)/lint
 	$(VERILATOR_LINT) $(VLT_WAIVERS_$(call lint_mode,$@)) \
 	  --top-module $(VLT_TOP_$(call lint_build,$@)) \
 	  $(addprefix +define+,$(DEFINE_$(call lint_mode,$@))) \
-	  -f $(RTL_LIST) $(MODELS) $(VLT_FILES_$(call lint_build,$@)) 2>&1 | tee $(BUILD)/lint/$@.log
+	  -f $(RTL_LIST) $(FILES_$(call lint_mode,$@)) $(MODELS) $(VLT_FILES_$(call lint_build,$@)) 2>&1 | tee $(BUILD)/lint/$@.log
 
 $(filter lint-slang-%,$(LINT_RUNS)): lint-slang-%: | $(BUILD)/lint
 	@echo "== $@"
 	$(SLANG_LINT) --top $(TOP) \
 	  $(addprefix -G CFG=,$(CFG_$(call lint_build,$@))) \
 	  $(addprefix -D ,$(DEFINE_$(call lint_mode,$@))) \
-	  -f $(RTL_LIST) $(MODELS) 2>&1 | tee $(BUILD)/lint/$@.log
+	  -f $(RTL_LIST) $(FILES_$(call lint_mode,$@)) $(MODELS) 2>&1 | tee $(BUILD)/lint/$@.log
 
 # TEST
 test:
@@ -140,7 +145,7 @@ GATE_JOINED_DIR = $(BUILD)/gate-joined
 GATE_JOINED = $(GATE_JOINED_DIR)/block/assembled.v
 GATE_FILES = $(if $(filter joined,$(GATE_NETLIST)),$(GATE_JOINED),$(GATE_NETLIST))
 GATE_CELLS ?= $(wildcard $(PLATFORM_DIR)/verilog/stdcell/*RVT*.v) $(PLATFORM_DIR)/verilog/stdcell/empty.v
-GATE_DESIGN = $(if $(GATE_RTL),+define+TB_GATE_RTL $(shell grep -v '^[[:space:]]*\(//\|\#\|$$\)' $(RTL_LIST)),\
+GATE_DESIGN = $(if $(GATE_RTL),+define+TB_GATE_RTL $(shell grep -v '^[[:space:]]*\(//\|\#\|$$\)' $(RTL_LIST)) $(CHECKERS),\
   $(filter %/hem_pkg.sv,$(shell cat $(RTL_LIST))) $(GATE_CELLS) $(GATE_FILES))
 GATE_SEED ?= 1
 GATE_THREADS ?= 1

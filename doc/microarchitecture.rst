@@ -552,6 +552,11 @@ that carry another id (a scrubber read, an older wave) are ignored.
 
 The engine file itself holds the control state machine and connects the
 modules above. Each module sees the states it acts in as single flags.
+The engine's assertions are in ``hem_tree_engine_check``, which the
+simulation file lists bind to every instance of the engine. Its ports
+take the engine's ports and internal signals by name, and the states it
+judges as flags, so it holds no copy of their encoding. Synthesis and the
+lint of the synthesized build never read it.
 
 A tree command runs through these steps:
 

@@ -1,6 +1,7 @@
 +incdir+dv/tb
 +incdir+dv/tests
 -f rtl/hem.f
+rtl/update/hem_tree_engine_check.sv
 -y dv/models
 +libext+.sv
 dv/tb/hem_ref_pkg.sv

@@ -181,6 +181,18 @@ module hem_tree_engine
 
   assign wave_accept = wave_valid_o && wave_ready_i;
 
+  // READ BY THE BOUND CHECKER ONLY
+  // The assertions are in hem_tree_engine_check, which simulation binds here.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic cpl_taken;
+  logic edit_done;
+  logic plan_valid;
+  logic walk_busy;
+  logic build_start;
+  logic build_insert;
+  logic [MAX_STAGES-1:0] free_split;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // DECISION REGISTERS
   logic two_leaf;  // first probe of a two-leaf insert
   logic split_start;  // decision starts the passes of a split delete
@@ -200,7 +212,6 @@ module hem_tree_engine
   logic [OVF_IDX_W-1:0] ovf_write_index;
   hem_free_t free_one;
   logic delta;
-  logic cpl_taken;
   logic [MAX_STAGES-1:0] split;  // insert: nodes that split
   logic root_split;
   logic [MAX_STAGES-1:0] borrow;  // delete: levels that borrow
@@ -274,7 +285,6 @@ module hem_tree_engine
   hem_node_t edit_node;
   hem_node_t edit_held;
   logic edit_started;
-  logic edit_done;
   logic edit_counted;  // found and count known, entries a cycle later
   logic edit_found;
   logic edit_bound_found;
@@ -327,7 +337,6 @@ module hem_tree_engine
   logic                        plan_ready;
   logic                        plan_start;
   logic                        decide_view;  // the decision's inputs are final
-  logic                        plan_valid;
   logic [ MAX_STAGES-1:0]      plan_split;
   logic [ MAX_STAGES-1:0]      plan_bound_split;
   logic                        plan_root_split;
@@ -602,7 +611,6 @@ module hem_tree_engine
   logic                    walk_done;
   logic                    walk_finished;
   logic                    walk_error;
-  logic                    walk_busy;
   logic                    written;
   logic                    resume;
   hem_ctx_t                walk_ctx;
@@ -855,8 +863,6 @@ module hem_tree_engine
   // the path buffers (left in lane 0's, right in lane 1's) and carries its
   // median up. A merge or borrow rebuilds the underfull node with its
   // sibling, and the parent is rewritten in place or carried up.
-  logic                     build_start;
-  logic                     build_insert;
   logic       [STAGE_W-1:0] build_stage;
   logic                     build_enter;
   logic                     build_split;
@@ -1055,7 +1061,6 @@ module hem_tree_engine
   logic      [   STAGE_W-1:0] inner_write_stage;
   hem_node_t                  inner_write_node;
   logic      [     PTR_W-1:0] inner_write_ptr;
-  logic      [MAX_STAGES-1:0] free_split;
 
   hem_write_set u_write_set (
       .clk               (clk),
@@ -1358,149 +1363,5 @@ module hem_tree_engine
       .adm_valid_o    (adm_valid_o),
       .adm_o          (adm_o)
   );
-
-  // Kept for the assertions below only.
-  logic unused_assertion_state;
-  assign unused_assertion_state = ^{
-    plan_valid,
-    edit_done,
-    cpl_taken,
-    walk_busy,
-    build_start,
-    build_insert,
-    free_split
-  };
-
-  // ASSERTIONS
-  // Lint reads the reset in disable iff as a synchronous use of rst_n.
-  // verilator lint_off SYNCASYNCNET
-`ifndef SYNTHESIS
-  // The checks read only the fields they judge.
-  /* verilator lint_off UNUSEDSIGNAL */
-  // A non-root node written by a tree wave holds at least the minimum fill.
-  function automatic bit fill_ok(hem_wave_t wave, logic [STAGE_W-1:0] old_root_stage,
-                                 logic root_grew);
-    for (int unsigned a = 0; a < WAVE_WRITES; a++) begin
-      if (wave.ops[a].valid && wave.ops[a].target == TGT_NODE &&
-          wave.ops[a].stage != (root_grew ? old_root_stage - 1'b1 : old_root_stage) &&
-          32'(wave.ops[a].node.count) < min_entries(
-              CFG, wave.ops[a].family
-          )) begin
-        return 1'b0;
-      end
-    end
-    return 1'b1;
-  endfunction
-
-  // Words the command hands to deferred free, written by one of its waves.
-  function automatic bit writes_freed(hem_wave_t wave, logic [MAX_STAGES-1:0] freed,
-                                      logic [MAX_STAGES-1:0][PTR_W-1:0] ptr);
-    for (int unsigned a = 0; a < WAVE_WRITES; a++) begin
-      if (wave.ops[a].valid && wave.ops[a].target == TGT_NODE &&
-          freed[wave.ops[a].stage] && wave.ops[a].addr == ptr[wave.ops[a].stage]) begin
-        return 1'b1;
-      end
-    end
-    return 1'b0;
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  assert property (@(posedge clk) disable iff (!rst_n) step_valid_o |-> cpl_taken == step_o.finished)
-  else $error("hem_tree_engine: step and completion disagree");
-
-  // Waves of the engine may still be in the pipeline when the walk starts,
-  // because its first probe follows their bubbles.
-  assert property (@(posedge clk) disable iff (!rst_n)
-      walk_valid_o |-> !offer && !simple_pending && !tree_pending)
-  else $error("hem_tree_engine: walk offered before every write wave of the engine was taken");
-
-  assert property (@(posedge clk) disable iff (!rst_n) wave_valid_o |-> !walk_busy)
-  else $error("hem_tree_engine: wave offered while a walk runs");
-
-  assert property (@(posedge clk) disable iff (!rst_n)
-      state_q == S_WALK && walk_done && !walk_error |-> walk_finished || !cpl_taken)
-  else $error("hem_tree_engine: walk after the completion");
-
-  assert property (@(posedge clk) disable iff (!rst_n)
-      wave_valid_o && state_q == S_WRITE && edit_tree |-> fill_ok(
-      wave_o, root_stage, root_split
-  ))
-  else $error("hem_tree_engine: non-root node written below the minimum fill");
-
-  // Split words are popped fresh, so no wave of the command writes a word it
-  // is about to free, and none is offered once frees are handed over.
-  assert property (@(posedge clk) disable iff (!rst_n)
-      wave_valid_o && state_q == S_WRITE |-> !writes_freed(
-      wave_o, free_split, path_ptr[0]
-  ))
-  else $error("hem_tree_engine: wave writes a word that goes to deferred free");
-
-  // A word goes to deferred free, and the completion out, no earlier than
-  // the cycle in which the last write wave is taken, and never while a wave
-  // of the command waits on offer or is still to be built.
-  assert property (@(posedge clk) disable iff (!rst_n)
-      free_valid_o |-> write_taken ||
-      (state_q == S_FREE && !offer && !simple_pending && !tree_pending))
-  else $error("hem_tree_engine: word freed before the last write wave was taken");
-
-  assert property (@(posedge clk) disable iff (!rst_n)
-      cpl_valid_o |-> write_taken ||
-      (state_q == S_CPL && !offer && !simple_pending && !tree_pending && !walk_busy))
-  else $error("hem_tree_engine: completion before the last write wave was taken");
-
-  assert property (@(posedge clk) disable iff (!rst_n)
-      write_taken |=> !simple_pending && !tree_pending)
-  else $error("hem_tree_engine: write wave owed after the last one was taken");
-
-  // The cascade splits exactly the nodes that admission paid for.
-  assert property (@(posedge clk) disable iff (!rst_n)
-      build_split && split_done |-> split_fits == !split[build_stage])
-  else $error("hem_tree_engine: split at stage %0d not in the plan", build_stage);
-
-  assert property (@(posedge clk) disable iff (!rst_n)
-      build_done && build_split |-> (build_at_root && !split_fits) == root_split)
-  else $error("hem_tree_engine: root split not in the plan");
-
-  assert property (@(posedge clk) disable iff (!rst_n)
-      state_q == S_BUILD && build_start && build_insert |-> 32'(build_stage) < LEAF_STAGE
-      && path_seen[0][build_stage] && build_stage >= root_stage)
-  else $error("hem_tree_engine: cascade left the captured path");
-
-  assert property (@(posedge clk) disable iff (!rst_n)
-      state_q == S_DECIDE && decide_status == ST_SUCCESS && decide_edit && root_split == 1'b0
-      && plan_root_split |-> 32'(root_stage) > first_stage(
-      CFG, family
-  ))
-  else $error("hem_tree_engine: root split planned at the top level");
-
-  assert property (@(posedge clk) disable iff (!rst_n)
-      build_join && build_start |-> (borrow[build_stage] || merge[build_stage])
-      && build_stage > root_stage)
-  else $error("hem_tree_engine: merge cascade at stage %0d not in the plan", build_stage);
-
-  assert property (@(posedge clk) disable iff (!rst_n)
-      state_q == S_JUDGE |-> read_pending == '0 && flight == '0)
-  else $error("hem_tree_engine: merge judged before its siblings were read");
-
-  assert property (@(posedge clk) disable iff (!rst_n) state_q == S_DECIDE |-> plan_valid)
-  else $error("hem_tree_engine: decision without its plan");
-
-  assert property (@(posedge clk) disable iff (!rst_n)
-      state_q == S_DECIDE && tree_cmd |-> edit_done)
-  else $error("hem_tree_engine: decision before the leaf edit is done");
-
-  assert property (@(posedge clk) disable iff (!rst_n)
-      state_q == S_DECIDE && tree_cmd && map_ok && !map_faulted && root_valid &&
-      !rsp[0].error && !rsp[1].error
-      |-> path_seen[0][LEAF_STAGE] && (path_seen[1][LEAF_STAGE] || sibling_held))
-  else $error("hem_tree_engine: probe of a valid root returned no leaf");
-
-  assert property (@(posedge clk) disable iff (!rst_n)
-      state_q == S_DECIDE && map_ok |->
-      (!cmd_default || default_seen || default_error) &&
-      (cmd_default || !cmd_overflow || ovf_seen))
-  else $error("hem_tree_engine: probe wave ended without its answer");
-`endif
-  // verilator lint_on SYNCASYNCNET
 
 endmodule

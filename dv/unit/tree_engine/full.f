@@ -4,4 +4,5 @@ rtl/pkg/hem_pkg.sv
 +libext+.sv
 rtl/update/hem_walk_ctrl.sv
 rtl/update/hem_tree_engine.sv
+rtl/update/hem_tree_engine_check.sv
 dv/unit/tree_engine/tb_tree_engine_full.sv
