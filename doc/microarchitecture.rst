@@ -680,6 +680,17 @@ reads uncorrectable starts no retry. The capture drops that word, the
 sibling counts as missing, and it is read in a wave that returns both
 copies.
 
+A sibling read in a wave is taken from lane 0's tap of its stage when the
+tap carries the id of one of the engine's waves in flight and the word's
+pointer. Each stage is matched on its own tap's id. The taps of two
+bubbles never meet in one cycle, because bubbles are a frame apart,
+stages three cycles apart, and the sequencer refuses a frame length that
+is a multiple of three while more than one wave is in flight, and every
+frame length at which its two-bit ids could not tell the waves in flight
+apart. No test can therefore show a stage taking another wave's tap, and
+an assertion of ``hem_sibling_read`` checks that the valid node taps of a
+cycle carry one id.
+
 Range walk
 ~~~~~~~~~~
 

@@ -130,20 +130,22 @@ module hem_sibling_read
   assign read_ptr_o     = read_ptr_q;
 
   // SIBLING TAPS
+  // Each stage's tap is matched against the engine's waves in flight on its
+  // own id.
   logic [MAX_STAGES-1:0] sibling_tap;
-  logic                  sibling_wave;
+  logic [MAX_STAGES-1:0] sibling_wave;
 
   always_comb begin
-    sibling_wave = 1'b0;
-    for (int unsigned i = 0; i < MAX_WAVES; i++) begin
-      for (int unsigned stage = 0; stage < MAX_STAGES; stage++) begin
+    sibling_wave = '0;
+    for (int unsigned stage = 0; stage < MAX_STAGES; stage++) begin
+      for (int unsigned i = 0; i < MAX_WAVES; i++) begin
         if (FLIGHT_W'(i) < flight_i && tap_node_i[family_i][stage].wave == flight_id_i[i]) begin
-          sibling_wave = 1'b1;
+          sibling_wave[stage] = 1'b1;
         end
       end
     end
     for (int unsigned stage = 0; stage < MAX_STAGES; stage++) begin
-      sibling_tap[stage] = reading_i && sibling_wave && tap_node_i[family_i][stage].valid &&
+      sibling_tap[stage] = reading_i && sibling_wave[stage] && tap_node_i[family_i][stage].valid &&
           read_ptr_q[stage] == tap_node_i[family_i][stage].ptr;
     end
   end
@@ -154,8 +156,25 @@ module hem_sibling_read
   // Lint reads the reset in disable iff as a synchronous use of rst_n.
   // verilator lint_off SYNCASYNCNET
 `ifndef SYNTHESIS
+  function automatic bit one_tap_wave(hem_tap_node_t [MAX_STAGES-1:0] taps);
+    for (int unsigned stage = 0; stage < MAX_STAGES; stage++) begin
+      for (int unsigned other = 0; other < MAX_STAGES; other++) begin
+        if (taps[stage].valid && taps[other].valid && taps[stage].wave != taps[other].wave) begin
+          return 1'b0;
+        end
+      end
+    end
+    return 1'b1;
+  endfunction
+
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(sibling_tap))
   else $error("hem_sibling_read: two sibling taps in a cycle");
+
+  // Bubbles are a frame apart and stages three cycles apart, and the
+  // sequencer refuses every frame length at which two bubbles reach node
+  // stages in one cycle, so the valid taps of a cycle carry one wave id.
+  assert property (@(posedge clk) disable iff (!rst_n) one_tap_wave(tap_node_i[family_i]))
+  else $error("hem_sibling_read: node taps of two waves in one cycle");
 
   // Reads are only ever taken off the set the plan leaves.
   assert property (@(posedge clk) disable iff (!rst_n) !plan_last |=> (read_pending_q & ~$past(
