@@ -518,7 +518,7 @@ that carry another id (a scrubber read, an older wave) are ignored.
      - the split or merge cascade from the leaf up, one level at a time,
        over ``hem_node_split`` and ``hem_node_join``
    * - ``hem_pop_seq``
-     - the word pops of an admitted command, one at a time, and the
+     - the word pops of an admitted command, two in flight, and the
        pointers they return
    * - ``hem_wave_build``
      - probe, read and write waves, packed three operations to a wave
@@ -591,6 +591,12 @@ A tree command runs through these steps:
    words per node, one of which is shadow. A borrow pops two shadow words,
    a merge one, and a new root one that is not shadow. A delete with no
    read owed is judged in its decision and goes straight to admission.
+   The allocator takes a pop in every cycle and answers each two cycles
+   later, in order, so the engine asks for the next word before the one
+   before it is answered, with at most two in flight. The two words of a
+   leaf split then take four cycles instead of six, and in the top-level
+   two-leaf test 43 of 52 inserts that split made their first write wave
+   in the slot 50 cycles after their probe instead of 60.
 5. The cascade runs from the leaf up, one level at a time: two cycles per
    split and three per merge or borrow. Left halves and merged nodes go to
    lane 0's buffer, right halves to lane 1's.

@@ -1,4 +1,4 @@
-// Word pops of an admitted command, one at a time, into the pointers the cascade links.
+// Word pops of an admitted command, two in flight, into the pointers the cascade links.
 module hem_pop_seq
   import hem_pkg::*;
 (
@@ -31,18 +31,27 @@ module hem_pop_seq
     output logic [PTR_W-1:0] new_root_ptr_o
 );
 
+  localparam int unsigned IN_FLIGHT = 2;  // pops asked for and not yet answered
+
+  // A pop is answered two cycles after it is asked for and the allocator
+  // takes one in every cycle, so a second pop goes out before the first is
+  // answered. Answers come in the order the pops were asked for.
+  typedef struct packed {
+    logic                  one;
+    logic [MAX_STAGES-1:0] left;
+    logic [MAX_STAGES-1:0] right;
+    logic                  root;
+  } pick_t;
+
   logic                  pop_one_q;
   logic [MAX_STAGES-1:0] pop_left_q;
   logic [MAX_STAGES-1:0] pop_right_q;
   logic                  pop_root_q;
-  logic                  pop_busy_q;
   logic                  pop_any;
 
   assign pop_any = pop_one_q || pop_left_q != '0 || pop_right_q != '0 || pop_root_q;
 
-  // NEXT POP
-  // The single word of a new leaf or overflow entry, then both halves of
-  // every split, then the new root.
+  // NEXT WORD
   logic                  pick_one;
   logic [MAX_STAGES-1:0] pick_left;
   logic [MAX_STAGES-1:0] pick_right;
@@ -81,11 +90,11 @@ module hem_pop_seq
     end
   end
 
-  // POPS LEFT
-  logic                  held_one_q;
-  logic [MAX_STAGES-1:0] held_left_q;
-  logic [MAX_STAGES-1:0] held_right_q;
-  logic                  held_root_q;
+  // POPS LEFT TO ASK FOR
+  logic [1:0] flight_q;  // pops in flight
+  logic       answer;
+
+  assign answer = flight_q != '0 && pop_done_i;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -93,67 +102,88 @@ module hem_pop_seq
       pop_left_q  <= '0;
       pop_right_q <= '0;
       pop_root_q  <= 1'b0;
-      pop_busy_q  <= 1'b0;
     end else if (admit_done_i) begin
       pop_one_q   <= admit_ok_i && one_i;
       pop_left_q  <= admit_ok_i ? split_i | borrow_i | merge_i : '0;
       pop_right_q <= admit_ok_i ? split_i | borrow_i : '0;
       pop_root_q  <= admit_ok_i && root_split_i;
-      pop_busy_q  <= 1'b0;
     end else if (decide_i) begin
       pop_one_q   <= decide_one_i;
       pop_left_q  <= decide_split_i;
       pop_right_q <= decide_split_i;
       pop_root_q  <= decide_root_i;
-      pop_busy_q  <= 1'b0;
     end else if (pop_valid_o) begin
-      pop_busy_q <= 1'b1;
-    end else if (pop_busy_q && pop_done_i) begin
-      pop_busy_q  <= 1'b0;
-      pop_one_q   <= pop_one_q && !held_one_q;
-      pop_left_q  <= pop_left_q & ~held_left_q;
-      pop_right_q <= pop_right_q & ~held_right_q;
-      pop_root_q  <= pop_root_q && !held_root_q;
+      pop_one_q   <= pop_one_q && !pick_one;
+      pop_left_q  <= pop_left_q & ~pick_left;
+      pop_right_q <= pop_right_q & ~pick_right;
+      pop_root_q  <= pop_root_q && !pick_root;
+    end
+  end
+
+  // POPS IN FLIGHT
+  pick_t [IN_FLIGHT-1:0] held_q;  // oldest first
+  pick_t                 pick;
+  pick_t                 head;
+
+  assign pick = '{one: pick_one, left: pick_left, right: pick_right, root: pick_root};
+  assign head = held_q[0];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flight_q <= '0;
+    end else if (admit_done_i || decide_i) begin
+      flight_q <= '0;
+    end else begin
+      flight_q <= flight_q + 2'(pop_valid_o) - 2'(answer);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (answer) begin
+      held_q[0] <= held_q[1];
+    end
+    if (pop_valid_o) begin
+      held_q[1'(flight_q-2'(answer))] <= pick;
     end
   end
 
   // POPPED WORDS
   always_ff @(posedge clk) begin
-    if (pop_valid_o) begin
-      held_one_q   <= pick_one;
-      held_left_q  <= pick_left;
-      held_right_q <= pick_right;
-      held_root_q  <= pick_root;
-    end
-    if (pop_busy_q && pop_done_i) begin
-      if (held_one_q) begin
+    if (answer) begin
+      if (head.one) begin
         one_ptr_o <= pop_ptr_i;
       end
       for (int unsigned stage = 0; stage < MAX_STAGES; stage++) begin
-        if (held_left_q[stage]) begin
+        if (head.left[stage]) begin
           left_ptr_o[stage] <= pop_ptr_i;
         end
-        if (held_right_q[stage]) begin
+        if (head.right[stage]) begin
           right_ptr_o[stage] <= pop_ptr_i;
         end
       end
-      if (held_root_q) begin
+      if (head.root) begin
         new_root_ptr_o <= pop_ptr_i;
       end
     end
   end
 
-  assign one_done_o  = pop_busy_q && pop_done_i && held_one_q;
-  assign pop_valid_o = active_i && !pop_busy_q && pop_any;
+  assign one_done_o  = answer && head.one;
+  assign pop_valid_o = active_i && pop_any && 32'(flight_q) < IN_FLIGHT;
   assign pop_class_o = pick_class;
-  assign idle_o      = !pop_busy_q && !pop_any;
+  assign idle_o      = flight_q == '0 && !pop_any;
 
   // ASSERTIONS
   // Lint reads the reset in disable iff as a synchronous use of rst_n.
   // verilator lint_off SYNCASYNCNET
 `ifndef SYNTHESIS
-  assert property (@(posedge clk) disable iff (!rst_n) pop_valid_o |=> !pop_valid_o)
-  else $error("hem_pop_seq: pop request longer than one cycle");
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(flight_q) <= IN_FLIGHT)
+  else $error("hem_pop_seq: more than %0d pops in flight", IN_FLIGHT);
+
+  assert property (@(posedge clk) disable iff (!rst_n) pop_done_i |-> flight_q != '0)
+  else $error("hem_pop_seq: pop answered with none in flight");
+
+  assert property (@(posedge clk) disable iff (!rst_n) admit_done_i || decide_i |-> flight_q == '0)
+  else $error("hem_pop_seq: pops loaded with pops in flight");
 
   assert property (@(posedge clk) disable iff (!rst_n) pop_valid_o |-> $onehot(
       {pick_one, pick_left, pick_right, pick_root}

@@ -266,9 +266,8 @@ package tb_tree_engine_env_pkg;
   bit adm_pending;
   int unsigned adm_wait;
   hem_adm_req_t adm_request;
-  bit pop_pending;
-  int unsigned pop_wait;
-  int unsigned pop_word_ptr;
+  int unsigned pop_word_ptr[$];  // pops in flight, oldest first
+  int unsigned pop_wait[$];
   int unsigned adm_refuse_pct;
   logic drv_adm_done;
   hem_adm_rsp_t drv_adm_rsp;
@@ -1933,9 +1932,15 @@ package tb_tree_engine_env_pkg;
       end
 
       // pop
+      // Up to two pops are in flight, answered in order, one in a cycle.
       if (pop_taken) begin
-        pop_pending = 1'b0;
-      end else if (pop_valid && !pop_pending) begin
+        void'(pop_word_ptr.pop_front());
+        void'(pop_wait.pop_front());
+      end
+      if (pop_valid) begin
+        if (pop_word_ptr.size() >= 2) begin
+          fail("pop with two pops in flight");
+        end
         if (!adm_active || pop_class >= NUM_CLASSES || promised[pop_class] == 0) begin
           fail($sformatf("pop of class %0d without an admitted word", pop_class));
         end else begin
@@ -1948,17 +1953,16 @@ package tb_tree_engine_env_pkg;
         end else begin
           cmd_class_pops[pop_class]++;
         end
-        pop_word_ptr = ptr;
-        pop_pending = 1'b1;
-        pop_wait = random_below(3);
+        pop_word_ptr.push_back(ptr);
+        pop_wait.push_back(random_below(3));
         cmd_pops++;
       end
-      if (pop_pending && !pop_taken) begin
-        if (pop_wait == 0) begin
+      if (pop_word_ptr.size() > 0) begin
+        if (pop_wait[0] == 0) begin
           drv_pop_done = 1'b1;
-          drv_pop_ptr  = PTR_W'(pop_word_ptr);
+          drv_pop_ptr  = PTR_W'(pop_word_ptr[0]);
         end else begin
-          pop_wait--;
+          pop_wait[0]--;
         end
       end
 
