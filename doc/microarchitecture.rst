@@ -543,7 +543,7 @@ that carry another id (a scrubber read, an older wave) are ignored.
      - the split or merge cascade from the leaf up, one level at a time,
        over ``hem_node_split`` and ``hem_node_join``
    * - ``hem_pop_seq``
-     - the word pops of an admitted command, one at a time, and the
+     - the word pops of an admitted command, two in flight, and the
        pointers they return
    * - ``hem_wave_build``
      - probe, read and write waves, packed three operations to a wave
@@ -577,6 +577,11 @@ that carry another id (a scrubber read, an older wave) are ignored.
 
 The engine file itself holds the control state machine and connects the
 modules above. Each module sees the states it acts in as single flags.
+The engine's assertions are in ``hem_tree_engine_check``, which the
+simulation file lists bind to every instance of the engine. Its ports
+take the engine's ports and internal signals by name, and the states it
+judges as flags, so it holds no copy of their encoding. Synthesis and the
+lint of the synthesized build never read it.
 
 A tree command runs through these steps:
 
@@ -611,6 +616,12 @@ A tree command runs through these steps:
    words per node, one of which is shadow. A borrow pops two shadow words,
    a merge one, and a new root one that is not shadow. A delete with no
    read owed is judged in its decision and goes straight to admission.
+   The allocator takes a pop in every cycle and answers each two cycles
+   later, in order, so the engine asks for the next word before the one
+   before it is answered, with at most two in flight. The two words of a
+   leaf split then take four cycles instead of six, and in the top-level
+   two-leaf test 43 of 52 inserts that split made their first write wave
+   in the slot 50 cycles after their probe instead of 60.
 5. The cascade runs from the leaf up, one level at a time: two cycles per
    split and three per merge or borrow. Left halves and merged nodes go to
    lane 0's buffer, right halves to lane 1's.
@@ -699,6 +710,17 @@ are kept from ``hem_maint_ecc`` during the sibling probe, so a word it
 reads uncorrectable starts no retry. The capture drops that word, the
 sibling counts as missing, and it is read in a wave that returns both
 copies.
+
+A sibling read in a wave is taken from lane 0's tap of its stage when the
+tap carries the id of one of the engine's waves in flight and the word's
+pointer. Each stage is matched on its own tap's id. The taps of two
+bubbles never meet in one cycle, because bubbles are a frame apart,
+stages three cycles apart, and the sequencer refuses a frame length that
+is a multiple of three while more than one wave is in flight, and every
+frame length at which its two-bit ids could not tell the waves in flight
+apart. No test can therefore show a stage taking another wave's tap, and
+an assertion of ``hem_sibling_read`` checks that the valid node taps of a
+cycle carry one id.
 
 Range walk
 ~~~~~~~~~~
