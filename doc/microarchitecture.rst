@@ -1345,6 +1345,13 @@ in ``hem_map_rsp_t.faulted``. A set of a clear flag pulses ``fault_event_o``,
 which sets ``IRQ_STATUS.FAULT``, and a counter keeps the number of set
 flags.
 
+The flag of the VRF in ``FAULT_VRF`` (``fault_select_i``) goes to the
+registers through a flop (``fault_selected_o``), so the 4,096-way select
+ends at a register. The flop takes the flag's next state, so it changes in
+the same cycle as the flag and the count, and it follows a new selection one
+cycle after ``FAULT_VRF`` is written. A host read of ``FAULT_STATUS`` that
+waits for the write response of ``FAULT_VRF`` always sees the new VRF.
+
 Scrubber
 --------
 

@@ -392,7 +392,29 @@ module hem_vrf_map
     end
   end
 
-  assign fault_selected_o = 32'(fault_select_i) < V && faulted_q[fault_select_i[VRF_IDX_W-1:0]];
+  // SELECTED FLAG
+  // The flag of the selected VRF is registered from the flags' next state, so
+  // it agrees with the count in every cycle and lags only a change of the
+  // selection, by one cycle.
+  logic select_in_range;
+  logic select_set;
+  logic select_clear;
+  logic fault_selected_q;
+
+  assign select_in_range = 32'(fault_select_i) < V;
+  assign select_set = fault_set_i.valid && fault_set_i.vrf == fault_select_i;
+  assign select_clear = fault_clear_i.valid && fault_clear_i.vrf == fault_select_i;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fault_selected_q <= 1'b0;
+    end else begin
+      fault_selected_q <= select_in_range
+          && (select_set || (faulted_q[fault_select_i[VRF_IDX_W-1:0]] && !select_clear));
+    end
+  end
+
+  assign fault_selected_o = fault_selected_q;
 
   logic op_faulted;
 
@@ -481,6 +503,12 @@ module hem_vrf_map
 
   assert property (@(posedge clk) disable iff (!rst_n) 32'(fault_count_o) <= V)
   else $error("hem_vrf_map: %0d faulted VRFs counted", fault_count_o);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      32'($past(fault_select_i)) < V |-> fault_selected_o == faulted_q[$past(
+      fault_select_i[VRF_IDX_W-1:0]
+  )])
+  else $error("hem_vrf_map: selected flag differs from the flag of VRF %0d", $past(fault_select_i));
 
   assert property (@(posedge clk) disable iff (!rst_n)
       fault_set_i.valid && set_in_range |=> faulted_q[$past(

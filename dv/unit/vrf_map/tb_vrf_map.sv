@@ -531,7 +531,7 @@ module tb;
     for (int v = 0; v < V; v++) begin
       @(negedge clk);
       fault_select = VRF_W'(v);
-      #1;
+      @(negedge clk);
       check(fault_selected === faulted_model[v], $sformatf(
             "%s: VRF %0d selected flag %b, model %b", when, v, fault_selected, faulted_model[v]));
       do_query(v, partition);
