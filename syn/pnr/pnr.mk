@@ -9,6 +9,7 @@
 PNR_DIR = $(BUILD)/pnr
 PNR_TARGETS ?= block sched alloc maint_seq tree_engine range_walk ovf_table level_stage_7 \
   scrub vrf_counters ecc_log
+PNR_TARGETS += vrf_map cmd_queue ring_engine host_regs
 PNR_THREADS ?= 2
 
 # RUN LIMITS
