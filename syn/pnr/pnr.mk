@@ -4,12 +4,14 @@
 #   make pnr-table               the table of the targets laid out so far
 #
 # The block target is the whole block at the reduced configuration, from a
-# flat synthesis of its own. Every other target is a unit at the full
-# configuration, from the netlist of its make synth run.
+# flat synthesis of its own, and block_proof the same at the proof
+# configuration. Every other target is a unit at the full configuration,
+# from the netlist of its make synth run.
 PNR_DIR = $(BUILD)/pnr
 PNR_TARGETS ?= block sched alloc maint_seq tree_engine range_walk ovf_table level_stage_7 \
   scrub vrf_counters ecc_log
 PNR_TARGETS += vrf_map cmd_queue ring_engine host_regs
+PNR_TARGETS += block_proof
 PNR_THREADS ?= 2
 
 # RUN LIMITS
@@ -21,7 +23,7 @@ PNR_TIME_S ?= 14400
 pnr_limited = python3 syn/pnr/limit.py --mem-gb $(PNR_MEM_GB) --time-s $(PNR_TIME_S) --nice 10 -- \
   bash -o pipefail -c '$(subst ','\'',$(1))'
 
-pnr_netlist = $(if $(filter block,$(1)),$(SYNTH_DIR)/reduced/netlist.v,$(SYNTH_DIR)/units/$(1)/netlist.v)
+pnr_netlist = $(if $(filter block,$(1)),$(SYNTH_DIR)/reduced/netlist.v,$(if $(filter block_proof,$(1)),$(SYNTH_DIR)/proof/netlist.v,$(SYNTH_DIR)/units/$(1)/netlist.v))
 pnr_sdc = syn/pnr/$(shell sed -n 's/^export HEM_SDC = //p' syn/pnr/$(1)/config.mk)
 pnr_results = $(abspath $(PNR_DIR)/$(1))/results/asap7/$(1)/base
 pnr_summary = $(PNR_DIR)/$(1)/reports/asap7/$(1)/base/6_summary.rpt
@@ -35,6 +37,20 @@ $(SYNTH_DIR)/reduced/netlist.v: $(SYNTH_INPUTS) syn/hem.sdc syn/synth.sdc
 	$(call synth_limited,$(call synth_cmd,$(TOP),CFG=$(CFG_reduced),$(MACROS),$(RTL_LIST),$(@D)) 2>&1 | tee $(@D)/synth.log) \
 	  || { rm -f $@; exit 1; }
 	$(call synth_report,$(@D))
+
+# PROOF-SIZE BLOCK
+# The whole block at the proof configuration, synthesized flat like the
+# reduced block. Its figures are not those of the product.
+CFG_proof := hem_pkg::HEM_CFG_PROOF
+$(SYNTH_DIR)/proof/netlist.v: SYNTH_SDC = syn/synth.sdc
+$(SYNTH_DIR)/proof/netlist.v: $(SYNTH_INPUTS) syn/hem.sdc syn/synth.sdc
+	mkdir -p $(@D) $(SYNTH_DIR)/liberty
+	$(call synth_limited,$(call synth_cmd,$(TOP),CFG=$(CFG_proof),$(MACROS),$(RTL_LIST),$(@D)) 2>&1 | tee $(@D)/synth.log) \
+	  || { rm -f $@; exit 1; }
+	$(call synth_report,$(@D))
+
+.PHONY: synth-proof
+synth-proof: $(SYNTH_DIR)/proof/netlist.v
 
 # LAYOUTS
 # The flow reads the netlist and the constraints from its results folder,
