@@ -36,10 +36,19 @@
     end
   endfunction
 
+  // The host driver waits after the last completion for the last write wave
+  // to pass the memories, as the top-level testbench does.
+  task automatic settle_waves();
+    repeat (off_stage(CFG.stages)) @(posedge clk);
+  endtask
+
   // RESET AND INIT
   // The netlist starts from unknown values, so reset is held for several
   // cycles before init is awaited. The control outputs must be known at the
   // end of reset and stay known from the first cycle after it.
+  // Init is polled every 250 cycles, so a short init still gets a few polls.
+  localparam int unsigned INIT_WAIT = (3 * INIT_CYCLES > 2000) ? 3 * INIT_CYCLES : 2000;
+
   task automatic reset_and_init();
     logic [31:0] status;
     longint unsigned start;
@@ -55,12 +64,12 @@
       reg_read(REG_STATUS, status);
       kick();
       if (status[0] === 1'b1) break;
-      if (cyc - start > 3 * INIT_CYCLES) finish_fail("STATUS.INIT_DONE never set");
+      if (cyc - start > INIT_WAIT) finish_fail("STATUS.INIT_DONE never set");
       repeat (250) @(posedge clk);
     end
     while (!init_seen) begin
       @(posedge clk);
-      if (cyc - start > 3 * INIT_CYCLES) finish_fail("lanes never became ready after init");
+      if (cyc - start > INIT_WAIT) finish_fail("lanes never became ready after init");
     end
     note($sformatf(
          "init done, lanes ready %0d cycles after reset", first_ready_cycle - release_cycle));
