@@ -133,9 +133,14 @@ include tools/eqcheck.mk
 # random start, so every register and macro word starts at X, and the test
 # fails unless every control output is known from the end of reset on. Not
 # part of CI.
+# GATE_SIZE=proof runs the proof-size variant of the test, by default on the
+# routed netlist of make pnr-block_proof.
 GATE_RTL ?=
-GATE_DIR = $(BUILD)/gate$(if $(GATE_RTL),-rtl)
-GATE_NETLIST ?= $(SYNTH_DIR)/reduced/netlist.v
+GATE_SIZE ?= reduced
+GATE_PROOF = $(filter proof,$(GATE_SIZE))
+GATE_DIR = $(BUILD)/gate$(if $(GATE_PROOF),-proof)$(if $(GATE_RTL),-rtl)
+GATE_NETLIST ?= $(if $(GATE_PROOF),$(call pnr_results,block_proof)/6_final.v,$(SYNTH_DIR)/reduced/netlist.v)
+GATE_DEFINES = $(if $(GATE_PROOF),+define+TB_GATE_PROOF)
 GATE_JOINED_DIR = $(BUILD)/gate-joined
 GATE_JOINED = $(GATE_JOINED_DIR)/block/assembled.v
 GATE_FILES = $(if $(filter joined,$(GATE_NETLIST)),$(GATE_JOINED),$(GATE_NETLIST))
@@ -188,7 +193,7 @@ gate-joined: $(GATE_JOINED)
 .PHONY: gate-sim
 gate-sim: $(if $(GATE_RTL),,$(GATE_FILES))
 	mkdir -p $(GATE_DIR)
-	printf '%s\n' $(GATE_DESIGN) $(MODELS) -f dv/gate/tb.f > $(GATE_DIR)/files.f
+	printf '%s\n' $(GATE_DEFINES) $(GATE_DESIGN) $(MODELS) -f dv/gate/tb.f > $(GATE_DIR)/files.f
 	$(call gate_sim_cmd,$(GATE_DIR)/files.f,tb_gate,$(GATE_SEED),$(GATE_DIR)/status.txt,$(GATE_THREADS)) \
 	  > $(GATE_DIR)/sim.log 2>&1 || { tail -20 $(GATE_DIR)/sim.log; exit 1; }
 	tail -5 $(GATE_DIR)/sim.log

@@ -1,10 +1,27 @@
+  // The testbench that includes this file may define HEM_TB_CFG as the
+  // configuration of its design.
+`ifdef HEM_TB_CFG
+  localparam hem_cfg_t CFG = `HEM_TB_CFG;
+`else
   localparam hem_cfg_t CFG = HEM_CFG_REDUCED;
+`endif
+
+  // Init takes one cycle per word of the deepest node memory.
+  function automatic int unsigned deepest_memory(hem_cfg_t cfg);
+    int unsigned words = 0;
+    for (int unsigned stage = 0; stage < MAX_STAGES; stage++) begin
+      if (cfg.depth4[stage] > words) words = cfg.depth4[stage];
+      if (cfg.depth6[stage] > words) words = cfg.depth6[stage];
+    end
+    return words;
+  endfunction
+
   localparam int unsigned PARTS = CFG.partitions;
   localparam int unsigned VRFS = CFG.vrfs;
   localparam int unsigned LANES = 2;
-  localparam int unsigned LATENCY = 30;
+  localparam int unsigned LATENCY = lookup_latency(CFG);
   localparam int unsigned FRAME = 10;
-  localparam int unsigned INIT_CYCLES = 22103;
+  localparam int unsigned INIT_CYCLES = deepest_memory(CFG);
   localparam int unsigned AXI_ID_W = 4;
   localparam int unsigned HALF_PERIOD = 5;
   localparam int unsigned WATCHDOG_CYCLES = 40000;
