@@ -21,18 +21,38 @@ EQC_ALL_UNITS := reset_sync ecc_log vrf_counters cmd_queue $(addprefix level_sta
   tree_engine
 EQC_UNITS ?= $(EQC_ALL_UNITS)
 
+# SPLIT UNITS
+# A unit that eqcheck cannot take whole is proved by parts: each submodule
+# alone against its own netlist, then the unit's own logic (UNIT_glue) with
+# those submodules as black boxes, as the top's glue is. The parts are not in
+# EQC_ALL_UNITS and run when EQC_UNITS names them, for example
+#   make eqcheck EQC_UNITS="$$(make -s eqcheck-parts EQC_SPLIT=range_walk)"
+EQC_PARTS_range_walk := walk_path walk_resume walk_waves
+EQC_PARTS_tree_engine := cmd_check leaf_edit split_plan merge_plan cmd_outcome internal_fix \
+  pass_seq sibling_read walk_step decision pop_seq cascade probe_path write_set wave_issue \
+  engine_ports
+EQC_SPLIT_UNITS := range_walk tree_engine
+EQC_PART_UNITS := $(foreach unit,$(EQC_SPLIT_UNITS),$(EQC_PARTS_$(unit)) $(unit)_glue)
+EQC_SPLIT ?= $(EQC_SPLIT_UNITS)
+
 # Configuration of each unit, full unless named here. The largest units take
 # the reduced one, which keeps their synthesis and check short. The unit
 # block is the whole block, flat, for a netlist given by EQC_NETLIST.
-EQC_REDUCED ?= ovf_table range_walk tree_engine block
+# The parts of a split unit take its configuration, and a part whose module
+# has no configuration parameter gets none.
+EQC_REDUCED ?= ovf_table range_walk tree_engine block $(EQC_PART_UNITS)
 eqc_build = $(if $(filter $(1),$(EQC_REDUCED)),reduced,full)
-eqc_module = $(if $(filter top block,$(1)),$(TOP),$(call unit_module,$(1)))
-eqc_params = $(addprefix CFG=,$(CFG_$(or $(2),$(call eqc_build,$(1))))) $(call unit_params,$(1))
+eqc_glue = $(filter $(addsuffix _glue,$(EQC_SPLIT_UNITS)),$(1))
+eqc_module = $(if $(filter top block,$(1)),$(TOP),$(if $(call eqc_glue,$(1)),hem_$(1:_glue=),$(call unit_module,$(1))))
+eqc_has_cfg = $(shell grep -l 'hem_cfg_t *CFG' $(filter %/$(call eqc_module,$(1)).sv,$(EQC_SOURCES)))
+eqc_params = $(if $(call eqc_has_cfg,$(1)),$(addprefix CFG=,$(CFG_$(or $(2),$(call eqc_build,$(1)))))) \
+  $(call unit_params,$(1))
 # The glue keeps the reset synchronizer as a black box too, and the
 # synchronizer is proved alone (reset_sync). Inside the glue its second flop
 # drives the clear of every glue register, and eqcheck finds that flop no
 # partner of its own in the reference.
-eqc_boxes = $(if $(filter top,$(1)),$(SYNTH_UNIT_MODULES) hem_reset_sync)
+eqc_boxes = $(if $(filter top,$(1)),$(SYNTH_UNIT_MODULES) hem_reset_sync,$(if $(call eqc_glue,$(1)),$(addprefix \
+  hem_,$(EQC_PARTS_$(1:_glue=)))))
 eqc_sdc = $(if $(filter top block,$(1)),syn/synth.sdc,syn/unit.sdc)
 
 # GIVEN NETLISTS
@@ -162,7 +182,10 @@ export EQC_NOTES
 # is listed as not run. make eqcheck fails unless every run it was given is
 # equivalent. eqcheck-table writes the table of every unit and every given
 # netlist checked so far, starts nothing, and fails unless all are equivalent.
-.PHONY: eqcheck eqcheck-table
+.PHONY: eqcheck eqcheck-table eqcheck-parts
+eqcheck-parts:
+	@echo $(foreach unit,$(EQC_SPLIT),$(EQC_PARTS_$(unit)) $(unit)_glue)
+
 eqcheck:
 	mkdir -p $(EQC_DIR)
 	$(if $(and $(EQC_NETLIST),$(word 2,$(EQC_UNITS))),@echo "error: EQC_NETLIST takes exactly one unit"; exit 1)
