@@ -31,6 +31,9 @@ EQC_PARTS_range_walk := walk_path walk_resume walk_waves
 EQC_PARTS_tree_engine := cmd_check leaf_edit split_plan merge_plan cmd_outcome internal_fix \
   pass_seq sibling_read walk_step decision pop_seq cascade probe_path write_set wave_issue \
   engine_ports
+# A part that takes a type parameter can't be a black box of a netlist, so
+# the glue builds it too (it is proved alone as well).
+EQC_GLUE_KEEP_tree_engine := cmd_check walk_step decision probe_path
 EQC_SPLIT_UNITS := range_walk tree_engine
 EQC_PART_UNITS := $(foreach unit,$(EQC_SPLIT_UNITS),$(EQC_PARTS_$(unit)) $(unit)_glue)
 EQC_SPLIT ?= $(EQC_SPLIT_UNITS)
@@ -52,7 +55,7 @@ eqc_params = $(if $(call eqc_has_cfg,$(1)),$(addprefix CFG=,$(CFG_$(or $(2),$(ca
 # drives the clear of every glue register, and eqcheck finds that flop no
 # partner of its own in the reference.
 eqc_boxes = $(if $(filter top,$(1)),$(SYNTH_UNIT_MODULES) hem_reset_sync,$(if $(call eqc_glue,$(1)),$(addprefix \
-  hem_,$(EQC_PARTS_$(1:_glue=)))))
+  hem_,$(filter-out $(EQC_GLUE_KEEP_$(1:_glue=)),$(EQC_PARTS_$(1:_glue=))))))
 eqc_sdc = $(if $(filter top block,$(1)),syn/synth.sdc,syn/unit.sdc)
 
 # GIVEN NETLISTS
