@@ -7,7 +7,7 @@
 # flat synthesis of its own. Every other target is a unit at the full
 # configuration, from the netlist of its make synth run.
 PNR_DIR = $(BUILD)/pnr
-PNR_TARGETS ?= block sched alloc maint_seq tree_engine range_walk ovf_table level_stage_7 \
+PNR_TARGETS ?= block sched alloc maint_seq tree_engine range_walk ovf_table level_stage_7 level_stage_6 \
   scrub vrf_counters ecc_log
 PNR_THREADS ?= 2
 
