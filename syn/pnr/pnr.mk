@@ -25,7 +25,7 @@ pnr_sdc = syn/pnr/$(shell sed -n 's/^export HEM_SDC = //p' syn/pnr/$(1)/config.m
 pnr_results = $(abspath $(PNR_DIR)/$(1))/results/asap7/$(1)/base
 pnr_summary = $(PNR_DIR)/$(1)/reports/asap7/$(1)/base/6_summary.rpt
 PNR_INPUTS = syn/pnr/common.mk syn/pnr/block.sdc syn/pnr/unit.sdc syn/pnr/reset_timing.tcl \
-  syn/pnr/summary.tcl syn/pnr/paths.tcl syn/hem.sdc syn/unit.sdc tools/tools.mk
+  syn/pnr/summary.tcl syn/pnr/paths.tcl syn/pnr/macro_grid.tcl syn/hem.sdc syn/unit.sdc tools/tools.mk
 
 # REDUCED BLOCK
 $(SYNTH_DIR)/reduced/netlist.v: SYNTH_SDC = syn/synth.sdc
