@@ -3,13 +3,25 @@
 # down the next and so on, in the order family, memory column, memory row.
 # The tiles of one memory column, which share a row mux, then sit together.
 # Every pin of a fakeram is on its left edge, so each column has a channel
-# of HEM_MACRO_GAP_X on its left for the pins and the mux cells.
+# of HEM_MACRO_GAP_X on its pin side.
+#
+# With HEM_MACRO_PAIRS set, every second column is mirrored, so that two
+# columns face one channel and stand back to back with the next pair. With
+# HEM_MACRO_BAND set, a band of that height (um) for the standard cells
+# runs across the die above the first HEM_MACRO_BANK_ROWS rows of macros.
 set block [ord::get_db_block]
 set dbu [$block getDbUnitsPerMicron]
 set core [$block getCoreArea]
 set rows $::env(HEM_MACRO_ROWS)
 set gap_x [expr {round($::env(HEM_MACRO_GAP_X) * $dbu)}]
 set gap_y [expr {round($::env(HEM_MACRO_GAP_Y) * $dbu)}]
+set paired [expr {[info exists ::env(HEM_MACRO_PAIRS)] && $::env(HEM_MACRO_PAIRS)}]
+set band 0
+set bank_rows $rows
+if {[info exists ::env(HEM_MACRO_BAND)] && $::env(HEM_MACRO_BAND) > 0} {
+  set band [expr {round($::env(HEM_MACRO_BAND) * $dbu)}]
+  set bank_rows $::env(HEM_MACRO_BANK_ROWS)
+}
 
 # Positions are kept on the M4 track pitch, so that the macro pins lie on
 # tracks.
@@ -29,7 +41,8 @@ foreach inst [$block getInsts] {
   }
   set key {}
   foreach pattern {g_family g_col g_row_tiles} {
-    if {[regexp "${pattern}\\\[(\[0-9\]+)\\\]" [$inst getName] -> index]} {
+    # The database escapes the brackets of the flattened names.
+    if {[regexp [format {%s\\?\[([0-9]+)\\?\]} $pattern] [$inst getName] -> index]} {
       lappend key $index
     } else {
       lappend key 0
@@ -45,6 +58,9 @@ foreach field {2 1 0} {
 
 # PLACE
 set pitch_x [grid_snap [expr {$width + $gap_x}] $step]
+set pitch_pair [grid_snap [expr {2 * $width + $gap_x}] $step]
+set mirror_x [grid_snap [expr {$width + $gap_x}] $step]
+set band [grid_snap $band $step]
 set pitch_y [grid_snap [expr {$height + $gap_y}] $step]
 set x0 [grid_snap [expr {[$core xMin] + $gap_x}] $step]
 set y0 [grid_snap [expr {[$core yMin] + $gap_y / 2}] $step]
@@ -56,16 +72,36 @@ foreach macro $macros {
   if {$column % 2} {
     set row [expr {$rows - 1 - $row}]
   }
-  set x [expr {$x0 + $column * $pitch_x}]
+  set orient R0
+  if {$paired} {
+    set x [expr {$x0 + ($column / 2) * $pitch_pair}]
+    if {$column % 2} {
+      set x [expr {$x + $mirror_x}]
+    } else {
+      set orient MY
+    }
+  } else {
+    set x [expr {$x0 + $column * $pitch_x}]
+  }
   set y [expr {$y0 + $row * $pitch_y}]
+  if {$row >= $bank_rows} {
+    set y [expr {$y + $band}]
+  }
   set master [$inst getMaster]
   if {$x + [$master getWidth] > [$core xMax] || $y + [$master getHeight] > [$core yMax]} {
     error "macro grid: [$inst getName] does not fit in the core"
   }
-  $inst setOrient R0
+  $inst setOrient $orient
   $inst setLocation $x $y
   $inst setPlacementStatus FIRM
   incr index
 }
 puts "macro grid: [llength $macros] macros in [expr {($index + $rows - 1) / $rows}] columns of $rows,\
-  pitch [expr {double($pitch_x) / $dbu}] by [expr {double($pitch_y) / $dbu}] um"
+  pitch [expr {double($pitch_x) / $dbu}] by [expr {double($pitch_y) / $dbu}] um,\
+  pair pitch [expr {double($pitch_pair) / $dbu}] um, band [expr {double($band) / $dbu}] um"
+foreach macro [lrange $macros 0 1] {
+  set box [[lindex $macro 4] getBBox]
+  puts "macro grid: [lindex $macro 3] [[lindex $macro 4] getOrient]\
+    [expr {double([$box xMin]) / $dbu}] [expr {double([$box yMin]) / $dbu}]\
+    [expr {double([$box xMax]) / $dbu}] [expr {double([$box yMax]) / $dbu}]"
+}
