@@ -7,8 +7,9 @@
 #
 # With HEM_MACRO_PAIRS set, every second column is mirrored, so that two
 # columns face one channel and stand back to back with the next pair. With
-# HEM_MACRO_BAND set, a band of that height (um) for the standard cells
-# runs across the die above the first HEM_MACRO_BANK_ROWS rows of macros.
+# HEM_MACRO_BAND set, bands of that height (um) for the standard cells run
+# across the die above each row of macros that HEM_MACRO_BANDS_AFTER lists
+# (rows count from 0 at the bottom).
 set block [ord::get_db_block]
 set dbu [$block getDbUnitsPerMicron]
 set core [$block getCoreArea]
@@ -17,10 +18,10 @@ set gap_x [expr {round($::env(HEM_MACRO_GAP_X) * $dbu)}]
 set gap_y [expr {round($::env(HEM_MACRO_GAP_Y) * $dbu)}]
 set paired [expr {[info exists ::env(HEM_MACRO_PAIRS)] && $::env(HEM_MACRO_PAIRS)}]
 set band 0
-set bank_rows $rows
+set bands_after {}
 if {[info exists ::env(HEM_MACRO_BAND)] && $::env(HEM_MACRO_BAND) > 0} {
   set band [expr {round($::env(HEM_MACRO_BAND) * $dbu)}]
-  set bank_rows $::env(HEM_MACRO_BANK_ROWS)
+  set bands_after $::env(HEM_MACRO_BANDS_AFTER)
 }
 
 # Positions are kept on the M4 track pitch, so that the macro pins lie on
@@ -84,8 +85,10 @@ foreach macro $macros {
     set x [expr {$x0 + $column * $pitch_x}]
   }
   set y [expr {$y0 + $row * $pitch_y}]
-  if {$row >= $bank_rows} {
-    set y [expr {$y + $band}]
+  foreach after $bands_after {
+    if {$row > $after} {
+      set y [expr {$y + $band}]
+    }
   }
   set master [$inst getMaster]
   if {$x + [$master getWidth] > [$core xMax] || $y + [$master getHeight] > [$core yMax]} {

@@ -16,5 +16,5 @@ export HEM_MACRO_GAP_X = 4
 export HEM_MACRO_GAP_Y = 1.92
 export HEM_MACRO_PAIRS = 1
 export HEM_MACRO_BAND = 60
-export HEM_MACRO_BANK_ROWS = 4
+export HEM_MACRO_BANDS_AFTER = 3
 include $(dir $(lastword $(MAKEFILE_LIST)))../common.mk
