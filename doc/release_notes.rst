@@ -1,0 +1,45 @@
+Release notes
+=============
+
+Version 1.0
+-----------
+
+Version 1.0 is the first release of the block as a whole. It holds:
+
+- Two lookup lanes that accept in nine cycles of ten and answer every
+  request exactly 30 cycles later, in order, from per-VRF B-trees of IPv4
+  and IPv6 range endpoints, with a default route per VRF and family and an
+  overflow table for IPv6 routes longer than /64.
+- Inserts, replaces and deletes applied in the reserved slot of every
+  ten-cycle frame, with splits, borrows, merges, two-pass deletes and the
+  range walk of covering routes, so that every lookup sees the table before
+  or after each command.
+- Per-partition command and completion rings over AXI4 with burst command
+  fetch, completion write bursts and the read-error rule, an AXI4-Lite
+  register file, deficit round-robin scheduling that keeps debt and repays
+  it by rounds, the VRF-to-partition map and node accounts with admission,
+  deferred free and reservations.
+- SECDED on every word of the level, root and default tables, an error log,
+  faulted-VRF flags and a background scrubber with a period whose smallest
+  legal value is 2.
+- Per-VRF hit, miss and error counts per lane.
+
+The tree engine's assertions are in a checker bound to it in simulation.
+
+What was measured for this release, and with which make target, is in the
+README (Measured results, Synthesis, Layout, Equivalence and gate-level
+simulation, Coverage, Formal proofs and Mutants). The figures that miss a
+target, and the checks that were not run or did not finish, are listed in
+the README's Known issues and in ``dv/known_issues.list``. In short:
+
+- The 99th percentile of covering routes in ``top_walk_latency`` misses
+  600 cycles in the simulator's draw, because a walk cannot rewrite more
+  than one leaf per frame. The random 32K table meets every update target.
+- Layout: the per-VRF counters do not route, several units miss setup on
+  paths from an input port to an output port that only the joined block
+  times, and the tree engine, range rewriter and overflow table at the
+  full configuration were not laid out to the end. The whole block was laid
+  out at the proof configuration only, and its timing is not the product's.
+- The end-to-end proof of lookup answers is bounded, and the whole range
+  rewriter and tree engine are proved equal to their netlists by parts
+  only.
