@@ -2,6 +2,32 @@
 package hem_pkg;
 
   // FORMAT WIDTHS
+  // The proof builds define HEM_PROOF_WIDTHS, which cuts every record to the
+  // bits that HEM_CFG_PROOF uses. Only that configuration fits these widths.
+`ifdef HEM_PROOF_WIDTHS
+  localparam int unsigned TAG_W = 1;
+  localparam int unsigned VRF_W = 2;
+  localparam int unsigned KEY_W = 16;
+  localparam int unsigned ADDR_W = 8;
+  localparam int unsigned CODE_W = 4;
+  localparam int unsigned LEN_W = 5;
+  localparam int unsigned NH_W = 2;
+  localparam int unsigned PTR_W = 4;
+  localparam int unsigned ALLOC_WORD_W = 5;
+  localparam int unsigned MAX_STAGES = 2;
+  localparam int unsigned STAGE_W = 1;
+  localparam int unsigned MAX_ENTRIES = 2;
+  localparam int unsigned MAX_CHILDREN = 3;
+  localparam int unsigned COUNT_W = 2;
+  localparam int unsigned PART_W = 1;
+  localparam int unsigned MAX_PARTITIONS = 2;
+  localparam int unsigned OVF_IDX_W = 2;
+  localparam int unsigned COOKIE_W = 1;
+  localparam int unsigned STATUS_W = 8;
+  localparam int unsigned FRAMES_W = 3;
+  localparam int unsigned CHUNK_W = 3;
+  localparam int unsigned WEIGHT_W = 3;
+`else
   localparam int unsigned TAG_W = 16;
   localparam int unsigned VRF_W = 12;
   localparam int unsigned KEY_W = 128;  // request key, both families
@@ -31,6 +57,7 @@ package hem_pkg;
   localparam int unsigned FRAMES_W = 12;  // engine frames charged for one step
   localparam int unsigned CHUNK_W = 8;  // WALK_CHUNK.FRAMES
   localparam int unsigned WEIGHT_W = 8;
+`endif
   localparam int unsigned WAVE_ID_W = 2;  // tells apart the waves in flight
 
   // FAMILIES
@@ -38,6 +65,8 @@ package hem_pkg;
   localparam logic FAM_V6 = 1'b1;
 
   // CONFIGURATION
+  localparam int unsigned CFG_STAGES = 8;  // stage depths a configuration lists
+
   typedef struct packed {
     int unsigned key_w4;  // IPv4 tree key bits, taken from key[key_w4-1:0]
     int unsigned key_w6;  // IPv6 tree key bits, taken from the top of key
@@ -54,8 +83,8 @@ package hem_pkg;
     int unsigned queue_depth;  // commands per partition queue
     int unsigned counter_w;
     int unsigned ptr_w;  // node pointer bits used, at most PTR_W
-    logic [MAX_STAGES-1:0][31:0] depth4;  // IPv4 words per stage, 0 where unused
-    logic [MAX_STAGES-1:0][31:0] depth6;  // IPv6 words per stage
+    logic [CFG_STAGES-1:0][31:0] depth4;  // IPv4 words per stage, 0 where unused
+    logic [CFG_STAGES-1:0][31:0] depth6;  // IPv6 words per stage
     int unsigned weight_w;  // weight bits the scheduler holds, at most WEIGHT_W
     int unsigned frames_w;  // step frame bits the scheduler charges, at most FRAMES_W
   } hem_cfg_t;
@@ -208,9 +237,15 @@ package hem_pkg;
   // One class per family and stage with a memory, and one for the overflow
   // table. Classes 0..7 are IPv6 stages 0..7, classes 8..15 are IPv4 stages
   // 0..7 (only stages with a memory are used) and class 16 is the overflow.
+`ifdef HEM_PROOF_WIDTHS
+  localparam int unsigned NUM_CLASSES = 2 * MAX_STAGES + 1;
+  localparam int unsigned CLASS_W = 3;
+  localparam int unsigned CLASS_OVF = 2 * MAX_STAGES;
+`else
   localparam int unsigned NUM_CLASSES = 17;
   localparam int unsigned CLASS_W = 5;
   localparam int unsigned CLASS_OVF = 16;
+`endif
 
   function automatic int unsigned class_of(logic family, int unsigned stage);
     return family ? stage : MAX_STAGES + stage;
@@ -338,8 +373,13 @@ package hem_pkg;
   localparam int unsigned ECC_EVENTS = MAX_STAGES + 2;
   localparam int unsigned ECC_EVENT_ROOT = MAX_STAGES;
   localparam int unsigned ECC_EVENT_DEFAULT = MAX_STAGES + 1;
+`ifdef HEM_PROOF_WIDTHS
+  localparam logic [CLASS_W-1:0] ECC_SRC_ROOT = CLASS_W'(NUM_CLASSES);
+  localparam logic [CLASS_W-1:0] ECC_SRC_DEFAULT = CLASS_W'(NUM_CLASSES + 1);
+`else
   localparam logic [CLASS_W-1:0] ECC_SRC_ROOT = 5'd17;
   localparam logic [CLASS_W-1:0] ECC_SRC_DEFAULT = 5'd18;
+`endif
 
   typedef struct packed {
     logic                                valid;
