@@ -327,9 +327,11 @@ module hem_maint_seq
   else $error("hem_maint_seq: init done while init writes run");
 
   // Operations of an accepted wave target distinct, existing memories.
-  function automatic logic [5:0] memory_id(hem_target_e target, logic family,
-                                           logic [STAGE_W-1:0] stage);
-    return (target == TGT_NODE) ? {target, family, stage} : {target, 4'd0};
+  localparam int unsigned MEMORY_ID_W = $bits(hem_target_e) + 1 + STAGE_W;
+
+  function automatic logic [MEMORY_ID_W-1:0] memory_id(hem_target_e target, logic family,
+                                                       logic [STAGE_W-1:0] stage);
+    return (target == TGT_NODE) ? {target, family, stage} : {target, 1'b0, STAGE_W'(0)};
   endfunction
 
   always @(posedge clk) begin
