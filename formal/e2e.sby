@@ -15,7 +15,7 @@ bmc: depth 120
 bmc: abc bmc3
 
 [script]
-read_slang -D SYNTHESIS -D FORMAL hem_pkg.sv hem_secded_enc.sv hem_secded_dec.sv hem_secded_word_enc.sv hem_secded_word_dec.sv hem_ram_pkg.sv hem_ram_rows.sv hem_ram_sp.sv hem_ram_1r1w.sv hem_frame.sv hem_delay_line.sv hem_level_mem.sv hem_level_stage.sv hem_lane_ingress.sv hem_lane_result.sv hem_vrf_counters.sv hem_lane.sv hem_maint_ports.sv hem_maint_seq.sv hem_alloc_pkg.sv hem_alloc_accounts.sv hem_alloc_admit.sv hem_alloc_deferred.sv hem_alloc_lists.sv hem_alloc.sv hem_cmd_range.sv hem_cmd_check.sv hem_path_capture.sv hem_maint_ecc.sv hem_probe_path.sv hem_leaf_edit.sv hem_wave_build.sv hem_cmd_outcome.sv hem_decision.sv hem_pass_seq.sv hem_pop_seq.sv hem_split_plan.sv hem_node_halves.sv hem_node_split.sv hem_merge_plan.sv hem_sibling_read.sv hem_node_join.sv hem_cascade.sv hem_write_set.sv hem_engine_ports.sv hem_internal_fix.sv hem_wave_issue.sv hem_walk_rewrite.sv hem_walk_path.sv hem_walk_resume.sv hem_walk_waves.sv hem_range_walk.sv hem_walk_ctrl.sv hem_walk_step.sv hem_tree_engine.sv tb_formal_e2e.sv --top tb_formal_e2e
+read_slang -D SYNTHESIS -D FORMAL -D HEM_PROOF_WIDTHS hem_pkg.sv hem_secded_enc.sv hem_secded_dec.sv hem_secded_word_enc.sv hem_secded_word_dec.sv hem_ram_pkg.sv hem_ram_rows.sv hem_ram_sp.sv hem_ram_1r1w.sv hem_frame.sv hem_delay_line.sv hem_level_mem.sv hem_level_stage.sv hem_lane_ingress.sv hem_lane_result.sv hem_vrf_counters.sv hem_lane.sv hem_maint_ports.sv hem_maint_seq.sv hem_alloc_pkg.sv hem_alloc_accounts.sv hem_alloc_admit.sv hem_alloc_deferred.sv hem_alloc_lists.sv hem_alloc.sv hem_cmd_range.sv hem_cmd_check.sv hem_path_capture.sv hem_maint_ecc.sv hem_probe_path.sv hem_leaf_edit.sv hem_wave_build.sv hem_cmd_outcome.sv hem_decision.sv hem_pass_seq.sv hem_pop_seq.sv hem_split_plan.sv hem_node_halves.sv hem_node_split.sv hem_merge_plan.sv hem_sibling_read.sv hem_node_join.sv hem_cascade.sv hem_write_set.sv hem_engine_ports.sv hem_internal_fix.sv hem_wave_issue.sv hem_walk_rewrite.sv hem_walk_path.sv hem_walk_resume.sv hem_walk_waves.sv hem_range_walk.sv hem_walk_ctrl.sv hem_walk_step.sv hem_tree_engine.sv tb_formal_e2e.sv --top tb_formal_e2e
 prep -top tb_formal_e2e
 memory_map
 opt -fast

@@ -19,10 +19,10 @@ FORMAL_TIMEOUT_alloc-induct ?= 1200
 # Runs kept out of the target, each with the reason in the known issues.
 FORMAL_OPEN := e2e-bmc
 
-# The end-to-end model is built from the package's full-size record widths,
-# so its front end and its solver need more than the common limits.
-FORMAL_TIMEOUT_e2e-bmc ?= 3600
-FORMAL_MEMORY_e2e-bmc ?= 12000000
+# The end-to-end model holds every unit between the grant port and the
+# lanes, and its bounded run goes 120 cycles deep.
+FORMAL_TIMEOUT_e2e-bmc ?= 9000
+FORMAL_MEMORY_e2e-bmc ?= 6000000
 
 .PHONY: formal $(addprefix formal-,$(FORMAL_RUNS) $(FORMAL_OPEN))
 

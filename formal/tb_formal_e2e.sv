@@ -26,6 +26,7 @@ module tb_formal_e2e
   localparam int unsigned CYCLE_W = 8;
   localparam int unsigned COUNT_W = $clog2(COMMANDS + 1);
   localparam int unsigned INDEX_W = $clog2(COMMANDS);
+  localparam int unsigned CHUNK_FRAMES = 7;  // largest chunk a 3-bit frame count reaches
 
   // Command 0 inserts its route and command 1 deletes its own, which is
   // the inserted one or another.
@@ -299,7 +300,7 @@ module tb_formal_e2e
       .clk                (clk),
       .rst_n              (rst_n),
       .slot_i             (slot),
-      .chunk_frames_i     (CHUNK_W'(8)),
+      .chunk_frames_i     (CHUNK_W'(CHUNK_FRAMES)),
       .others_wait_i      (1'b0),
       .walk_valid_i       (walk_valid),
       .walk_ready_o       (walk_ready),
