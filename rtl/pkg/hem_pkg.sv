@@ -13,7 +13,7 @@ package hem_pkg;
   localparam int unsigned LEN_W = 5;
   localparam int unsigned NH_W = 2;
   localparam int unsigned PTR_W = 4;
-  localparam int unsigned ALLOC_WORD_W = 5;
+  localparam int unsigned ALLOC_WORD_W = 4;
   localparam int unsigned MAX_STAGES = 2;
   localparam int unsigned STAGE_W = 1;
   localparam int unsigned MAX_ENTRIES = 2;
