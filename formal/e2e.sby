@@ -1,16 +1,17 @@
 [tasks]
 bmc
 
-# Both commands complete by cycle 104 in every run of e2e_check, and the
-# harness asserts that they do by cycle 112. A lookup accepted before the
-# delete completes answers 12 cycles later, so a depth of 120 checks every
-# answer given across both commands.
+# Both commands complete by cycle 83 in every run of e2e_check, and the
+# harness asserts that they do by cycle 112. A lookup answers 12 cycles after
+# its accept, so a depth of 120 checks every answer given across both
+# commands.
 [options]
 bmc: mode bmc
 bmc: depth 120
 
-# smtbmc with yices had not finished the first step of a model of the same
-# units after four minutes, at 5.6 GB, so the bit-level engine is used.
+# The bit-level engine is used with its default solver, which reaches depth
+# 64 in 50 s. With the model first reduced by dc2 and scorr, Glucose (bmc3
+# -g) took 130 s to depth 64 and CaDiCaL (bmc3 -c) 59 s to depth 29.
 [engines]
 bmc: abc bmc3
 
