@@ -1650,13 +1650,39 @@ cycle) up to the commands started by its exit. Each command must complete
 with the model's status (success, or not found for the delete of an absent
 route), and both must complete by cycle 112.
 
-In simulation (``e2e_check``, 40 random route pairs per seed) both
-commands complete by cycle 104, so the proof asks for a depth of 120.
-The model is large because every record between the units (nodes, waves,
-path buffers) has the package's full-size widths, so a node record carries
-2,151 bits of which at most 154 are used at the proof size. The bit-level
-model has 73,082 latches and 1.1 million AND gates. The bounded run (``make
-formal-e2e-bmc``) found no failure up to depth 59, and up to depth 67
-with the model first reduced by ABC's ``dc2``, before it was stopped (see
-the README, Formal proofs), so it is not part of ``make formal`` and is
-listed as a known issue.
+The harness and its simulation twin are built with ``HEM_PROOF_WIDTHS``
+defined, which gives the package the format widths of the proof size
+alone: 16-bit request keys, 8-bit tree addresses, 4-bit codes and node
+pointers, two stages, nodes of two entries and three children, 2-bit next
+hops and VRFs, and 3-bit frame counts. A node record shrinks from 2,151
+bits to 62 and a wave from 7,619 bits to 404. In both builds the walk ends
+a chunk after seven frames, the most that a 3-bit count holds, and the
+twin gives the same answers, hits and completion cycles at either width
+(seed 1).
+
+In simulation (``e2e_check``, 40 random route pairs per seed, seeds 1 to 3
+in both simulators) both commands complete by cycle 83. In a typical run
+init ends in cycle 13, the insert's probe rides the bubble of cycle 20 and
+its write wave is taken in cycle 50, which completes it. The delete's probe
+follows in cycle 60 and its write wave in cycle 80, and it completes in
+cycle 82. A lookup answers 12 cycles after its accept, so answers that can
+see the inserted route start in cycle 63 and answers after the delete in
+cycle 93. A depth of 120 checks every answer of a lookup accepted up to
+cycle 107 and the completion bound of cycle 112.
+
+Starting from an empty table, the insert puts at most two entries into a
+new root leaf and the delete removes them again, so the two commands
+cover every family, VRF, length and prefix of a route, the default route,
+a route that ends at the all-ones address and the delete of an absent
+route, but no split, merge or borrow.
+
+The bit-level model has 11,740 latches and 150,000 AND gates (73,082 and
+1.1 million at the full-size widths) and is built in two minutes. The
+bounded run (``make formal-e2e-bmc``, abc bmc3 on one core) passes the
+first 64 steps in 50 s. From step 65 on, where answers first read the
+words the insert wrote, each step takes one to eight minutes. The run
+found no failure up to depth 100 in 6,700 s of solving on the shared
+machine, at 1.5 GB, before it was stopped (see the README, Formal proofs).
+At that rate its last 20 steps need about two hours more, past its limit
+of 2.5 hours, so it is not part of ``make formal`` and is listed as a
+known issue.
