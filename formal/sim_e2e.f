@@ -56,5 +56,6 @@ rtl/update/hem_range_walk.sv
 rtl/update/hem_walk_ctrl.sv
 rtl/update/hem_walk_step.sv
 rtl/update/hem_tree_engine.sv
+rtl/update/hem_tree_engine_check.sv
 formal/tb_formal_e2e.sv
 formal/tb_sim_e2e.sv
