@@ -2,7 +2,7 @@
 bmc
 
 # Both commands complete by cycle 83 in every run of e2e_check, and the
-# harness asserts that they do by cycle 112. A lookup answers 12 cycles after
+# harness asserts that they do by cycle 104. A lookup answers 12 cycles after
 # its accept, so a depth of 120 checks every answer given across both
 # commands.
 [options]

@@ -3,7 +3,7 @@ module tb_formal_e2e
   import hem_pkg::*;
 #(
     parameter hem_cfg_t CFG = HEM_CFG_PROOF,
-    parameter int unsigned DONE_BY = 112,  // cycle by which every command has completed
+    parameter int unsigned DONE_BY = 104,  // cycle by which every command has completed
     localparam int unsigned SLOT_W = $clog2(CFG.frame_len),
     localparam int unsigned KEY_BITS = CFG.key_w4,
     localparam int unsigned VRF_BITS = $clog2(CFG.vrfs),
