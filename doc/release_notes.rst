@@ -24,8 +24,6 @@ Version 1.0 is the first release of the block as a whole. It holds:
   legal value is 2.
 - Per-VRF hit, miss and error counts per lane.
 
-The tree engine's assertions are in a checker bound to it in simulation.
-
 What was measured for this release, and with which make target, is in the
 README (Measured results, Synthesis, Layout, Equivalence and gate-level
 simulation, Coverage, Formal proofs and Mutants). The figures that miss a
@@ -35,10 +33,12 @@ the README's Known issues and in ``dv/known_issues.list``. In short:
 - The 99th percentile of covering routes in ``top_walk_latency`` misses
   600 cycles in the simulator's draw, because a walk cannot rewrite more
   than one leaf per frame. The random 32K table meets every update target.
-- Layout: the per-VRF counters do not route, several units miss setup on
-  paths from an input port to an output port that only the joined block
-  times, and the tree engine, range rewriter and overflow table at the
-  full configuration were not laid out to the end. The whole block was laid
+- Layout: ten targets are routed, but the per-VRF counters do not route,
+  three units miss setup on paths through their ports that only the joined
+  block times, the leaf level stage misses the clock by far at placement
+  because its row mux spans 2,121 macros without a register stage, and
+  the tree engine, range rewriter and overflow table at the full
+  configuration were not laid out to the end. The whole block was laid
   out at the proof configuration only, and its timing is not the product's.
 - The end-to-end proof of lookup answers is bounded, and the whole range
   rewriter and tree engine are proved equal to their netlists by parts
