@@ -3,7 +3,7 @@
   localparam int unsigned SIBLING_VRF = 80;
   localparam int unsigned REPLICA_VRF = 90;
   localparam int unsigned MAP_PARTIAL_VRF = 110;
-  localparam int unsigned REPAIR_TRIES = 6;
+  localparam int unsigned REPAIR_TRIES = 24;
 
   string update_tests[$] = '{"delete_sibling", "ecc_sibling_replica", "map_partial"};
 
