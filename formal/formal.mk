@@ -16,6 +16,12 @@ FORMAL_TIMEOUT_wave-induct ?= 1800
 FORMAL_TIMEOUT_wave-cover ?= 2400
 FORMAL_TIMEOUT_alloc-induct ?= 1200
 
+# The scheduler's inductions take about 100 s of processor time, but beside
+# the simulations of the CI command they took up to three times that on the
+# clock.
+FORMAL_TIMEOUT_sched-bound ?= 900
+FORMAL_TIMEOUT_sched-gap ?= 900
+
 # Runs kept out of the target, each with the reason in the known issues.
 FORMAL_OPEN := e2e-bmc
 
