@@ -82,8 +82,8 @@ $(filter lint-slang-%,$(LINT_RUNS)): lint-slang-%: | $(BUILD)/lint
 
 # TEST
 test:
-	python3 dv/run_tests.py --list dv/tests.list --known dv/known_issues.list \
-	  --out $(BUILD)/test --jobs $(JOBS) --results $(BUILD)/test/results.tsv \
+	python3 dv/run_tests.py --list dv/tests.list --other-list dv/tests_long.list \
+	  --known dv/known_issues.list --out $(BUILD)/test --jobs $(JOBS) --results $(BUILD)/test/results.tsv \
 	  --sim-cache $(BUILD)/test/sim-cache $(addprefix --build-jobs ,$(BUILD_JOBS)) \
 	  $(addprefix --sim-threads ,$(SIM_THREADS)) $(addprefix --only ,$(TESTS)) $(addprefix --simulator ,$(SIMS)) $(COVERAGE_OPTION) 2>&1 | tee $(BUILD)/test/summary.log
 
@@ -93,8 +93,8 @@ test: | $(BUILD)/test
 
 # Tests of many million cycles, run by hand and not by CI.
 test-long: | $(BUILD)/test-long
-	python3 dv/run_tests.py --list dv/tests_long.list --known dv/known_issues.list \
-	  --out $(BUILD)/test-long --jobs $(JOBS) --results $(BUILD)/test-long/results.tsv \
+	python3 dv/run_tests.py --list dv/tests_long.list --other-list dv/tests.list \
+	  --known dv/known_issues.list --out $(BUILD)/test-long --jobs $(JOBS) --results $(BUILD)/test-long/results.tsv \
 	  $(addprefix --build-jobs ,$(BUILD_JOBS)) $(addprefix --sim-threads ,$(SIM_THREADS)) \
 	  $(addprefix --only ,$(TESTS)) $(addprefix --simulator ,$(SIMS)) 2>&1 | tee $(BUILD)/test-long/summary.log
 

@@ -109,19 +109,72 @@ def read_list(path, root):
     return tests
 
 
+# KNOWN ISSUES
+KNOWN_OUTCOMES = {outcome.lower().replace(" ", "-"): outcome
+                  for outcome in (FAIL, BUILD, TIMEOUT, CRASH, NO_VERDICT, NO_START)}
+
+
+class Known:
+    def __init__(self, fields, where):
+        self.name, self.sim, seed, outcome, self.reason = fields
+        self.where = where
+        if self.sim not in SIMULATORS + ("*", "formal"):
+            raise ValueError(f"{where}: unknown simulator '{self.sim}'")
+        if seed == "*":
+            self.seed = None
+        elif seed.isdigit():
+            self.seed = int(seed)
+        else:
+            raise ValueError(f"{where}: bad seed '{seed}'")
+        if outcome != "*" and outcome not in KNOWN_OUTCOMES:
+            raise ValueError(f"{where}: unknown outcome '{outcome}'")
+        self.outcome = KNOWN_OUTCOMES.get(outcome)
+        if (self.sim == "formal") != self.name.startswith("formal-"):
+            raise ValueError(f"{where}: a proof is named formal-FILE-TASK and has simulator formal")
+        if self.sim == "formal" and (seed != "*" or outcome != "*"):
+            raise ValueError(f"{where}: a proof has '*' for seed and outcome")
+
+    def matches(self, name, sim, seed, outcome=None):
+        """Whether the line names this run. Without an outcome, whatever the
+        outcome."""
+        return (self.name == name and self.sim in ("*", sim) and self.seed in (None, seed)
+                and (outcome is None or self.outcome in (None, outcome)))
+
+    def key(self):
+        return " ".join([self.name, self.sim, "*" if self.seed is None else str(self.seed),
+                         "*" if self.outcome is None else self.outcome.lower().replace(" ", "-")])
+
+
 def read_known(path):
-    known = {}
+    known = []
     if path and os.path.exists(path):
         with open(path) as handle:
             for number, line in enumerate(handle, 1):
-                text = line.split("#", 1)[0].strip()
-                if not text:
+                fields = line.split("#", 1)[0].strip().split(None, 4)
+                where = f"{os.path.normpath(path)}:{number}"
+                if not fields:
                     continue
-                name, _, reason = text.partition(" ")
-                if not reason.strip():
-                    raise ValueError(f"{path}:{number}: a known issue needs a reason")
-                known[name] = reason.strip()
+                if len(fields) < 5:
+                    raise ValueError(f"{where}: expected name, simulator, seed, outcome and reason")
+                known.append(Known(fields, where))
     return known
+
+
+def proof_exists(name, root):
+    """Whether formal-FILE-TASK names a task of formal/FILE.sby."""
+    file, _, task = name[len("formal-"):].partition("-")
+    path = os.path.join(root, "formal", file + ".sby")
+    if not task or not os.path.exists(path):
+        return False
+    tasks, section = set(), None
+    with open(path) as handle:
+        for line in handle:
+            line = line.split("#", 1)[0].strip()
+            if line.startswith("["):
+                section = line
+            elif line and section == "[tasks]":
+                tasks.update(line.split())
+    return task in tasks
 
 
 def run_logged(command, log, timeout, cwd):
@@ -344,6 +397,10 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--list", default="dv/tests.list")
     parser.add_argument("--known", default="dv/known_issues.list")
+    parser.add_argument("--other-list", action="append", default=[],
+                        help="another test list whose runs the known issues may name")
+    parser.add_argument("--dry-run", action="store_true",
+                        help="print every run and the known issue that names it, and run nothing")
     parser.add_argument("--root", default=".", help="tree to run in; paths in the lists count from it")
     parser.add_argument("--out", default="build/test")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
@@ -366,10 +423,22 @@ def main():
     try:
         tests = read_list(os.path.join(args.root, args.list), args.root)
         known = read_known(os.path.join(args.root, args.known))
+        others = [test for path in args.other_list
+                  for test in read_list(os.path.join(args.root, path), args.root)]
     except (OSError, ValueError) as error:
         print(f"error: {error}")
         print("0 passed, 1 failed")
         return 1
+    # A known issue that names no run of any list, or no proof, fails the target.
+    every_run = [(test.name, sim, seed) for test in tests + others
+                 for sim in test.sims for seed in test.seeds]
+    stale = [item for item in known
+             if not (proof_exists(item.name, args.root) if item.sim == "formal"
+                     else any(item.matches(*run) for run in every_run))]
+    for item in stale:
+        missing = "no task of its .sby file" if item.sim == "formal" else "no run of the test lists"
+        print(f"error: {item.where}: '{item.key()}' names {missing}")
+
     if args.only:
         unknown = set(args.only) - {test.name for test in tests}
         if unknown:
@@ -377,9 +446,6 @@ def main():
             print("0 passed, 1 failed")
             return 1
         tests = [test for test in tests if test.name in args.only]
-    stale = sorted(set(known) - {test.name for test in tests})
-    if stale and not args.only:
-        print(f"note: known issues name tests that are not listed: {', '.join(stale)}")
 
     runner = Runner(args)
     runs = [(test, sim, seed) for test in tests for sim in test.sims for seed in test.seeds
@@ -387,6 +453,14 @@ def main():
     if args.coverage and args.coverage_seeds == "first":
         runs = [run for run in runs if run[2] == run[0].seeds[0]]
     lengths = read_lengths(args.results)
+
+    if args.dry_run:
+        for test, sim, seed in runs:
+            lines = [item for item in known if item.matches(test.name, sim, seed)]
+            excuse = "; ".join(f"{item.key()} ({item.where})" for item in lines) or "-"
+            print(f"{test.name} {sim} seed {seed}: {excuse}")
+        print(f"{len(runs)} runs, {len(stale)} known issues naming no run")
+        return 1 if stale else 0
 
     # Verilator builds start at once on their own threads, the largest first.
     # A worker takes the longest run that can start now: a simulator run, or
@@ -404,7 +478,7 @@ def main():
                                run[0].seeds.index(run[2])))
     queue = Queue(runs, runner)
 
-    counts = {"passed": 0, "failed": 0, "known": 0}
+    counts = {"passed": 0, "failed": len(stale), "known": 0}
     results = []
     # Half the jobs build at once. A unit build spends most of its time in
     # Verilator itself and one or two compiles, so two at a time left the
@@ -421,17 +495,22 @@ def main():
             except Exception as error:  # a crash of the runner itself still counts
                 (test, sim, seed), (outcome, detail, log, elapsed) = \
                     error.args[1], (NO_START, f"runner error: {error.args[0]}", "-", 0.0)
-            reason = known.get(test.name)
+            listed = [item for item in known if item.matches(test.name, sim, seed)]
+            excused = [item for item in listed if item.matches(test.name, sim, seed, outcome)]
             if outcome == PASS:
                 counts["passed"] += 1
-                label = "PASS" if reason is None else "PASS (listed as a known issue)"
-            elif reason is not None:
+                label = "PASS (listed as a known issue)" if listed else "PASS"
+                if listed:
+                    detail = f"{detail}; listed at {listed[0].where}"
+            elif excused:
                 counts["known"] += 1
                 label = f"KNOWN {outcome}"
-                detail = f"{detail}; known issue: {reason}"
+                detail = f"{detail}; known issue {excused[0].where}: {excused[0].reason}"
             else:
                 counts["failed"] += 1
                 label = outcome
+                if listed:
+                    detail = f"{detail}; {listed[0].where} names another outcome"
             results.append((test.name, sim, seed, outcome, elapsed))
             log_name = os.path.relpath(log) if log != "-" else log
             print(f"{label:<14} {test.name} {sim} seed {seed} ({elapsed:.1f} s) {detail} [{log_name}]",

@@ -8,6 +8,9 @@ import re
 import subprocess
 import sys
 
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "dv"))
+from run_tests import read_known
+
 TARGET = 90.0
 POINT = re.compile(r"^C '(.*)' (\d+)\s*$")
 BIN_LINE = re.compile(r"^coverage bin (\S+) (\d+)\s*$")
@@ -93,18 +96,6 @@ def read_list(path, first_only):
             else:
                 simulator_only.append(name)
     return runs, simulator_only
-
-
-def read_known(path):
-    """Names of the tests in the known-issues list, which may be absent."""
-    names = set()
-    if path and os.path.exists(path):
-        with open(path) as handle:
-            for line in handle:
-                fields = line.split("#", 1)[0].split()
-                if fields:
-                    names.add(fields[0])
-    return names
 
 
 def read_bin_lines(log, bins):
@@ -195,7 +186,7 @@ def main():
     parser.add_argument("--waived-bins", required=True, help="functional bins left unhit, with reasons")
     parser.add_argument("--out", required=True)
     parser.add_argument("--known", default="dv/known_issues.list",
-                        help="known issues: a listed test that failed is noted without data, not failed")
+                        help="known issues: a run that one excuses is noted without data, not failed")
     parser.add_argument("--rtl", default="rtl/")
     args = parser.parse_args()
     os.makedirs(args.out, exist_ok=True)
@@ -227,7 +218,8 @@ def main():
     for folder, (name, seed, outcome) in missing_runs:
         if (name, seed) in with_data:
             continue
-        if name in known and outcome != "PASS":
+        if outcome != "PASS" and any(item.matches(name, "verilator", seed, outcome)
+                                     for item in known):
             notes.append(f"no coverage data from {name} seed {seed} ({outcome}), a known issue")
         else:
             failures.append(f"no coverage data from {name} seed {seed} ({outcome}) in {folder}")
