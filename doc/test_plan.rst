@@ -1417,7 +1417,7 @@ target is 90% of the lines and 90% of the branches of every file.
 - Every uncovered point that is not excluded is written to
   ``uncovered.txt`` beside the report.
 - A Verilator run of ``dv/tests.list`` without data fails the report,
-  except for a failing test listed in ``dv/known_issues.list``. Its
+  except for a failing run that ``dv/known_issues.list`` excuses. Its
   ``$fatal`` ends the model before the data is written, so the report
   names the run among its notes and its lines count for nothing.
 
