@@ -90,10 +90,15 @@ fall in the same cycle.
 ``vrf`` at or above the configured number of VRFs is looked up as an empty
 VRF and answers miss.
 
+In the proof configuration IPv4 keys are ``key[7:0]``, lengths 0 to 8.
+IPv6 tree routes take ``key[127:120]``, lengths 1 to 8, and overflow routes
+``key[127:112]``, lengths 9 to 16. A longer length is a bad command.
+
 Every accepted request gives exactly one response on the same lane, exactly
-30 cycles after the cycle in which it was accepted, for both families and
-every status. Responses therefore leave each lane in request order. A cycle
-without an accepted request gives no response 30 cycles later. The tag is
+30 cycles (12 in the proof configuration) after the cycle in which it was
+accepted, for both families and every status. Responses therefore leave
+each lane in request order. A cycle without an accepted request gives no
+response 30 cycles later. The tag is
 returned unchanged.
 
 .. list-table:: Response status
@@ -861,7 +866,8 @@ Every lookup response is counted against its VRF: status hit or default as
 a hit, miss as a miss and error as an error. Each lane counts its own
 responses and software sees the sum of both lanes. A request whose VRF is at
 or above the configured number of VRFs is not counted. Counts are 48 bits
-wide and wrap to 0 after 2\ :sup:`48` - 1. Init sets every count to 0.
+wide (8 in the proof configuration) and wrap to 0 after their largest
+value. Init sets every count to 0.
 
 Software reads the counts of one VRF through a snapshot.
 
