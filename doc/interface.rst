@@ -226,7 +226,9 @@ A completion is 16 bytes, written in one 128-bit beat.
      - the VRF's tree would need a level above its top. Nothing was written
    * - 5
      - overflow full
-     - the IPv6 overflow table has no free entry. Nothing was written
+     - the overflow table has no entry for the partition, because none is
+       free or every free one is held for other partitions' reservations.
+       Nothing was written
    * - 6
      - bad command
      - bad opcode, an IPv4 length above 32, an IPv6 length above 128, a VRF
@@ -420,9 +422,14 @@ and wrap.
   enables the ring, and a completion is new when its phase bit equals the
   phase software expects.
 - A ring is configured while ``CTRL.ENABLE`` of its partition is 0. Setting
-  ``ENABLE`` resets ``CMD_CONS``, ``CPL_PROD`` and the phase to their reset
-  values. Clearing ``ENABLE`` stops fetching. Commands already fetched still
-  run and their completions are still written.
+  ``ENABLE`` (a write of 1 while it is 0) resets ``CMD_CONS``, ``CPL_PROD``
+  and the phase to their reset values. A write of 1 while it is 1, such as
+  one with ``RESTART``, resets nothing. Clearing ``ENABLE`` stops new reads.
+  Reads already issued still complete, and their commands run and complete.
+- Completions not yet written when ``ENABLE`` is set again are written into
+  the new ring from its first entry. A burst already in flight to the old
+  ring stays there, and an error response to it stops the new ring, after
+  whose restart its completions are written into the new ring as well.
 
 The manager port uses INCR bursts of 128-bit beats, ``AxCACHE`` 0 and
 ``AxPROT`` 0. Partition ``p`` uses AXI ID ``p`` for its reads and its
@@ -465,9 +472,17 @@ ring was being accessed. Other partitions continue.
   first completion of the failed burst. Part of the failed burst may have
   reached memory, and such completions are written again after the
   restart with the same contents.
-- ``ERROR_RESP`` holds the code of the latest error. A RESTART written in
-  the same cycle as a new error is lost, so software reads ``STATUS`` after
-  a restart.
+- An error response to a read that is already being dropped is ignored.
+  An error response to a completion burst of a stopped partition is a new
+  error: ``ERROR_RESP`` and ``RING_ERROR`` are set again, and its
+  completions are kept as well.
+- A read or completion write that the partition offers in the cycle after
+  its error response is still made, and is dropped, or kept and written
+  again, like one in flight.
+- ``ERROR_RESP`` holds the code of the latest error. A RESTART whose write
+  is accepted (the later of its two channels) before the cycle of a new
+  error response is overtaken by that error, and the partition stops
+  again. One accepted in that cycle or later restarts it.
 - The partition's ``STATUS.STOPPED`` is set with the response code in
   ``STATUS.ERROR_RESP``, and ``IRQ_STATUS.RING_ERROR`` is set.
 - Software restarts the partition by writing 1 to ``CTRL.RESTART``. Fetching
@@ -491,7 +506,10 @@ is empty when it holds no route of any length in either family (so no
 default route and no overflow entry) and neither of its trees holds a word
 (both roots are invalid). A tree can hold words without a route, when a
 command stopped by an uncorrectable word left them behind (see Faulted
-VRFs), and the VRF then stays in its partition. A write naming a VRF or a
+VRFs), and the VRF then stays in its partition. A command counts as queued
+once both of its beats have arrived. A map write decided while a read of a
+command for its VRF is in flight does not count that command, which is then
+checked against the new map. A write naming a VRF or a
 partition at or above the configured number is refused too, and a read of
 such a VRF returns 0. A refused write sets
 ``MAP_STATUS.REFUSED`` and ``IRQ_STATUS.MAP_REFUSED``. A taken write clears
@@ -699,7 +717,9 @@ step that started while no other partition could take the grant may have
 held the engine that long and is charged for it.
 
 A partition is eligible only while its completion ring has room for a
-completion of every command it has started. A partition whose software
+completion of every command it has started, and while fewer than the queue
+depth (8, or 2 in the proof configuration) of its completions wait to be
+written. A partition whose software
 stops reading completions stops on its own, and other partitions continue.
 
 Node accounts
@@ -737,6 +757,8 @@ is judged as follows.
   so it is answered once those words have returned.
 - A class whose words are all shadow words is never refused while the class
   could hold them with its deferred words returned. It only waits.
+- For the overflow class a refusal for space is given as overflow full, and
+  the wait for deferred free applies as to every class.
 
 ``NO_SPACE`` takes precedence over ``CAP_EXCEEDED``, so with the reset caps
 a command is never refused for its cap. A refused command
@@ -982,7 +1004,8 @@ The software view is ``include/hem_regs.h``.
      - ``MAX_WEIGHT``
      - RW
      - 1
-     - bits 7:0, the largest partition weight in use. 0 is taken as 1
+     - bits 7:0, the largest partition weight in use. 0 is taken as 1 and
+       reads back as 0
    * - 0x01C
      - ``SCRUB_PERIOD``
      - RW
@@ -1259,7 +1282,7 @@ Each partition ``p`` has a block of registers at 0x100 + 0x40 * ``p``.
      - ``WEIGHT``
      - RW
      - 1
-     - bits 7:0, arbitration weight. 0 is taken as 1
+     - bits 7:0, arbitration weight. 0 is taken as 1 and reads back as 0
    * - 0x2C
      - ``CTRL``
      - RW
@@ -1275,7 +1298,7 @@ Each partition ``p`` has a block of registers at 0x100 + 0x40 * ``p``.
 
 Writes to ``CMD_BASE``, ``CMD_SIZE``, ``CPL_BASE`` and ``CPL_SIZE`` while
 ``ENABLE`` is 1 are ignored. An index written outside the ring is taken
-modulo the ring size.
+modulo the ring size when it is written, and reads back so.
 
 Lookup-path ECC
 ---------------
