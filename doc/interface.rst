@@ -855,10 +855,15 @@ the words go up from 0. A pass ends when the last default table word has
 been checked, and the walk starts again at the first word. The overflow
 table is not scrubbed.
 
-With the engine idle a pass takes one frame per word, plus two frames at
-each of the 16 changes of memory and about three frames per write-back.
-When the engine offers a wave in every frame, the scrubber has only its own
-frames and a pass takes ``SCRUB_PERIOD`` frames per word.
+With the engine idle a pass takes one frame per word and about three
+frames per write-back. At the full and reduced sizes each of the 16 changes
+of memory adds two frames, except the change from the default table back
+to the first memory, which adds three. At the proof size each of the 6
+changes adds one frame. ``SCRUB_PASS_FRAMES`` counts the first pass from
+init, so that pass includes every frame before its first read and has no
+change back to the first memory. When the engine offers a wave in every
+frame, the scrubber has only its own frames and a pass takes
+``SCRUB_PERIOD`` frames per word.
 
 .. list-table:: Words and pass time without write-backs
    :header-rows: 1
@@ -869,12 +874,16 @@ frames and a pass takes ``SCRUB_PERIOD`` frames per word.
      - Engine saturated, ``SCRUB_PERIOD`` = 16
    * - Full
      - 213,340
-     - 213,372 frames, 2.13 M cycles (6.4 ms at 333 MHz)
+     - 213,373 frames, 2.13 M cycles (6.4 ms at 333 MHz)
      - about 34.1 M cycles (102 ms)
    * - Reduced
      - 42,780
-     - 42,812 frames, 428 K cycles
+     - 42,813 frames, 428 K cycles
      - about 6.84 M cycles
+   * - Proof
+     - 52
+     - 58 frames, 580 cycles
+     - about 8.3 K cycles
 
 The scrubber is off after reset and starts when software sets
 ``SCRUB_CTRL.ENABLE``. Clearing ``ENABLE`` stops new reads. A read that has
@@ -1488,9 +1497,9 @@ takes one or two entries. IPv6 routes of length 65 to 128 go to a 512-entry
 overflow table shared by all VRFs. The default route of each VRF and family
 is held apart.
 
-One VRF is guaranteed 561,735 IPv4 entries (about 280K routes) and 152,950
-IPv6 entries (about 76K routes) before its tree is full, when node memory
-allows. Every non-root node is at least half full after any command
+An insert is never refused as tree full while the VRF's tree holds fewer
+than 561,734 IPv4 entries (about 280K routes) or 152,914 IPv6 entries
+(about 76K routes), when node memory allows. Every non-root node is at least half full after any command
 sequence, which means at least 7 entries for IPv4 and 3 for IPv6.
 
 Node memory is sized for the worst spread of the routes over the VRFs. A

@@ -1504,12 +1504,17 @@ A pass reads every word once. With the engine leaving slot 0 idle, the
 scrubber reads one word per frame. A change of memory costs two more frames
 in the shipped builds (the last read's wave ends 27 cycles after it was
 taken, and the first read of the next memory waits for it), one at the
-proof size, and each write-back costs about three. With the engine taking
-every slot 0 the scrubber still reads one word in ``SCRUB_PERIOD`` frames.
-The full-size figures below are computed from the depths. The reduced
-figure for an idle engine is measured by the test ``scrub_reduced``, which
-runs the scrubber unit testbench at the reduced size and reports 42,812
-frames per pass.
+proof size, and each write-back costs about three. The change from the
+default table back to the first memory costs three in the shipped builds,
+because the last default word is captured 28 cycles after its take,
+which holds the next offer for a cycle, and the offer then misses the cycle
+before slot 0 in which the sequencer picks the owner of the slot. With the
+engine taking every slot 0 the scrubber still reads one word in
+``SCRUB_PERIOD`` frames. The figures below are computed from the depths
+and this timing. The test ``scrub_reduced`` runs the scrubber unit
+testbench at the reduced size and reports 42,812 frames per pass, one
+less, because its sequencer model still takes an offer raised in slot 0
+itself.
 
 .. list-table::
    :header-rows: 1
@@ -1522,12 +1527,12 @@ frames per pass.
    * - Full size
      - 213,340
      - 16
-     - 213,372 frames, 2,133,720 cycles (6.4 ms)
+     - 213,373 frames, 2,133,730 cycles (6.4 ms)
      - about 34.1 M cycles (102 ms)
    * - Reduced
      - 42,780
      - 16
-     - 42,812 frames, 428,120 cycles
+     - 42,813 frames, 428,130 cycles
      - about 6.84 M cycles
    * - Proof
      - 52
