@@ -995,9 +995,12 @@ batch needs no write above the leaves, no bad word was seen and the chunk
 is not ending, the next probe is offered in the cycle after the leaf is
 rewritten, which is in time for the next slot. Such a batch costs three
 frames instead of four. Otherwise the batch goes through the judge and next
-steps and costs four frames or more. In the unit testbench (reduced
-configuration, three seeds, runs of 4 to 16 leaves) a leaf costs 1.7 to 2.5
-frames with no writes and 2.1 to 3.2 frames with every leaf written.
+steps and costs four frames or more. In the unit testbench (``make test``,
+test ``range_walk``, reduced configuration, seeds 1 to 3, walks of 2 to 9
+leaves in one chunk) a leaf costs 2.0 to 2.3 frames with no writes and 2.2
+to 2.8 frames with every leaf written (5.0 on a walk of two IPv6 leaves).
+At the top level a replace over 250 leaves costs 2.65 frames per leaf at
+the reset ``WALK_CHUNK`` (test ``top_walk_cover``).
 
 The rewrite of a node is idempotent, and a node is written only when a
 value or covering value actually changes. A resumed walk that reads a
