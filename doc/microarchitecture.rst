@@ -995,9 +995,12 @@ batch needs no write above the leaves, no bad word was seen and the chunk
 is not ending, the next probe is offered in the cycle after the leaf is
 rewritten, which is in time for the next slot. Such a batch costs three
 frames instead of four. Otherwise the batch goes through the judge and next
-steps and costs four frames or more. In the unit testbench (reduced
-configuration, three seeds, runs of 4 to 16 leaves) a leaf costs 1.7 to 2.5
-frames with no writes and 2.1 to 3.2 frames with every leaf written.
+steps and costs four frames or more. In the unit testbench (``make test``,
+test ``range_walk``, reduced configuration, seeds 1 to 3, walks of 2 to 9
+leaves in one chunk) a leaf costs 2.0 to 2.3 frames with no writes and 2.2
+to 2.8 frames with every leaf written (5.0 on a walk of two IPv6 leaves).
+At the top level a replace over 250 leaves costs 2.65 frames per leaf at
+the reset ``WALK_CHUNK`` (test ``top_walk_cover``).
 
 The rewrite of a node is idempotent, and a node is written only when a
 value or covering value actually changes. A resumed walk that reads a
@@ -1504,12 +1507,17 @@ A pass reads every word once. With the engine leaving slot 0 idle, the
 scrubber reads one word per frame. A change of memory costs two more frames
 in the shipped builds (the last read's wave ends 27 cycles after it was
 taken, and the first read of the next memory waits for it), one at the
-proof size, and each write-back costs about three. With the engine taking
-every slot 0 the scrubber still reads one word in ``SCRUB_PERIOD`` frames.
-The full-size figures below are computed from the depths. The reduced
-figure for an idle engine is measured by the test ``scrub_reduced``, which
-runs the scrubber unit testbench at the reduced size and reports 42,812
-frames per pass.
+proof size, and each write-back costs about three. The change from the
+default table back to the first memory costs three in the shipped builds,
+because the last default word is captured 28 cycles after its take,
+which holds the next offer for a cycle, and the offer then misses the cycle
+before slot 0 in which the sequencer picks the owner of the slot. With the
+engine taking every slot 0 the scrubber still reads one word in
+``SCRUB_PERIOD`` frames. The figures below are computed from the depths
+and this timing. The test ``scrub_reduced`` runs the scrubber unit
+testbench at the reduced size and reports 42,812 frames per pass, one
+less, because its sequencer model still takes an offer raised in slot 0
+itself.
 
 .. list-table::
    :header-rows: 1
@@ -1522,12 +1530,12 @@ frames per pass.
    * - Full size
      - 213,340
      - 16
-     - 213,372 frames, 2,133,720 cycles (6.4 ms)
+     - 213,373 frames, 2,133,730 cycles (6.4 ms)
      - about 34.1 M cycles (102 ms)
    * - Reduced
      - 42,780
      - 16
-     - 42,812 frames, 428,120 cycles
+     - 42,813 frames, 428,130 cycles
      - about 6.84 M cycles
    * - Proof
      - 52
