@@ -4,16 +4,15 @@ module hem_vrf_map_check
 #(
     parameter hem_cfg_t CFG = HEM_CFG_PROOF,
     parameter int unsigned ROUTES_W = 20,
-    parameter bit CHECK_REMAP = 1'b1,  // also check that an empty idle VRF is remapped
     localparam int unsigned P = CFG.partitions,
     localparam int unsigned QD = CFG.queue_depth,
     localparam int unsigned V = CFG.vrfs
 ) (
     input logic                             clk,
     input logic                             rst_n,
-    // The target partition of a write is not part of the rule.
-    // verilator lint_off UNUSEDSIGNAL
     input hem_map_req_t                     map_wr_i,
+    // Only the verdict of an answer is part of the rule.
+    // verilator lint_off UNUSEDSIGNAL
     input hem_map_rsp_t                     map_wr_o,
     // verilator lint_on UNUSEDSIGNAL
     input hem_route_delta_t                 route_delta_i,
@@ -66,32 +65,36 @@ module hem_vrf_map_check
   // waiting or being answered.
   logic pend_q;
   logic [VRF_W-1:0] pend_vrf_q;
+  logic [PART_W-1:0] pend_partition_q;
   logic take;
 
   assign take = map_wr_i.valid && !pend_q && !map_wr_o.valid;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pend_q     <= 1'b0;
-      pend_vrf_q <= '0;
+      pend_q           <= 1'b0;
+      pend_vrf_q       <= '0;
+      pend_partition_q <= '0;
     end else if (map_wr_o.valid) begin
       pend_q <= 1'b0;
     end else if (take) begin
-      pend_q     <= 1'b1;
-      pend_vrf_q <= map_wr_i.vrf;
+      pend_q           <= 1'b1;
+      pend_vrf_q       <= map_wr_i.vrf;
+      pend_partition_q <= map_wr_i.partition;
     end
   end
 
   // DELTA QUIET TIME
   // Deltas wait in the map's own queue for a few cycles before they are
-  // written, and the map refuses while one is waiting.
+  // written, and the map refuses while one is waiting. The queue is empty
+  // out of reset, so the quiet time starts full.
   localparam int unsigned QUIET = 31;
 
   logic [4:0] quiet_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      quiet_q <= '0;
+      quiet_q <= 5'(QUIET);
     end else if (route_delta_i.valid) begin
       quiet_q <= '0;
     end else if (quiet_q != 5'(QUIET)) begin
@@ -101,7 +104,9 @@ module hem_vrf_map_check
 
   // VRF STATE
   // The write is decided one cycle before its answer, from the count and
-  // the uses of that cycle.
+  // the uses of that cycle. A VRF or partition beyond the configuration is
+  // always refused.
+  logic in_range;
   logic in_use;
   logic clear;
   logic settled;
@@ -109,7 +114,8 @@ module hem_vrf_map_check
   logic clear_since_take_q;  // settled in every cycle since the write was taken
 
   always_comb begin
-    in_use = engine_vrf_i.valid && engine_vrf_i.vrf == pend_vrf_q;
+    in_range = int'(pend_vrf_q) < V && int'(pend_partition_q) < P;
+    in_use   = engine_vrf_i.valid && engine_vrf_i.vrf == pend_vrf_q;
     for (int unsigned p = 0; p < P; p++) begin
       if (suspended_vrf_i[p].valid && suspended_vrf_i[p].vrf == pend_vrf_q) begin
         in_use = 1'b1;
@@ -120,7 +126,7 @@ module hem_vrf_map_check
         end
       end
     end
-    clear   = pend_q && !in_use && routes_q[VRF_IDX_W'(pend_vrf_q)] == '0
+    clear   = pend_q && in_range && !in_use && routes_q[VRF_IDX_W'(pend_vrf_q)] == '0
         && trees_q[VRF_IDX_W'(pend_vrf_q)] == '0;
     settled = clear && quiet_q == 5'(QUIET);
   end
@@ -176,13 +182,12 @@ module hem_vrf_map_check
     );
 
   // An empty idle VRF is remapped
-  if (CHECK_REMAP) begin : g_remap
-    assert property (@(posedge clk) !rst_n || !map_wr_o.valid || map_wr_o.ok || !clear_since_take_q)
-    else $error("hem_vrf_map_check: map write of empty idle VRF %0d refused", pend_vrf_q);
-  end
+  assert property (@(posedge clk) !rst_n || !map_wr_o.valid || map_wr_o.ok || !clear_since_take_q)
+  else $error("hem_vrf_map_check: map write of empty idle VRF %0d refused", pend_vrf_q);
 
   cover property (@(posedge clk) rst_n && map_wr_o.valid && map_wr_o.ok);
   cover property (@(posedge clk) rst_n && map_wr_o.valid && !map_wr_o.ok);
+  cover property (@(posedge clk) rst_n && map_wr_o.valid && clear_since_take_q);
 
   // A write refused for a tree alone, with no route counted
   logic tree_only_q;
@@ -191,7 +196,7 @@ module hem_vrf_map_check
     if (!rst_n) begin
       tree_only_q <= 1'b0;
     end else begin
-      tree_only_q <= pend_q && !in_use && routes_q[VRF_IDX_W'(pend_vrf_q)] == '0
+      tree_only_q <= pend_q && in_range && !in_use && routes_q[VRF_IDX_W'(pend_vrf_q)] == '0
           && trees_q[VRF_IDX_W'(pend_vrf_q)] != '0;
     end
   end

@@ -3,7 +3,6 @@ module tb_formal_vrf_map
   import hem_pkg::*;
 #(
     parameter hem_cfg_t CFG = HEM_CFG_PROOF,
-    parameter bit CHECK_REMAP = 1'b1,
     localparam int unsigned P = CFG.partitions,
     localparam int unsigned QD = CFG.queue_depth,
     localparam int unsigned V = CFG.vrfs
@@ -56,9 +55,8 @@ module tb_formal_vrf_map
   // verilator lint_on PINCONNECTEMPTY
 
   hem_vrf_map_check #(
-      .CFG        (CFG),
-      .ROUTES_W   (2),
-      .CHECK_REMAP(CHECK_REMAP)
+      .CFG     (CFG),
+      .ROUTES_W(2)
   ) u_check (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -113,7 +111,6 @@ module tb_formal_vrf_map
     assume (!init_seen_q || init_done_i);
     assume (int'(route_delta_i.valid) + int'(root_write) <= delta_room);
     assume (u_check.rule_root);
-    assume (!map_wr_i.valid || (int'(map_wr_i.vrf) < V && int'(map_wr_i.partition) < P));
     assume (!map_rd_i.valid || int'(map_rd_i.vrf) < V);
     assume (!part_query_i.valid || int'(part_query_i.vrf) < V);
     assume (u_check.rule_delta);
@@ -185,6 +182,54 @@ module tb_formal_vrf_map
     end
   end
 
+  // DELTA AGES
+  // A delta waits at most POP_GAP cycles for each pop ahead of it, so the
+  // oldest one in the queue is at most 27 cycles old. A route delta is at
+  // least as old as the checker's quiet time, so a settled quiet time leaves
+  // no count change waiting.
+  localparam int unsigned DELTA_DEPTH = 4;
+  localparam int unsigned POP_GAP = 6;
+
+  logic [DELTA_DEPTH-1:0][4:0] delta_age_q;
+  logic [2:0] pop_wait_q;  // cycles the head has waited for its pop
+  logic ages_ok;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      delta_age_q <= '0;
+      pop_wait_q  <= '0;
+    end else begin
+      for (int unsigned d = 0; d < DELTA_DEPTH; d++) begin
+        delta_age_q[d] <= u_dut.delta_slot_valid[d] ? delta_age_q[d] + 1'b1 : '0;
+      end
+      if (u_dut.delta_pop) begin
+        for (int unsigned d = 0; d + 1 < DELTA_DEPTH; d++) begin
+          delta_age_q[d] <= u_dut.delta_slot_valid[d+1] ? delta_age_q[d+1] + 1'b1 : '0;
+        end
+        delta_age_q[DELTA_DEPTH-1] <= '0;
+      end
+      if (u_dut.delta_pop || !u_dut.delta_slot_valid[0]) begin
+        pop_wait_q <= '0;
+      end else if (pop_wait_q != '1) begin
+        pop_wait_q <= pop_wait_q + 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    ages_ok = 32'(pop_wait_q) <= POP_GAP;
+    for (int unsigned d = 0; d < DELTA_DEPTH; d++) begin
+      if (u_dut.delta_slot_valid[d]) begin
+        if (32'(delta_age_q[d]) > (POP_GAP + 1) * (DELTA_DEPTH - 1 - d) + 32'(pop_wait_q)) begin
+          ages_ok = 1'b0;
+        end
+        if (!u_dut.delta_slot[d].tree && delta_age_q[d] < u_check.quiet_q) begin
+          ages_ok = 1'b0;
+        end
+      end
+    end
+  end
+
   // The helpers are sampled only out of reset.
   // verilator lint_off SYNCASYNCNET
   always_ff @(posedge clk) begin
@@ -192,10 +237,11 @@ module tb_formal_vrf_map
       assert (count_match == '1);
       assert (tree_match == '1);
       assert (slots_ok);
+      assert (ages_ok);
       assert (!u_dut.init_q || u_dut.delta_slot_valid == '0);
       assert (!u_dut.delta_issued_q || u_dut.delta_slot_valid[0]);
       assert (u_dut.delta_issued_q == (u_dut.op_valid_q && u_dut.op_src_q == 2'd3));
-      assert (!u_dut.op_valid_q || int'(u_dut.op_vrf_q) < V);
+      assert (!u_dut.op_valid_q || u_dut.op_src_q == 2'd2 || int'(u_dut.op_vrf_q) < V);
       assert (!u_dut.op_valid_q || u_dut.op_src_q != 2'd3
               || (u_dut.delta_issued_q && u_dut.op_vrf_q == u_dut.delta_slot[0].vrf));
       assert (!u_dut.op_valid_q || u_dut.op_src_q != 2'd2
@@ -206,7 +252,6 @@ module tb_formal_vrf_map
       assert (!(u_dut.write_pend_q && map_wr_o.valid));
       assert (!map_wr_o.valid || !u_dut.op_valid_q || u_dut.op_src_q != 2'd2);
       assert (!u_check.pend_q || u_check.pend_vrf_q == u_dut.write_vrf_q);
-      assert (!u_dut.write_pend_q || int'(u_dut.write_vrf_q) < V);
       assert (!u_dut.read_pend_q || int'(u_dut.read_vrf_q) < V);
       assert (!u_dut.query_pend_q || int'(u_dut.query_vrf_q) < V);
       assert (!u_dut.init_q || !u_dut.op_valid_q);

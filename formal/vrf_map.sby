@@ -12,7 +12,7 @@ cover: depth 24
 smtbmc bitwuzla
 
 [script]
-read_slang -D SYNTHESIS -G CHECK_REMAP=0 hem_pkg.sv hem_ram_pkg.sv hem_ram_rows.sv hem_ram_sp.sv hem_vrf_map.sv hem_vrf_map_check.sv tb_formal_vrf_map.sv --top tb_formal_vrf_map
+read_slang -D SYNTHESIS hem_pkg.sv hem_ram_pkg.sv hem_ram_rows.sv hem_ram_sp.sv hem_vrf_map.sv hem_vrf_map_check.sv tb_formal_vrf_map.sv --top tb_formal_vrf_map
 prep -top tb_formal_vrf_map
 memory_map
 opt -fast
