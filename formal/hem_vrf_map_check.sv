@@ -86,19 +86,23 @@ module hem_vrf_map_check
 
   // DELTA QUIET TIME
   // Deltas wait in the map's own queue for a few cycles before they are
-  // written, and the map refuses while one is waiting. The queue is empty
-  // out of reset, so the quiet time starts full.
-  localparam int unsigned QUIET = 31;
+  // written, and the map refuses a VRF while a count change of it is waiting.
+  // The queue is empty out of reset, so every quiet time starts full.
+  localparam int unsigned QUIET = 24;
 
-  logic [4:0] quiet_q;
+  logic [V-1:0][4:0] quiet_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      quiet_q <= 5'(QUIET);
-    end else if (route_delta_i.valid) begin
-      quiet_q <= '0;
-    end else if (quiet_q != 5'(QUIET)) begin
-      quiet_q <= quiet_q + 1'b1;
+      quiet_q <= '{default: 5'(QUIET)};
+    end else begin
+      for (int unsigned v = 0; v < V; v++) begin
+        if (route_delta_i.valid && int'(route_delta_i.vrf) == v) begin
+          quiet_q[v] <= '0;
+        end else if (quiet_q[v] != 5'(QUIET)) begin
+          quiet_q[v] <= quiet_q[v] + 1'b1;
+        end
+      end
     end
   end
 
@@ -128,7 +132,7 @@ module hem_vrf_map_check
     end
     clear   = pend_q && in_range && !in_use && routes_q[VRF_IDX_W'(pend_vrf_q)] == '0
         && trees_q[VRF_IDX_W'(pend_vrf_q)] == '0;
-    settled = clear && quiet_q == 5'(QUIET);
+    settled = clear && quiet_q[VRF_IDX_W'(pend_vrf_q)] == 5'(QUIET);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

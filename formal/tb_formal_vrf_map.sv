@@ -184,11 +184,11 @@ module tb_formal_vrf_map
 
   // DELTA AGES
   // A delta waits at most POP_GAP cycles for each pop ahead of it, so the
-  // oldest one in the queue is at most 27 cycles old. A route delta is at
-  // least as old as the checker's quiet time, so a settled quiet time leaves
-  // no count change waiting.
+  // oldest one in the queue is at most 23 cycles old. A route delta is at
+  // least as old as the checker's quiet time of its VRF, so a full quiet time
+  // leaves no count change of the VRF waiting.
   localparam int unsigned DELTA_DEPTH = 4;
-  localparam int unsigned POP_GAP = 6;
+  localparam int unsigned POP_GAP = 5;
 
   logic [DELTA_DEPTH-1:0][4:0] delta_age_q;
   logic [2:0] pop_wait_q;  // cycles the head has waited for its pop
@@ -223,7 +223,8 @@ module tb_formal_vrf_map
         if (32'(delta_age_q[d]) > (POP_GAP + 1) * (DELTA_DEPTH - 1 - d) + 32'(pop_wait_q)) begin
           ages_ok = 1'b0;
         end
-        if (!u_dut.delta_slot[d].tree && delta_age_q[d] < u_check.quiet_q) begin
+        if (!u_dut.delta_slot[d].tree
+            && delta_age_q[d] < u_check.quiet_q[VRF_IDX_W'(u_dut.delta_slot[d].vrf)]) begin
           ages_ok = 1'b0;
         end
       end
