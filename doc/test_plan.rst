@@ -1529,9 +1529,12 @@ properties and are never assumed.
      - Engine and depth
      - Simulation
    * - ``vrf_map-refusal``
-     - A map write is taken only when its VRF holds no route and no command
-       of it is queued, suspended or running, and such a write to an empty
-       idle VRF is taken.
+     - A map write is taken only when its VRF and partition are within the
+       configuration, the VRF holds no route and no tree word, and no
+       command of it is queued, suspended or running. A route count change
+       waits at most 23 cycles in the map's delta queue, and the VRF is
+       refused while one waits, so such a write is taken once no change of
+       its VRF has been handed over for 24 cycles.
      - smtbmc bitwuzla, k-induction, depth 12
      - ``vrf_map_check``
    * - ``lane-order``
