@@ -19,7 +19,7 @@ module hem_host_acct_regs
     output logic [     CLASS_W-1:0] acct_class_o,
     output logic                    acct_write_valid_o,
     output logic                    acct_write_cap_o,
-    output logic [            31:0] acct_write_value_o,
+    output logic [      ACCT_W-1:0] acct_write_value_o,
     input  logic                    acct_write_done_i,
     input  logic                    acct_write_refused_i,
     input  logic [      ACCT_W-1:0] acct_reservation_i,
@@ -71,10 +71,12 @@ module hem_host_acct_regs
 
   // WRITE REQUEST
   // The response to a reservation or cap write waits for the allocator's
-  // answer, which may refuse it.
+  // answer, which may refuse it. Data bits above the field are dropped here,
+  // as on every other register, because the allocator judges the whole value
+  // it is given.
   logic              acct_wr_valid_q;
   logic              acct_wr_cap_q;
-  logic [WORD_W-1:0] acct_wr_value_q;
+  logic [ACCT_W-1:0] acct_wr_value_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -84,11 +86,11 @@ module hem_host_acct_regs
     end else if (request_i) begin
       acct_wr_valid_q <= 1'b1;
       acct_wr_cap_q <= write_offset_i == REG_ACCT_CAP;
-      acct_wr_value_q <= merge_bytes(
+      acct_wr_value_q <= ACCT_W'(merge_bytes(
           WORD_W'(write_offset_i == REG_ACCT_CAP ? acct_cap_i : acct_reservation_i),
           wdata_i,
           wstrb_i
-      );
+      ));
     end else if (acct_write_done_i) begin
       acct_wr_valid_q <= 1'b0;
     end

@@ -9,7 +9,7 @@ module hem_host_regs
     /* verilator lint_off VARHIDDEN */
     parameter int unsigned ADDR_W = 16,
     /* verilator lint_on VARHIDDEN */
-    parameter int unsigned ACCT_W = 17,
+    parameter int unsigned ACCT_W = ALLOC_WORD_W,
     localparam int unsigned P = CFG.partitions,
     localparam int unsigned CTR_W = CFG.counter_w
 ) (
@@ -80,7 +80,7 @@ module hem_host_regs
     output logic             [    CLASS_W-1:0]               acct_class_o,
     output logic                                             acct_write_valid_o,
     output logic                                             acct_write_cap_o,
-    output logic             [           31:0]               acct_write_value_o,
+    output logic             [     ACCT_W-1:0]               acct_write_value_o,
     input  logic                                             acct_write_done_i,
     input  logic                                             acct_write_refused_i,
     input  logic             [     ACCT_W-1:0]               acct_reservation_i,

@@ -274,7 +274,7 @@ module hem_top
   logic             [     CLASS_W-1:0]               acct_class;
   logic                                              acct_write_valid;
   logic                                              acct_write_cap;
-  logic             [            31:0]               acct_write_value;
+  logic             [ALLOC_WORD_W-1:0]               acct_write_value;
   logic                                              acct_write_done;
   logic                                              acct_write_refused;
   logic             [ALLOC_WORD_W-1:0]               acct_reservation;

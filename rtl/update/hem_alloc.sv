@@ -25,7 +25,7 @@ module hem_alloc
     input  logic         [CLASS_W-1:0] acct_class_i,
     input  logic                       acct_write_valid_i,
     input  logic                       acct_write_cap_i,
-    input  logic         [       31:0] acct_write_value_i,
+    input  logic         [ ACCT_W-1:0] acct_write_value_i,
     output logic                       acct_write_done_o,
     output logic                       acct_write_refused_o,
     output logic         [ ACCT_W-1:0] acct_reservation_o,

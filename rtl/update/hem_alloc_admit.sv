@@ -7,7 +7,8 @@ module hem_alloc_admit
     parameter int unsigned COUNT_BITS = ALLOC_WORD_W,  // word count width
     localparam int unsigned C = NUM_CLASSES,
     localparam int unsigned SUM_W = COUNT_BITS + 1,
-    localparam int unsigned RESERVE_W = ALLOC_RESERVE_W
+    localparam int unsigned RESERVE_W = ALLOC_RESERVE_W,
+    localparam int unsigned ACCT_W = ALLOC_WORD_W
 ) (
     input  logic                                          clk,
     input  logic                                          rst_n,
@@ -23,7 +24,7 @@ module hem_alloc_admit
     input  logic         [   CLASS_W-1:0]                 acct_class_i,
     input  logic                                          acct_write_valid_i,
     input  logic                                          acct_write_cap_i,
-    input  logic         [          31:0]                 acct_write_value_i,
+    input  logic         [    ACCT_W-1:0]                 acct_write_value_i,
     output logic                                          acct_write_done_o,
     output logic                                          acct_write_refused_o,
     // class state
@@ -298,7 +299,9 @@ module hem_alloc_admit
   logic acct_outside_q;
   logic set_value_clamp;
 
-  assign set_value_clamp = acct_write_value_i > 32'(alloc_class_depth(CFG, int'(acct_class_i)));
+  assign set_value_clamp = 32'(acct_write_value_i) > 32'(alloc_class_depth(
+      CFG, int'(acct_class_i)
+  ));
 
   // Entry of the written class. A class outside the table reads 0 and the
   // write is refused.
@@ -346,7 +349,7 @@ module hem_alloc_admit
             CFG, int'(acct_class_i)
         )) : count_t'(acct_write_value_i);
         acct_outside_q   <= int'(acct_partition_i) >= P || int'(acct_class_i) >= C
-            || (!acct_write_cap_i && acct_write_value_i > 32'(alloc_class_depth(
+            || (!acct_write_cap_i && 32'(acct_write_value_i) > 32'(alloc_class_depth(
             CFG, int'(acct_class_i)
         )));
       end

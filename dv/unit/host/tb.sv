@@ -220,7 +220,7 @@ module tb;
   logic              [ CLASS_W-1:0]  acct_class;
   logic                              acct_write_valid;
   logic                              acct_write_cap;
-  logic              [        31:0]  acct_write_value;
+  logic              [  ACCT_W-1:0]  acct_write_value;
   logic                              acct_write_done = 1'b0;
   logic                              acct_write_refused = 1'b0;
   logic              [  ACCT_W-1:0]  acct_reservation = '0;
@@ -1439,14 +1439,14 @@ module tb;
   bit answer_given;
 
   task automatic answered_write(input logic [15:0] addr, input logic [31:0] data,
-                                input string name);
+                                input string name, input logic [3:0] strb = 4'hF);
     bit written;
     bit early;
     written = 1'b0;
     early   = 1'b0;
     fork
       begin
-        axil_write(addr, data);
+        axil_write(addr, data, strb);
         written = 1'b1;
       end
       begin
@@ -1563,28 +1563,48 @@ module tb;
   endtask
 
   // Reservation and cap writes go to the entry of ACCT_SELECT, wait for the
-  // allocator's decision, and leave ACCT_STATUS.REFUSED as it decided.
+  // allocator's decision, and leave ACCT_STATUS.REFUSED as it decided. The
+  // allocator is asked for bits 16:0 of the entry merged with the written
+  // bytes, whatever the data holds above them.
   task automatic test_account_registers();
     axil_write(R_IRQ_STATUS, 32'hFFFF_FFFF);
-    for (int unsigned round = 0; round < 8; round++) begin
+    for (int unsigned round = 0; round < 16; round++) begin
       logic [PART_W-1:0]  partition;
       logic [CLASS_W-1:0] class_index;
+      logic [31:0]        data;
+      logic [3:0]         strb;
+      logic [31:0]        merged;
       logic [16:0]        value;
       logic [15:0]        offset;
       bit                 cap;
       bit                 refuse;
       partition   = PART_W'($urandom_range(0, P - 1));
       class_index = CLASS_W'($urandom_range(0, 16));
-      value       = 17'($urandom);
       cap         = round[0];
       refuse      = round[1] ^ round[2];
       offset      = cap ? 16'h048 : 16'h044;
+
+      // Stored entry and written bytes
+      acct_reservation = 17'($urandom);
+      acct_cap         = 17'($urandom);
+      data             = $urandom;
+      strb             = 4'hF;
+      if (round >= 8) begin
+        data[31:17] = 15'($urandom_range(1, 32'h7FFF));
+        strb        = 4'($urandom_range(1, 15));
+      end
+      merged = cap ? 32'(acct_cap) : 32'(acct_reservation);
+      for (int unsigned b = 0; b < 4; b++) begin
+        if (strb[b]) merged[8*b+:8] = data[8*b+:8];
+      end
+      value = merged[16:0];
+
       axil_write(16'h040, {19'd0, class_index, 4'd0, partition});
       expect_reg(16'h040, {19'd0, class_index, 4'd0, partition}, "ACCT_SELECT");
       check(acct_partition == partition && acct_class == class_index, "account select outputs");
       answer_given = 1'b0;
       fork
-        answered_write(offset, 32'(value), cap ? "ACCT_CAP" : "ACCT_RESERVATION");
+        answered_write(offset, data, cap ? "ACCT_CAP" : "ACCT_RESERVATION", strb);
         begin
           int unsigned waited;
           waited = 0;
@@ -1595,8 +1615,9 @@ module tb;
           check(acct_write_valid === 1'b1, "account write request raised");
           check(acct_write_cap == cap, $sformatf("account write of the %s", cap ? "cap" :
                                                  "reservation"));
-          check(acct_write_value == 32'(value), $sformatf("account write value %h, expected %h",
-                                                          acct_write_value, value));
+          check(acct_write_value == value, $sformatf(
+                "account write value %h, expected %h (data %h, strobes %b)", acct_write_value,
+                value, data, strb));
           wait_cycles($urandom_range(2, 6));
           check(acct_write_valid === 1'b1, "account write request held until answered");
           answer_given       = 1'b1;
