@@ -929,8 +929,10 @@ Registers
 
 The register port is AXI4-Lite with 32-bit data and a 16-bit address. Every
 access completes with OKAY, including accesses to unmapped addresses, which
-read 0 and ignore writes. Byte strobes are honoured on writable registers.
-The software view is ``include/hem_regs.h``.
+read 0 and ignore writes. Byte strobes are honoured on writable registers,
+and a register keeps and acts on the bits of its fields only, so a value is
+judged on its field after the strobed bytes have been merged with the stored
+ones. Every other bit reads 0. The software view is ``include/hem_regs.h``.
 
 .. list-table:: Global registers
    :header-rows: 1

@@ -1313,6 +1313,79 @@ success nothing is faulted.
        and at the end every tree, the words of every class and each
        partition's ``ACCT_USED`` against the words its trees hold
 
+Register fields
+~~~~~~~~~~~~~~~
+
+These tests live in ``dv/tests/hem_top_field_tests.svh``. Their writes set
+every data bit outside the register's fields, and their partial strobes
+leave the other bytes as stored, so a register must keep and act on the
+bits of its fields alone. Every read is compared on all 32 bits.
+
+.. list-table:: Register fields
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Checks
+   * - ``acct_field_bits``
+     - after init, with every register at its reset value, ``ACCT_SELECT``
+       0x0F01, ``ACCT_RESERVATION`` 0x00020005 and ``ACCT_CAP`` 0x00040007;
+       then a cap of 4 and a reservation of 8 with bits above 16 set, and
+       partition 2's reservation at the edge that the reservation of 5
+       leaves; reservations 0x80000003, byte 2 alone with bits 23:17 set,
+       byte 0 alone and byte 3 alone, and byte 2 alone with bit 16 set;
+       nine new VRFs on partition 1
+     - ``ACCT_STATUS``, ``IRQ_STATUS`` and the value read back after each
+       write: the reservation of 5 taken and the cap of 7 stored, the cap
+       of 4 and the reservation of 8 refused against them, partition 2
+       refused one word past the edge and taken at it, bit 16 refusing a
+       reservation of 65,539 and storing a cap of 65,543 as the class
+       depth; seven inserts succeed and two complete with cap exceeded,
+       ``ACCT_USED`` 7
+   * - ``reg_fields``
+     - every read-only register written with ones; every other plain field
+       (``IRQ_ENABLE``, ``MAX_WEIGHT``, ``SCRUB_PERIOD``, ``MAP_VRF``,
+       ``ACCT_SELECT``, ``FAULT_VRF``, ``CTR_VRF``, ``WALK_CHUNK``, and the
+       bases, sizes and ``WEIGHT`` of each partition) written with ones,
+       then a pattern one byte at a time, then a value with ones outside the
+       field; ring indices at sizes 15 and 5; rings of four entries set up,
+       rung and consumed with ones outside every field, 12 commands per
+       partition and map writes; ``ACCT_SELECT`` with ones in bits 7:4 and
+       15:13; floods of partitions 1 and 2 at weights 1 and 3 under
+       ``MAX_WEIGHT`` 3; a read error on partition 3, then ``CTRL``
+       written without and with byte 0; ``IRQ_ENABLE`` and ``IRQ_STATUS``
+       writes; counter snapshots and clears with ones outside ``CTR_VRF``
+       and ``CTR_CTRL``
+     - read-only registers unchanged; every field read back exactly and
+       unstrobed bytes kept; ``SCRUB_PERIOD`` 0xFFFFFF01 reads 2 and
+       ``WALK_CHUNK`` 0xFFFFFF00 reads 0; an index taken modulo the ring
+       size; every command completes through the rings, and a VRF moves to
+       the partition in ``MAP_PARTITION`` bits 3:0; account registers reach
+       the entry that the fields of ``ACCT_SELECT`` name; partition 2
+       completes 2.5 to 3.5 times the steps of partition 1; no restart
+       without byte 0, a restart on 0xFFFFFFFF; ``irq_o`` follows the
+       enabled field, and status bits clear only on ones in their field
+       with byte 0; snapshots exact, and none taken on a write without
+       bits 1:0
+   * - ``reg_fields_ecc``
+     - root entries with one and two flips in lane 0; a root entry bad in
+       both copies and an insert on it, which faults the VRF; one flip in a
+       stage-6 node found by the scrubber
+     - ``ECC_CORRECTED`` and ``ECC_UNCORRECTABLE`` kept on a write without
+       byte 0 and cleared by any write with it; ``ECC_LOG_STATUS`` kept on
+       ones outside ``VALID`` and cleared on ``VALID``; ``FAULT_STATUS`` of
+       the VRF in ``FAULT_VRF`` bits 11:0, cleared only by bit 0 with byte
+       0, after which an insert in the other family succeeds;
+       ``SCRUB_CTRL`` 0xFFFFFFFD starts the scrubber, which counts the flip
+       once, and 0xFFFFFFFE clears every count
+
+The absolute scale of ``MAX_WEIGHT``, the scrubber's own frames at
+``SCRUB_PERIOD`` and the chunk length of ``WALK_CHUNK`` are checked by
+read-back only, because their effects need long timed runs. The tests
+``walk_chunk`` and ``scrub_grant`` cover those effects with plain writes. A
+``MAP_PARTITION`` write without byte 0 is not made, because the
+specification does not say whether it is a map write.
+
 
 .. list-table:: Scrubbing
    :header-rows: 1

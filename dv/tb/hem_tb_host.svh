@@ -18,6 +18,7 @@
   int unsigned epoch = 0;
   int unsigned poll_interval = 16;
   bit trace_host = 1'b0;  // +TRACE_HOST prints ring traffic
+  logic [31:0] index_upper = '0;  // ORed into bits 31:16 of doorbell and CPL_CONS writes
 
   // Commands wait in a software queue per partition. A producer thread per
   // partition writes them into the ring as it has room and rings the
@@ -205,7 +206,7 @@
 
   task automatic ring_doorbell(int unsigned p);
     longint unsigned accept_cycle;
-    reg_write(preg(p, P_CMD_PROD), sw_cmd_prod[p]);
+    reg_write(preg(p, P_CMD_PROD), index_upper | sw_cmd_prod[p]);
     accept_cycle = reg_last_accept;
     for (int i = 0; i < submitted[p].size(); i++) begin
       if (!submitted[p][i].rung) begin
@@ -363,7 +364,7 @@
       end
       if (taken != 0) begin
         cpl_cons_written[p] = sw_cpl_cons[p];
-        reg_write(preg(p, P_CPL_CONS), sw_cpl_cons[p]);
+        reg_write(preg(p, P_CPL_CONS), index_upper | sw_cpl_cons[p]);
       end
     end
   endtask

@@ -28,6 +28,7 @@ module tb_hem_top;
   `include "hem_top_update_tests.svh"
   `include "hem_top_host_tests.svh"
   `include "hem_top_check_tests.svh"
+  `include "hem_top_field_tests.svh"
 
   // MAIN
   initial begin

@@ -985,13 +985,15 @@
   // A write during init waits for the counts to be zeroed, so its snapshot
   // cycle is not bounded.
   task automatic counter_snapshot(int unsigned vrf, bit clear, output vrf_counts_t seen,
-                                  input bit select = 1'b1, input bit during_init = 1'b0);
+                                  input bit select = 1'b1, input bit during_init = 1'b0,
+                                  input bit outside_ones = 1'b0);
     logic [31:0] data[6];
     longint unsigned snapshot;
     longint unsigned accepted;
     vrf_counts_t want;
-    if (select) reg_write(REG_CTR_VRF, vrf);
-    reg_write(REG_CTR_CTRL, clear ? CTR_CLEAR : CTR_SNAPSHOT);
+    if (select) reg_write(REG_CTR_VRF, (outside_ones ? 32'hFFFF_F000 : 32'h0) | vrf);
+    reg_write(REG_CTR_CTRL, (outside_ones ? 32'hFFFF_FFFC : 32'h0) | (clear ? CTR_CLEAR :
+                                                                       CTR_SNAPSHOT));
     @(negedge clk);
     #1;
     snapshot = bvalid_rise - SNAPSHOT_TO_BVALID;

@@ -1365,6 +1365,7 @@
     u_mem.write_err_armed = 1'b0;
     u_axil.delay_pct = 30;
     flood_on = 1'b0;
+    index_upper = '0;
     foreach (status_count[s]) status_count[s] = 0;
     insert_latency.delete();
     insert_engine.delete();
@@ -1399,6 +1400,7 @@
     if (update_number(name) != 0) test_go = update_number(name);
     if (host_number(name) != 0) test_go = host_number(name);
     if (check_number(name) != 0) test_go = check_number(name);
+    if (field_number(name) != 0) test_go = field_number(name);
     if (test_go == 0) finish_fail({"unknown test ", name});
     wait (test_go == 0);
     final_checks();
