@@ -176,8 +176,6 @@ package hem_ref_pkg;
     int unsigned route_pos[route_key_t];
     int unsigned tree_routes;
     int unsigned boundary_refs[addr_t];  // tree routes ending just below the address
-    int unsigned entry_refs[addr_t];  // tree entries at the address
-    bit multi_node;  // may hold more than one node
 
     function new(logic table_family);
       family = table_family;
@@ -277,15 +275,6 @@ package hem_ref_pkg;
       return last != len_mask(family_bits(family));
     endfunction
 
-    function automatic void add_entry(addr_t address);
-      if (entry_refs.exists(address)) entry_refs[address]++;
-      else entry_refs[address] = 1;
-    endfunction
-
-    function automatic void drop_entry(addr_t address);
-      if (--entry_refs[address] == 0) entry_refs.delete(address);
-    endfunction
-
     function automatic void put(route_key_t key, logic [NH_W-1:0] next_hop);
       int unsigned len = int'(key[LEN_W+127:128]);
       addr_t boundary;
@@ -300,14 +289,9 @@ package hem_ref_pkg;
       route_list.push_back(key);
       if (!is_tree_route(family, len)) return;
       tree_routes++;
-      add_entry(key[127:0]);
       if (boundary_of(key, boundary)) begin
-        if (boundary_refs.exists(boundary)) begin
-          boundary_refs[boundary]++;
-        end else begin
-          boundary_refs[boundary] = 1;
-          add_entry(boundary);
-        end
+        if (boundary_refs.exists(boundary)) boundary_refs[boundary]++;
+        else boundary_refs[boundary] = 1;
       end
     endfunction
 
@@ -326,12 +310,8 @@ package hem_ref_pkg;
       route_pos.delete(key);
       if (!is_tree_route(family, len)) return;
       tree_routes--;
-      drop_entry(key[127:0]);
       if (boundary_of(key, boundary)) begin
-        if (--boundary_refs[boundary] == 0) begin
-          boundary_refs.delete(boundary);
-          drop_entry(boundary);
-        end
+        if (--boundary_refs[boundary] == 0) boundary_refs.delete(boundary);
       end
     endfunction
 
@@ -346,20 +326,6 @@ package hem_ref_pkg;
       count++;
       if (boundary_of(extra, boundary) && !boundary_refs.exists(boundary)) count++;
       return count;
-    endfunction
-
-    // True when a tree entry other than the route's own start entry has an
-    // address in [s, e+1] (or [s, e] for a route ending at all ones).
-    function automatic bit span_shared(route_key_t key);
-      int unsigned len = int'(key[LEN_W+127:128]);
-      addr_t first = key[127:0];
-      addr_t last;
-      addr_t next = first;
-      int unsigned own = routes.exists(key) ? 1 : 0;
-      if (!boundary_of(key, last)) last = route_end(family, first, len);
-      if (entry_refs.exists(first) && entry_refs[first] > own) return 1'b1;
-      if (entry_refs.next(next) == 0) return 1'b0;
-      return next <= last;
     endfunction
   endclass
 
@@ -427,16 +393,11 @@ package hem_ref_pkg;
   class hem_ref_model;
     int unsigned num_vrfs;
     int unsigned ovf_capacity;
-    int unsigned tree_node_entries[2];  // entries that fit one node, per family
 
     hem_ref_table tables[int];
     int unsigned partition_of[];
     int unsigned ovf_used;
     int unsigned route_count[int];
-    int unsigned unsupported_count;
-    hem_cmd_t unsupported_cmds[$];
-    bit splits_built = 1'b1;
-    bit verdict[longint unsigned];  // status 9 allowed, by cookie
     bit refusal_allowed = 1'b0;  // tree full or no space taken for a new tree route
     hem_cmd_t refused_cmds[$];
     int refused_status[$];
@@ -444,8 +405,6 @@ package hem_ref_pkg;
     function new(hem_cfg_t cfg);
       num_vrfs = cfg.vrfs;
       ovf_capacity = cfg.ovf_entries;
-      tree_node_entries[0] = cfg.fanout4 - 1;
-      tree_node_entries[1] = cfg.fanout6 - 1;
       clear();
     endfunction
 
@@ -491,7 +450,7 @@ package hem_ref_pkg;
 
     // Answers a lookup may give while the listed commands of its VRF and
     // family are in progress: the committed table with any subset of them
-    // applied in order, because each may still end refused or unsupported.
+    // applied in order, because each may still end refused.
     // Past six relevant commands only their prefixes in order are taken.
     function automatic void answer_set(int unsigned vrf, logic family, logic [KEY_W-1:0] key,
                                        hem_cmd_t pending[$], ref answer_t answers[$]);
@@ -571,30 +530,6 @@ package hem_ref_pkg;
       return ST_SUCCESS;
     endfunction
 
-    // Status 9 follows the specification's unsupported cases, which depend
-    // on where entries sit in the tree. A test that runs a command alone
-    // judges them on the tree before the command and leaves the verdict
-    // here. Without a verdict, status 9 is taken for a new route whose
-    // [s, e+1] holds a tree entry, and for a replace or delete in a table
-    // that may hold several nodes. With +NO_SPLITS the release without
-    // splits is taken instead, where only a table kept within one root node
-    // never gets it.
-    function automatic bit may_be_unsupported(hem_cmd_t cmd);
-      hem_ref_table t;
-      route_key_t   key;
-      int unsigned  after;
-      if (!is_tree_route(cmd.family, int'(cmd.len))) return 1'b0;
-      t   = get_table(int'(cmd.vrf), cmd.family);
-      key = t.key_of(to_addr(cmd.family, cmd.prefix), int'(cmd.len));
-      if (verdict.exists(cmd.cookie)) return verdict[cmd.cookie];
-      if (cmd.opcode == OP_INSERT && !t.routes.exists(key) && t.span_shared(key)) return 1'b1;
-      if (splits_built) return t.multi_node && t.routes.exists(key);
-      if (t.multi_node) return 1'b1;
-      if (cmd.opcode == OP_INSERT) after = t.tree_entries(1'b1, key);
-      else after = t.tree_entries();
-      return after > tree_node_entries[cmd.family];
-    endfunction
-
     // Checks a completion status and applies the command when it took
     // effect. Returns an empty string when the status is acceptable.
     function automatic string complete(int unsigned partition, hem_cmd_t cmd, int status);
@@ -605,11 +540,6 @@ package hem_ref_pkg;
       t = get_table(int'(cmd.vrf), cmd.family);
       key = t.key_of(to_addr(cmd.family, cmd.prefix), int'(cmd.len));
       fresh = cmd.opcode == OP_INSERT && !t.routes.exists(key);
-      if (status == ST_UNSUPPORTED && expected == ST_SUCCESS && may_be_unsupported(cmd)) begin
-        unsupported_count++;
-        unsupported_cmds.push_back(cmd);
-        return "";
-      end
       if ((status == ST_NO_SPACE || status == ST_TREE_FULL) && expected == ST_SUCCESS && fresh &&
           is_tree_route(
               cmd.family, int'(cmd.len)
@@ -640,7 +570,6 @@ package hem_ref_pkg;
           if (is_ovf_route(cmd.family, int'(cmd.len))) ovf_used++;
         end
         t.put(key, cmd.next_hop);
-        if (t.tree_entries() > tree_node_entries[cmd.family]) t.multi_node = 1'b1;
       end else begin
         t.remove(key);
         route_count[int'(cmd.vrf)]--;

@@ -34,15 +34,14 @@
   // Measurements
   int cpl_latency[PARTS][$];  // doorbell to completion stored
   int engine_latency[PARTS][$];  // command data read to completion stored
-  int insert_latency[$];  // successful inserts, doorbell to completion
-  int insert_engine[$];  // successful inserts, data read to completion
+  int insert_latency[$];  // inserts read whole, doorbell to completion
+  int insert_engine[$];  // inserts read whole, data read to completion
   int delete_latency[$];
   int delete_engine[$];
   int insert_by_family[2][$];  // insert_latency per family
   int delete_by_family[2][$];
   int unsigned status_count[16];
   int last_status[PARTS];  // of the latest completion stored
-  hem_cmd_t left_out[$];  // status 9, not in the latency figures
   int unsigned stored_count[PARTS];  // completions stored since the ring was set up
   longint unsigned done_cycles[PARTS][$];  // cycle of every completion stored
   longint unsigned completions_seen = 0;
@@ -587,7 +586,6 @@
     record.status = int'(cpl.status);
     record.done_cycle = ev.cycle;
     last_status[p] = record.status;
-    if (record.status == ST_UNSUPPORTED && record.read_ok) left_out.push_back(record.cmd);
     problem = model.complete(p, record.cmd, record.status);
     if (problem != "") begin
       table_dump(int'(record.cmd.vrf), record.cmd.family);
@@ -598,12 +596,12 @@
     status_count[record.status&15]++;
     cpl_latency[p].push_back(int'(record.done_cycle - record.doorbell_cycle));
     if (record.read_ok) engine_latency[p].push_back(int'(record.done_cycle - record.data_cycle));
-    if (record.status == ST_SUCCESS && record.read_ok) begin
+    if (record.read_ok) begin
       if (record.cmd.opcode == OP_INSERT) begin
         insert_latency.push_back(int'(record.done_cycle - record.doorbell_cycle));
         insert_by_family[record.cmd.family].push_back(insert_latency[$]);
         insert_engine.push_back(int'(record.done_cycle - record.data_cycle));
-      end else begin
+      end else if (record.cmd.opcode == OP_DELETE) begin
         delete_latency.push_back(int'(record.done_cycle - record.doorbell_cycle));
         delete_by_family[record.cmd.family].push_back(delete_latency[$]);
         delete_engine.push_back(int'(record.done_cycle - record.data_cycle));

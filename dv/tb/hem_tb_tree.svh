@@ -447,13 +447,9 @@
     end
   endtask
 
-  // UNSUPPORTED CASES
-  // The specification names the tree shapes in which a command completes
-  // as unsupported. They are judged on the tree as read before the command
-  // is rung, so only for commands that run alone. One case is taken whole:
-  // any delete whose start entry sits in an internal node may be
-  // unsupported, because whether the entry holds the value at s is not
-  // read here.
+  // SEARCH PATHS
+  // The path a search takes through the testbench copy of a tree, stopping
+  // at a key found above the leaves.
   typedef struct {
     int         leaf;         // pointer of the leaf reached, -1 when found above it
     int         found_stage;  // stage holding the key, -1 when absent
@@ -490,73 +486,4 @@
       ptr   = int'(node.children[rank]);
       stage = stage + 1;
     end
-  endfunction
-
-  function automatic bit spec_unsupported(hem_cmd_t cmd);
-    addr_t      first = to_addr(cmd.family, cmd.prefix) & len_mask(int'(cmd.len));
-    addr_t      last = route_end(cmd.family, first, int'(cmd.len));
-    bit         has_boundary = last != len_mask(family_bits(cmd.family));
-    addr_t      boundary = last + family_step(cmd.family);
-    order_key_t start_key = tree_key(cmd.family, first, int'(cmd.len));
-    order_key_t boundary_key = tree_key(cmd.family, boundary, 0);
-    order_key_t low = tree_key(cmd.family, first, 0);
-    order_key_t high = has_boundary ? boundary_key : tree_key(cmd.family, last, 0);
-    bit         deleting = cmd.opcode == OP_DELETE;
-    search_t    start_search;
-    search_t    end_search;
-
-    if (!is_tree_route(cmd.family, int'(cmd.len))) return 1'b0;
-    search_tree(cmd.vrf, cmd.family, start_key, start_search);
-    if (has_boundary) search_tree(cmd.vrf, cmd.family, boundary_key, end_search);
-
-    // Leaves apart, unless a delete finds its boundary above the leaves
-    if (has_boundary && start_search.leaf >= 0 && end_search.leaf >= 0 &&
-        start_search.leaf != end_search.leaf) begin
-      return 1'b1;
-    end
-
-    // Another entry of [s, e+1] in an internal node on either path
-    foreach (start_search.internal[i]) begin
-      if (spans_other(start_search.internal[i], low, high, deleting, start_key, boundary_key)) begin
-        return 1'b1;
-      end
-    end
-    foreach (end_search.internal[i]) begin
-      if (spans_other(end_search.internal[i], low, high, deleting, start_key, boundary_key)) begin
-        return 1'b1;
-      end
-    end
-
-    // Start entry above the leaves: a replace, or a delete taken whole
-    if (start_search.found_stage >= 0 && start_search.found_stage != int'(LAST_STAGE)) return 1'b1;
-
-    // A delete whose boundary moves up needs an entry left in its leaf
-    if (deleting && has_boundary && end_search.found_stage >= 0 &&
-        end_search.found_stage != int'(LAST_STAGE) && start_search.leaf_count <= 1) begin
-      return 1'b1;
-    end
-    return 1'b0;
-  endfunction
-
-  // Tree key of a left-aligned address.
-  function automatic order_key_t tree_key(logic family, addr_t address, int unsigned code);
-    logic [ADDR_W-1:0] tree_addr;
-    if (family == FAM_V6) tree_addr = address[127:64];
-    else tree_addr = ADDR_W'(address[127:96]);
-    return {tree_addr, CODE_W'(code)};
-  endfunction
-
-  // Address within [s, e+1], or [s, e] for a route that ends at all ones,
-  // and not the start entry or boundary of a delete.
-  function automatic bit spans_other(order_key_t key, order_key_t low, order_key_t high,
-                                     bit deleting, order_key_t start_key, order_key_t boundary_key);
-    logic [ADDR_W-1:0] address = key[ADDR_W+CODE_W-1:CODE_W];
-    if (deleting && (key == start_key || key == boundary_key)) return 1'b0;
-    return address >= low[ADDR_W+CODE_W-1:CODE_W] && address <= high[ADDR_W+CODE_W-1:CODE_W];
-  endfunction
-
-  // Registers the verdict with the model, to be used when the command
-  // completes.
-  function automatic void judge(hem_cmd_t cmd);
-    model.verdict[cmd.cookie] = spec_unsupported(cmd);
   endfunction

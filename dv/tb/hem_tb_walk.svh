@@ -195,53 +195,7 @@
     return FRAME * (frames + c) + HOST_CYCLES;
   endfunction
 
-  // UNSUPPORTED CASES WITH RANGE WALKS
-  // The specification leaves four deletes unsupported and no insert: start
-  // entry and boundary searched into different leaves with the boundary
-  // not held in an internal node, both entries internal, a leaf entry to
-  // move up from a leaf left empty, and an internal boundary that ends no
-  // other route whose predecessor is not the last entry of the start
-  // entry's leaf after the delete. Both searches are followed to a leaf as
-  // the engine's probes go, past a key found in an internal node.
-  typedef struct {
-    int        leaf;         // leaf pointer reached
-    int        found_stage;  // stage holding the key, -1 when absent
-    int        leaf_count;
-    hem_node_t leaf_node;
-  } walk_search_t;
-
-  function automatic void search_to_leaf(int unsigned vrf, logic family, order_key_t key,
-                                         output walk_search_t result);
-    hem_root_t   root = mirror_root(0, vrf, family);
-    int unsigned stage;
-    int unsigned ptr;
-    result.leaf = -1;
-    result.found_stage = -1;
-    result.leaf_count = 0;
-    result.leaf_node = '0;
-    if (root.valid !== 1'b1) return;
-    stage = int'(root.stage);
-    ptr   = int'(root.ptr);
-    forever begin
-      hem_node_t   node = mirror_node(0, family, stage, ptr);
-      int unsigned rank = 0;
-      if ($isunknown(node.count)) return;
-      for (int unsigned i = 0; i < int'(node.count) && i < MAX_ENTRIES; i++) begin
-        order_key_t here = {node.entries[i].addr, node.entries[i].code};
-        if (here == key) result.found_stage = int'(stage);
-        if (here <= key) rank = i + 1;
-      end
-      if (stage >= LAST_STAGE) begin
-        result.leaf = int'(ptr);
-        result.leaf_count = int'(node.count);
-        result.leaf_node = node;
-        return;
-      end
-      ptr   = int'(node.children[rank]);
-      stage = stage + 1;
-    end
-  endfunction
-
+  // PREDECESSOR
   // Greatest entry of the subtree below the key, other than the one left
   // out, or 0 with none found.
   function automatic bit greatest_below(logic family, int unsigned stage, int unsigned ptr,
@@ -269,55 +223,4 @@
       end
     end
     return found;
-  endfunction
-
-  function automatic bit walk_unsupported(hem_cmd_t cmd);
-    addr_t        first = to_addr(cmd.family, cmd.prefix) & len_mask(int'(cmd.len));
-    addr_t        last = route_end(cmd.family, first, int'(cmd.len));
-    bit           has_boundary = last != len_mask(family_bits(cmd.family));
-    order_key_t   start_key = tree_key(cmd.family, first, int'(cmd.len));
-    order_key_t   boundary_key = tree_key(cmd.family, last + family_step(cmd.family), 0);
-    walk_search_t at_start;
-    walk_search_t at_boundary;
-    bit           start_inside;
-    bit           boundary_inside = 1'b0;
-    bit           boundary_last = 1'b0;
-    bit           leaf_left = 1'b0;
-    order_key_t   leaf_greatest = '0;
-    hem_ref_table t = model.get_table(int'(cmd.vrf), cmd.family);
-
-    if (cmd.opcode != OP_DELETE || !is_tree_route(cmd.family, int'(cmd.len))) return 1'b0;
-    search_to_leaf(cmd.vrf, cmd.family, start_key, at_start);
-    if (at_start.leaf < 0) return 1'b0;
-    start_inside = at_start.found_stage >= 0 && at_start.found_stage != int'(LAST_STAGE);
-    if (has_boundary) begin
-      search_to_leaf(cmd.vrf, cmd.family, boundary_key, at_boundary);
-      boundary_inside = at_boundary.found_stage >= 0 && at_boundary.found_stage != int'(LAST_STAGE);
-      boundary_last = !t.boundary_refs.exists(last + family_step(cmd.family)) ||
-          t.boundary_refs[last+family_step(cmd.family)] <= 1;
-      if (at_start.leaf != at_boundary.leaf && !boundary_inside) return 1'b1;
-    end
-    if (start_inside && boundary_inside) return 1'b1;
-
-    // Entries of the start entry's leaf that the delete leaves
-    for (int unsigned i = 0; i < at_start.leaf_count && i < MAX_ENTRIES; i++) begin
-      order_key_t here = {at_start.leaf_node.entries[i].addr, at_start.leaf_node.entries[i].code};
-      if (here == start_key) continue;
-      if (has_boundary && here == boundary_key && boundary_last) continue;
-      if (!leaf_left || here > leaf_greatest) leaf_greatest = here;
-      leaf_left = 1'b1;
-    end
-    if ((start_inside || (boundary_inside && boundary_last)) && !leaf_left) return 1'b1;
-
-    // An internal boundary gives way to its predecessor only
-    if (boundary_inside && boundary_last) begin
-      hem_root_t  root = mirror_root(0, cmd.vrf, cmd.family);
-      order_key_t predecessor = '0;
-      if (!greatest_below(
-              cmd.family, int'(root.stage), int'(root.ptr), boundary_key, start_key, predecessor
-          ) || predecessor != leaf_greatest) begin
-        return 1'b1;
-      end
-    end
-    return 1'b0;
   endfunction

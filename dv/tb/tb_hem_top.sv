@@ -35,7 +35,6 @@ module tb_hem_top;
     void'($value$plusargs("MAX_CYCLES=%d", max_cycles));
     void'($value$plusargs("MAX_ERRORS=%d", max_errors));
     trace_host = $test$plusargs("TRACE_HOST");
-    if ($test$plusargs("NO_SPLITS")) model.splits_built = 1'b0;
     $display("test %s, reduced configuration, %0d VRFs, %0d partitions", test_name, VRFS, PARTS);
     if (test_name == "all") begin
       foreach (all_tests[i]) run_one(all_tests[i]);

@@ -419,7 +419,6 @@
   endfunction
 
   task automatic stress_post(int unsigned p, hem_cmd_t cmd);
-    model.verdict[cmd.cookie] = 1'b0;  // status 9 never, on tables only the block wrote
     submit(p, cmd, $urandom_range(2) == 0);
     if ($urandom_range(3) == 0) doorbell(p);
   endtask

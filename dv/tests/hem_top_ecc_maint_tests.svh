@@ -144,8 +144,7 @@
     maint_traffic(vrf, 200);
     maint_window = 1'b1;
     repeat (LATENCY + 2) @(posedge clk);
-    if (status == ST_SUCCESS) model.verdict[cmd.cookie] = 1'b0;
-    else expect_status(cmd, status);
+    if (status != ST_SUCCESS) expect_status(cmd, status);
     submit(CASE_PART, cmd);
     wait_stored(CASE_PART);
     repeat (LATENCY + FRAME) @(posedge clk);

@@ -1376,8 +1376,6 @@
     end
     read_errors_seen = 0;
     write_errors_seen = 0;
-    model.unsupported_count = 0;
-    model.unsupported_cmds.delete();
     tree_test_defaults();
     walk_test_defaults();
   endfunction
@@ -1402,8 +1400,8 @@
     if (test_go == 0) finish_fail({"unknown test ", name});
     wait (test_go == 0);
     final_checks();
-    $display("=== %s: %s, %0d cycles, unsupported completions (status 9): %0d", name,
-             (errors == errors_before) ? "passed" : "FAILED", cyc - start, model.unsupported_count);
+    $display("=== %s: %s, %0d cycles", name, (errors == errors_before) ? "passed" : "FAILED",
+             cyc - start);
   endtask
 
   // End of test: nothing outstanding, no protocol error.

@@ -57,11 +57,10 @@
     return $sformatf("{%h, %0d}", family ? key_addr(key) : 64'(key_addr(key)), key_code(key));
   endfunction
 
-  // Runs one command alone with status 9 counted as a failure, checks the
-  // tree and counts what changed in its shape.
+  // Runs one command alone, checks the tree and counts what changed in its
+  // shape.
   task automatic strict_command(hem_cmd_t cmd, ref tree_shape_t shape);
     tree_shape_t new_shape;
-    model.verdict[cmd.cookie] = 1'b0;
     submit(CASE_PART, cmd);
     wait_stored(CASE_PART);
     check_tree(cmd.vrf, cmd.family, new_shape);

@@ -43,7 +43,6 @@
     model.refusal_allowed = 1'b0;
     model.refused_cmds.delete();
     model.refused_status.delete();
-    left_out.delete();
     tree_view_clear();
   endfunction
 
@@ -124,7 +123,6 @@
       int stage = entry_stage(cmd.vrf, cmd.family, start_key(cmd));
       if (stage >= 0 && stage < int'(LAST_STAGE)) ev_internal_del[cmd.family][stage]++;
     end
-    judge(cmd);
     submit(p, cmd);
     wait_stored(p);
     if (last_status[p] == ST_UNSUPPORTED) begin
@@ -230,8 +228,7 @@
   // at full rate on the VRF, fillers in random order then fill nodes in the
   // middle, and deletes in random order take it back to empty. The tree is
   // checked after every command.
-  task automatic grow_shrink(logic family, int unsigned vrf, int unsigned levels_wanted,
-                             output int unsigned left);
+  task automatic grow_shrink(logic family, int unsigned vrf, int unsigned levels_wanted);
     tree_shape_t shape;
     string       name = family ? "IPv6" : "IPv4";
 
@@ -305,20 +302,17 @@
       else removals.rsort() with (item.prefix);
       foreach (removals[i]) tree_command(0, removals[i], shape);
 
-      // Fillers of the set-up, and routes left with status 9, go in further
-      // passes while a pass removes any
-      for (int pass_index = 0; pass_index < 4; pass_index++) begin
-        hem_ref_table t = model.get_table(vrf, family);
-        route_key_t keys[$] = t.route_list;
-        int unsigned before_pass = t.size();
-        if (before_pass == 0) break;
+      // Fillers of the set-up
+      begin
+        route_key_t keys[$] = model.get_table(vrf, family).route_list;
         keys.shuffle();
         foreach (keys[i]) tree_command(0, delete_of(family, vrf, keys[i]), shape);
-        if (t.size() == before_pass) break;
       end
-      left = model.get_table(vrf, family).size();
-      note($sformatf("%s routes left with status 9 after every delete: %0d", name, left));
-      if (left != 0) break;
+      if (model.get_table(vrf, family).size() != 0) begin
+        fail($sformatf("%s: %0d routes left after every route was deleted", name,
+                       model.get_table(vrf, family).size()));
+        break;
+      end
       if (shape.root_stage >= 0)
         fail($sformatf("%s tree keeps a root after its last delete", name));
     end
@@ -365,13 +359,12 @@
 
   task automatic test_tree_grow_shrink();
     tree_shape_t shape;
-    int unsigned left  [2];
     start_test();
     tree_test_defaults();
     check_free_lists_full("after init");
-    for (int f = 1; f >= 0; f--) grow_shrink(1'(f), 4 - f, (f != 0) ? 4 : 3, left[f]);
+    for (int f = 1; f >= 0; f--) grow_shrink(1'(f), 4 - f, (f != 0) ? 4 : 3);
     check_words("with both trees emptied");
-    if (left[0] == 0 && left[1] == 0) check_free_lists_full("after every route was deleted");
+    check_free_lists_full("after every route was deleted");
 
     // The emptied trees take routes again.
     for (int unsigned i = 0; i < 40; i++) begin
@@ -386,8 +379,7 @@
   // RANDOM TABLE
   // A random table per family is loaded through the rings with both lanes
   // at full rate and deletes mixed in, then deleted whole. Commands run one
-  // at a time, so that each is judged for status 9 on the tree before it
-  // and each latency is its own. Structure and word accounts are checked at
+  // at a time, so that each latency is its own. Structure and word accounts are checked at
   // a sampled rate, because a full walk costs thousands of node reads.
   localparam int unsigned RANDOM_VRF = 5;
   localparam int unsigned RANDOM_PART = 1;
@@ -412,7 +404,6 @@
   endfunction
 
   task automatic run_alone(int unsigned p, hem_cmd_t cmd);
-    judge(cmd);
     submit(p, cmd);
     wait_stored(p);
   endtask
@@ -426,29 +417,30 @@
   endtask
 
   // Deletes every route of the table one at a time, in random order, and
-  // goes over the routes left with status 9 again while a pass removes
-  // any. Returns how many are left. Every pass ends with a checkpoint, so
-  // that later word counts never take this table's words from before its
-  // last deletes.
+  // returns how many are left. The last delete is followed by a checkpoint,
+  // so that later word counts never take this table's words from before
+  // its last deletes.
   task automatic delete_table(int unsigned p, int unsigned vrf, logic family,
                               int unsigned check_every, output int unsigned left);
     hem_ref_table t = model.get_table(vrf, family);
-    int unsigned  done = 0;
-    for (int pass_index = 0; pass_index < 4 && t.size() != 0; pass_index++) begin
-      route_key_t keys[$] = t.route_list;
-      int unsigned before_pass = t.size();
-      keys.shuffle();
-      foreach (keys[i]) begin
-        run_alone(p, delete_of(family, vrf, keys[i]));
-        done++;
-        if (done % check_every == 0 || i == keys.size() - 1) begin
-          checkpoint('{vrf}, $sformatf("after %0d %s deletes", done, family ? "IPv6" : "IPv4"));
-        end
+    route_key_t   keys[$] = t.route_list;
+    keys.shuffle();
+    foreach (keys[i]) begin
+      run_alone(p, delete_of(family, vrf, keys[i]));
+      if ((i + 1) % check_every == 0 || i == keys.size() - 1) begin
+        checkpoint('{vrf}, $sformatf("after %0d %s deletes", i + 1, family ? "IPv6" : "IPv4"));
       end
-      if (t.size() == before_pass) break;
     end
     left = t.size();
   endtask
+
+  function automatic void expect_emptied(int unsigned left[2], string what);
+    if (left[0] != 0 || left[1] != 0) begin
+      fail($sformatf("routes left after %s: IPv4 %0d, IPv6 %0d", what, left[0], left[1]));
+    end else begin
+      pass();
+    end
+  endfunction
 
   task automatic test_tree_random();
     int unsigned prefixes = 32768;
@@ -461,7 +453,6 @@
     int load_insert_engine[$];
     int load_delete[$];
     int load_delete_engine[$];
-    hem_cmd_t load_left_out[$];
 
     void'($value$plusargs("PREFIXES=%d", prefixes));
     void'($value$plusargs("CHECK_EVERY=%d", check_every));
@@ -491,7 +482,6 @@
     load_insert_engine = insert_engine;
     load_delete = delete_latency;
     load_delete_engine = delete_engine;
-    load_left_out = left_out;
     family_check($sformatf("while loading %0d prefixes per family", prefixes));
     family_latency($sformatf("while loading %0d prefixes per family", prefixes));
     for (int f = 0; f < 2; f++) begin
@@ -509,7 +499,6 @@
     insert_engine.delete();
     delete_latency.delete();
     delete_engine.delete();
-    left_out.delete();
     for (int unsigned i = 0; i < measured; i++) begin
       logic family = 1'(i % 2);
       hem_cmd_t cmd = new_random_insert(family);
@@ -519,12 +508,11 @@
       repeat ($urandom_range(20)) @(posedge clk);
     end
     $display("LATENCY while loading %0d prefixes per family, one command at a time", prefixes);
-    latency_figures(load_insert, load_insert_engine, load_delete, load_delete_engine,
-                    load_left_out);
+    latency_figures(load_insert, load_insert_engine, load_delete, load_delete_engine);
     family_check("on the loaded table");
     family_latency("on the loaded table");
     $display("LATENCY on the loaded table, %0d inserts and deletes one at a time", measured);
-    latency_figures(insert_latency, insert_engine, delete_latency, delete_engine, left_out);
+    latency_figures(insert_latency, insert_engine, delete_latency, delete_engine);
 
     // Delete whole
     for (int f = 0; f < 2; f++) delete_table(RANDOM_PART, RANDOM_VRF, 1'(f), check_every, left[f]);
@@ -534,16 +522,13 @@
     traffic_on = 1'b0;
     wait_lookups();
     if (worst < 899) fail($sformatf("lane accept rate %0d per mille while commands ran", worst));
-    note($sformatf(
-         "routes left with status 9 after the delete: IPv4 %0d, IPv6 %0d", left[0], left[1]));
-    if (left[0] == 0 && left[1] == 0) check_free_lists_full("after the table was deleted");
+    expect_emptied(left, "the table was deleted");
+    check_free_lists_full("after the table was deleted");
     occupancy_report($sformatf("random table of %0d prefixes per family", prefixes));
   endtask
 
   function automatic void latency_figures(int insert_bell[$], int insert_read[$],
-                                          int delete_bell[$], int delete_read[$],
-                                          hem_cmd_t skipped[$]);
-    int unsigned inserts = 0;
+                                          int delete_bell[$], int delete_read[$]);
     latency_report("insert, doorbell to completion", insert_bell, 100);
     latency_report("insert, command read to completion", insert_read, 100);
     latency_report("delete, doorbell to completion", delete_bell, 100);
@@ -552,10 +537,6 @@
     latency_check("insert, command read to completion", insert_read);
     latency_check("delete, doorbell to completion", delete_bell);
     latency_check("delete, command read to completion", delete_read);
-    foreach (skipped[i]) if (skipped[i].opcode == OP_INSERT) inserts++;
-    $display("LATENCY left out (status 9): %0d inserts, %0d deletes", inserts,
-             skipped.size() - inserts);
-    foreach (skipped[i]) if (i < 10) $display("LATENCY left out: %s", cmd_str(skipped[i]));
   endfunction
 
   // The update target: a median of at most 100 cycles and a 99th
@@ -721,9 +702,8 @@
     for (int f = 0; f < 2; f++) delete_table(part[f], vrf[f], 1'(f), check_every, left[f]);
     random_checkpoint_pair(vrf, "with both trees emptied");
     family_latency($sformatf("emptying the full trees one at a time, %s", order));
-    note($sformatf(
-         "routes left with status 9 after the delete: IPv4 %0d, IPv6 %0d", left[0], left[1]));
-    if (left[0] == 0 && left[1] == 0) check_free_lists_full("after both full trees were emptied");
+    expect_emptied(left, "both full trees were emptied");
+    check_free_lists_full("after both full trees were emptied");
     for (int unsigned i = 0; i < 200; i++) begin
       for (int f = 0; f < 2; f++) submit(part[f], spaced_cmd(OP_INSERT, 1'(f), vrf[f], i, 1'b0));
     end

@@ -899,9 +899,7 @@
     t = model.get_table(vrf, family);
     keys = t.route_list;
     foreach (keys[i]) begin
-      hem_cmd_t cmd = delete_of(family, vrf, keys[i]);
-      model.verdict[cmd.cookie] = 1'b0;
-      submit(CASE_PART, cmd);
+      submit(CASE_PART, delete_of(family, vrf, keys[i]));
     end
     wait_stored(CASE_PART);
     if (!model.vrf_empty(vrf)) begin

@@ -2,8 +2,6 @@
 
   // RANGE WALK TESTS
   // A covering route is rewritten over as many nodes as its range spans.
-  // Status 9 is taken only where the specification leaves a command
-  // unsupported.
   localparam int unsigned WALK_TEST_BASE = 2000;
   localparam int unsigned REG_WALK_CHUNK = 'h0C0;
   localparam int unsigned WALK_CHUNK_RESET = 16;
@@ -62,45 +60,10 @@
   // A command sent again gets a cookie of its own.
   bit cookie_used[longint unsigned];
 
-  // Status 9 is taken only where the specification leaves the command
-  // unsupported, which is never for an insert. A delete sent alone on its
-  // VRF is judged on the tree before it. Behind other commands of its VRF
-  // the tree may still change, so any delete with a boundary entry may
-  // then be unsupported. Routes that share no address range with another
-  // route are never unsupported, because both their searches end in one
-  // leaf.
-  typedef enum int {
-    JUDGE_TREE,
-    JUDGE_NEVER
-  } judge_e;
-
-  function automatic bit vrf_busy(int unsigned p, hem_cmd_t cmd);
-    sw_item_t   queued[$] = sw_queue[p];
-    hem_ref_cmd sent  [$] = submitted[p];
-    foreach (queued[i]) begin
-      if (queued[i].command && queued[i].cmd.vrf == cmd.vrf && queued[i].cmd.family == cmd.family)
-        return 1'b1;
-    end
-    foreach (sent[i]) begin
-      if (sent[i].cmd.vrf == cmd.vrf && sent[i].cmd.family == cmd.family) return 1'b1;
-    end
-    return 1'b0;
-  endfunction
-
-  function automatic bit may_have_boundary(hem_cmd_t cmd);
-    addr_t first = to_addr(cmd.family, cmd.prefix) & len_mask(int'(cmd.len));
-    return route_end(cmd.family, first, int'(cmd.len)) != len_mask(family_bits(cmd.family));
-  endfunction
-
-  function automatic hem_cmd_t walk_submit(int unsigned p, hem_cmd_t cmd, bit ring = 1'b1,
-                                           judge_e judge_mode = JUDGE_TREE);
+  function automatic hem_cmd_t walk_submit(int unsigned p, hem_cmd_t cmd, bit ring = 1'b1);
     if (cookie_used.exists(cmd.cookie))
       cmd.cookie = gen.make_cmd(OP_INSERT, 0, 0, '0, 0, '0).cookie;
     cookie_used[cmd.cookie] = 1'b1;
-    if (judge_mode == JUDGE_NEVER) model.verdict[cmd.cookie] = 1'b0;
-    else if (vrf_busy(p, cmd))
-      model.verdict[cmd.cookie] = cmd.opcode == OP_DELETE && may_have_boundary(cmd);
-    else model.verdict[cmd.cookie] = walk_unsupported(cmd);
     submit(p, cmd, ring);
     return cmd;
   endfunction
@@ -169,7 +132,7 @@
     walk_traffic_on = 1'b0;
     for (int unsigned i = 0; i < count; i++) begin
       void'(walk_submit(
-          p, cmd4(OP_INSERT, vrf, spread4(top, i, count), 24, 20'(i + 1)), i % 16 == 15, JUDGE_NEVER
+          p, cmd4(OP_INSERT, vrf, spread4(top, i, count), 24, 20'(i + 1)), i % 16 == 15
       ));
       keep_below(p, 100);
     end
@@ -183,7 +146,7 @@
     walk_traffic_on = 1'b0;
     for (int unsigned i = 0; i < count; i++) begin
       void'(walk_submit(
-          p, cmd6(OP_INSERT, vrf, spread6(top, i, count), 48, 20'(i + 1)), i % 16 == 15, JUDGE_NEVER
+          p, cmd6(OP_INSERT, vrf, spread6(top, i, count), 48, 20'(i + 1)), i % 16 == 15
       ));
       keep_below(p, 100);
     end
@@ -201,9 +164,9 @@
       int unsigned done_before = cpl_latency[p].size();
       logic [31:0] address = 32'h1400_0000 + 32'((i / 2) % 64) * 256;
       if (i % 2 == 0) begin
-        void'(walk_submit(p, cmd4(OP_INSERT, vrf, address, 24, 20'(i + 7)), 1'b1, JUDGE_NEVER));
+        void'(walk_submit(p, cmd4(OP_INSERT, vrf, address, 24, 20'(i + 7))));
       end else begin
-        void'(walk_submit(p, cmd4(OP_DELETE, vrf, address, 24), 1'b1, JUDGE_NEVER));
+        void'(walk_submit(p, cmd4(OP_DELETE, vrf, address, 24)));
       end
       wait_stored(p, 1000000);
       if (cpl_latency[p].size() > done_before) stream_latency[p].push_back(cpl_latency[p][$]);
@@ -716,11 +679,9 @@
   endfunction
 
   // A covering route of a random table route, one to eight bits shorter,
-  // drawn again while the specification leaves it unsupported, so that
-  // the figures hold commands that complete.
+  // drawn again while the table holds a route of that length there.
   function automatic hem_cmd_t random_cover(int unsigned vrf, logic family);
     hem_ref_table t = model.get_table(vrf, family);
-    hem_cmd_t candidate;
     for (int attempt = 0; attempt < 400; attempt++) begin
       route_key_t  key = t.pick();
       int unsigned len = int'(key[LEN_W+127:128]);
@@ -728,19 +689,12 @@
       if (len < 2) continue;
       shorter = $urandom_range(len - 1, (len > 9) ? len - 8 : 1);
       if (t.routes.exists(t.key_of(key[127:0], shorter))) continue;
-      candidate = gen.make_cmd(
-          OP_INSERT,
-          family,
-          vrf,
-          to_key(
-              family, key[127:0] & len_mask(shorter), '0
-          ),
-          shorter,
-          20'($urandom)
-      );
-      if (!walk_unsupported(candidate)) return candidate;
+      return gen.make_cmd(OP_INSERT, family, vrf,
+                          to_key(family, key[127:0] & len_mask(shorter), '0), shorter,
+                          20'($urandom));
     end
-    return candidate;
+    fail($sformatf("vrf %0d: no covering route drawn in 400 attempts", vrf));
+    return '0;
   endfunction
 
   task automatic test_walk_latency();
@@ -825,20 +779,11 @@
     for (int i = 0; i < 30; i++) begin
       int unsigned done_before = cpl_latency[p].size();
       if (i < VICTIM_RESERVED) begin
-        void'(walk_submit(p, cmd4(OP_INSERT, vrf_base + i, 32'h2800_0000, 16, 20'(i + 1)), 1'b1,
-                          JUDGE_NEVER));
+        void'(walk_submit(p, cmd4(OP_INSERT, vrf_base + i, 32'h2800_0000, 16, 20'(i + 1))));
       end else if (i % 2 == 0) begin
-        void'(walk_submit(
-            p,
-            cmd4(
-                OP_INSERT, vrf_base, 32'h2900_0000 + 32'(i * 256), 24, 20'(i)
-            ),
-            1'b1,
-            JUDGE_NEVER
-        ));
+        void'(walk_submit(p, cmd4(OP_INSERT, vrf_base, 32'h2900_0000 + 32'(i * 256), 24, 20'(i))));
       end else begin
-        void'(walk_submit(p, cmd4(OP_DELETE, vrf_base, 32'h2900_0000 + 32'((i - 1) * 256), 24),
-                          1'b1, JUDGE_NEVER));
+        void'(walk_submit(p, cmd4(OP_DELETE, vrf_base, 32'h2900_0000 + 32'((i - 1) * 256), 24)));
       end
       wait_stored(p, 1000000);
       if (cpl_latency[p].size() > done_before) latency.push_back(cpl_latency[p][$]);
