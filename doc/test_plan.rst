@@ -115,19 +115,12 @@ counts the tree entries of each table as routes come and go (one start
 entry per tree route, one boundary per distinct end plus one), so a table
 of 32K routes costs no scan per lookup or per command.
 
-A tree command completes as unsupported (status 9), with nothing written,
-in the cases that the specification lists under tree commands. They depend
-on where entries sit in the tree, which the model does not keep. A test that
-runs a command alone judges the cases on the tree as read through the
-memories' testbench copies just before the command is rung (see tree checks
-below), and the model then takes status 9 only when a case applies. A
-delete whose start entry sits in an internal node is taken as a case
-whole. Commands that are rung in batches get a looser rule: status 9 is
-taken for a new route whose ``[s, e+1]`` already holds a tree entry, and for
-a replace or a delete in a table that has held more than one node. Every
-test prints how many status 9 completions it saw. ``+NO_SPLITS`` restores
-the rule for a design without splits, where status 9 was taken once a table
-could need more than its root node.
+The specification gives status 9 (unsupported) only for a table that the
+block has not written itself. No top-level test builds such a table, because
+fault injection flips bits of a word as it is written and SECDED corrects
+them or reports the word as uncorrectable. The model therefore accepts
+status 9 for no command, and a completion with status 9 fails every
+top-level test.
 
 Lookup checks
 ~~~~~~~~~~~~~
@@ -287,7 +280,7 @@ hop, sweep, delete in random order with a sweep after each delete, and a
 final delete that must be not found. A sweep sends the start, end, start
 minus one, end plus one and a key inside every route of the VRFs, plus
 random keys, over both lanes. The route sets are chosen to stay within one
-node, so none of these commands may complete with status 9.
+node.
 
 .. list-table:: Command path
    :header-rows: 1
@@ -477,7 +470,7 @@ order and interleaved.
        (IPv6 /56 to four levels, IPv4 /24 to three levels) with both lanes
        at full rate on the VRF, fillers and second halves (which share a
        boundary) in random order, a new next hop for every route, every
-       route deleted, and the routes left with status 9 deleted again. The
+       route deleted, and then the fillers of the set-up. The
        first round fills everywhere and deletes in random order, the second
        fills the upper half and deletes from the lowest address up, the
        third grows the tree from the highest address down, without fillers,
@@ -487,8 +480,9 @@ order and interleaved.
        middle into the leaves' parent and that route is deleted, because
        growth in either address order moves only boundaries up. Then 40
        routes again
-     - tree checked after every command; free lists at their init counts
-       after init and once both trees are empty; root split, root shrink, a
+     - tree checked after every command; no route left once every route
+       was deleted; free lists at their init counts after init and once
+       both trees are empty; root split, root shrink, a
        split, a merge and a borrow from each side in every stage below the
        highest root, and a delete of an entry held in an internal node
    * - ``tree_random``
@@ -496,14 +490,13 @@ order and interleaved.
        VRF, lengths from the benchmark histogram, about one delete for every
        ten inserts, both lanes at full rate, every command rung alone; then
        ``+MEASURED`` inserts and deletes (200) on the loaded table; then the
-       table deleted in random order, with the routes left with status 9
-       deleted again
+       table deleted in random order
      - old-or-new acceptance of every lookup, tree and word accounts every
-       ``+CHECK_EVERY`` commands (4,096) and at the end, both lanes
+       ``+CHECK_EVERY`` commands (4,096) and at the end, no route left and
+       free lists at their init counts after the delete, both lanes
        accepting in 9 cycles of 10 with one lookup latency, latency of the
        load and of the loaded table against the update target as ``TARGET``
-       lines, for both families together and for each on its own, with the
-       status 9 commands left out and counted
+       lines, for both families together and for each on its own
    * - ``tree_many_vrfs``
      - 40 spaced routes per family in each of the 256 VRFs, in address
        order, over all four partitions
@@ -517,7 +510,8 @@ order and interleaved.
      - the first refusal is no space with a class of the family at four
        free words or fewer, or tree full at no fewer entries than the
        specification's per-VRF figure; the count is printed against that
-       figure; free lists at their init counts once emptied; update latency
+       figure; no route left and free lists at their init counts once
+       emptied; update latency
        per family printed for the fill, in batches and without a target, and
        for the emptying, one command at a time (design review R9)
 
@@ -530,7 +524,6 @@ Commands over two leaves and internal entries
 These tests grow a tree in address order, which leaves every node but the
 rightmost of each stage at its minimum, then read the tree through the
 memories' testbench copies to aim each command at the entries under test.
-A completion with status 9 fails them.
 The tree is checked after every command and the VRF is swept after each
 group of cases.
 
@@ -618,10 +611,11 @@ target is missed, and prints a ``TARGET`` or ``MEASURE`` line with "met" or
   (``isolation``, ``walk_isolation``), and its reservation is allocated in
   full during the flood (``walk_isolation``, ``acct_reservation``).
 
-An empty set of samples fails as well. The update target is stated for a
-random table of 32K prefixes per family, which only ``tree_random`` under
-``make test-long`` loads. The other tests hold their commands to the same
-figures.
+Every insert and delete whose command was read whole is a sample, whatever
+its status. An empty set of samples fails as well. The update target is
+stated for a random table of 32K prefixes per family, which only
+``tree_random`` under ``make test-long`` loads. The other tests hold their
+commands to the same figures.
 
 Range walks
 ~~~~~~~~~~~
@@ -630,20 +624,6 @@ These tests place covering routes over populated ranges, so that a command
 must rewrite values in many nodes. Both lanes run at full rate throughout,
 half of the lookups inside the covering ranges, and each lookup must give
 its answer from before or after the command in progress.
-
-These tests still accept status 9 for the deletes that an earlier
-version of the specification left unsupported, which the design now
-carries out in two passes: start entry and boundary searched into different
-leaves with the boundary not held in an internal node, both entries
-internal, a leaf entry to move up from a leaf left empty, and an internal
-boundary ending no other route whose predecessor is not the last entry of
-the start entry's leaf after the delete. An insert is never unsupported. A
-delete sent alone on its VRF is judged on the tree before it, read through
-the memories' testbench copies, with both searches followed down to a
-leaf. A delete queued behind other commands of its VRF may take status 9
-whenever its route has a boundary entry. Populations and the timed
-commands of other partitions share no address range with another route,
-so their searches end in one leaf and status 9 fails them.
 
 After each command the tree is checked as in the tree tests, and every
 entry is compared with the model. Its value must be the longest tree route
@@ -709,8 +689,7 @@ address and none shares one with a covering route.
    * - ``walk_latency``
      - 1,000 random routes per family from the benchmark histogram in one
        VRF, then 100 covering routes of random table routes (one to eight
-       bits shorter, drawn again while unsupported), each inserted and
-       deleted alone (design review R11)
+       bits shorter), each inserted and deleted alone (design review R11)
      - values, and the median and 99th percentile of covering inserts and
        deletes at most 100 and 600 cycles (``TARGET`` lines)
    * - ``walk_isolation``
@@ -724,19 +703,15 @@ address and none shares one with a covering route.
        during the flood; every command of partition 2 succeeds and its leaf
        words reach its reservation
 
-The deletes of most covering routes below the top of the address space
-have their boundary in another leaf than their start entry, so they are
-unsupported. The tests of chunks, reset, AXI errors, the grant bound,
-weights and isolation therefore run with ``+WALK_AT_TOP``, and
-``walk_cover`` and ``walk_nested`` run both ways (``_top`` in the test
-list). The covering
-routes and their populations then move to the top of the address space:
-255.0.0.0/8 and its /9 and /10 parts over /24s in 255.0.0.0/8, and in
-``walk_nested`` 128.0.0.0/1, 255.0.0.0/8 and 255.192.0.0/10, with
-8000::/1, fff0::/12 and ffff::/16 over /48s in ffff::/32. Every covering
-route then ends at the all-ones address and has no boundary entry, so its
-range spans many leaves without a boundary in a leaf other than the one
-of its start entry.
+With ``+WALK_AT_TOP`` the covering routes and their populations move to
+the top of the address space: 255.0.0.0/8 and its /9 and /10 parts over
+/24s in 255.0.0.0/8, and in ``walk_nested`` 128.0.0.0/1, 255.0.0.0/8 and
+255.192.0.0/10, with 8000::/1, fff0::/12 and ffff::/16 over /48s in
+ffff::/32. Every covering route then ends at the all-ones address and has
+no boundary entry, so its range spans many leaves with the start entry as
+its only entry. The tests of chunks, reset, AXI errors, the grant bound,
+weights and isolation run this way, and ``walk_cover`` and
+``walk_nested`` run both ways (``_top`` in the test list).
 
 The grant bound is checked as the time from doorbell to completion of a
 timed command. Such a command waits at most ``ceil(C / w)`` rounds, each
