@@ -379,8 +379,9 @@
   // RANDOM TABLE
   // A random table per family is loaded through the rings with both lanes
   // at full rate and deletes mixed in, then deleted whole. Commands run one
-  // at a time, so that each latency is its own. Structure and word accounts are checked at
-  // a sampled rate, because a full walk costs thousands of node reads.
+  // at a time, so that each latency is its own. Structure and word accounts
+  // are checked at a sampled rate, because a full walk costs thousands of
+  // node reads.
   localparam int unsigned RANDOM_VRF = 5;
   localparam int unsigned RANDOM_PART = 1;
   bit taken_routes[2][route_key_t];  // routes ever inserted by the random test
