@@ -48,6 +48,32 @@ the reduced configuration and 78,996 at full size, plus a few cycles).
 - The first cycle in which a lane can accept a request is the first cycle
   after init in which it is not in the reserved slot.
 
+Port timing
+~~~~~~~~~~~
+
+The block runs at 333 MHz (a 3.0 ns period, with 50 ps of clock
+uncertainty). Every port other than ``clk`` and ``rst_n`` is timed against
+the rising edge of ``clk`` with the delays below, which are those of the
+block's constraints. Each input is driven by a ``BUFx2_ASAP7_75t_R`` and
+each output drives 2 fF.
+
+.. list-table:: Port delays from the rising edge of ``clk``
+   :header-rows: 1
+
+   * - Ports
+     - Minimum delay
+     - Maximum delay
+   * - Inputs
+     - 0 ps: an input may change at the edge
+     - 900 ps: an input is stable from 900 ps after the edge
+   * - Outputs
+     - 0 ps: an output holds its value until the edge, and past it by the
+       clock uncertainty
+     - 900 ps: an output is stable 900 ps before the next edge
+
+The minimum delays are zero on both sides, so a neighbour that meets the
+same table holds every border without help from the other side.
+
 Lookup lanes
 ------------
 

@@ -6,9 +6,11 @@ set_clock_uncertainty 50 [get_clocks clk]
 
 # PORTS
 # Every port is registered on both sides of the boundary, so the neighbour
-# takes 30% of the cycle at most and a minimum of 5% sets the hold check.
+# takes 30% of the cycle at most. The minimum delays are zero: an output must
+# hold until the clock edge and an input may change at the edge, which is
+# what the block's own outputs give a neighbour.
 set port_max [expr {0.30 * $clock_period}]
-set port_min [expr {0.05 * $clock_period}]
+set port_min 0
 set data_inputs [all_inputs -no_clocks]
 set_input_delay -max $port_max -clock clk $data_inputs
 set_input_delay -min $port_min -clock clk $data_inputs

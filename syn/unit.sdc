@@ -10,9 +10,13 @@ set_clock_uncertainty 50 [get_clocks clk]
 # input arrives 60% into the cycle and an output is due 60% before its end.
 # Paths that pass a unit without a register get only the glue share and fail
 # here; the timing of the assembled block tells whether they meet the clock.
+# The minimum delays are zero on both sides of a border. An output must hold
+# until the clock edge and an input may change at the edge, so each unit
+# covers its own part of the hold check and a border that passes in both
+# unit runs holds in the block by at least the clock uncertainty.
 set budget_in [expr {0.60 * $clock_period}]
 set budget_out [expr {0.60 * $clock_period}]
-set hold_min [expr {0.05 * $clock_period}]
+set hold_min 0
 set data_inputs [all_inputs -no_clocks]
 set_input_delay -max $budget_in -clock clk $data_inputs
 set_input_delay -min $hold_min -clock clk $data_inputs
