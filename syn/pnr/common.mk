@@ -27,9 +27,12 @@ export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 2 2
 
 # CORNERS
-# Setup is judged at WC (SS) and hold at BC (FF). The flow repairs both
-# checks at both corners.
+# Setup and hold are judged and repaired at WC (SS) and BC (FF). Hold is
+# repaired to 10 ps above zero because the repair sees the parasitics of the
+# global route, and the detailed router's wires took 1.1 ps from a repaired
+# path of the proof-size block.
 export CORNERS = WC BC
+export HOLD_SLACK_MARGIN = 10
 export CORNER = WC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)

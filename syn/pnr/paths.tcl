@@ -1,6 +1,6 @@
 # WORST PATHS BY KIND
-# The worst setup path at WC of each kind and the worst hold path at BC,
-# each with its cells, for the notes on a miss.
+# The worst setup path at WC of each kind, and the worst setup path at BC and
+# hold path at each corner, each with its cells, for the notes on a miss.
 set paths_storage [all_registers]
 foreach inst [[ord::get_db_block] getInsts] {
   if {[[$inst getMaster] isBlock]} {
@@ -25,11 +25,13 @@ foreach {kind range} $paths_kinds {
   report_checks {*}$range -path_delay max -corner WC -group_path_count 1 \
     -fields {fanout} -digits 1 >> $paths_file
 }
-set paths_handle [open $paths_file a]
-puts $paths_handle "== hold BC"
-close $paths_handle
-report_checks -path_delay min -corner BC -group_path_count 1 -fields {fanout} -digits 1 \
-  -format full_clock_expanded >> $paths_file
+foreach {title min_max corner} {"setup BC" max BC "hold WC" min WC "hold BC" min BC} {
+  set paths_handle [open $paths_file a]
+  puts $paths_handle "== $title"
+  close $paths_handle
+  report_checks -path_delay $min_max -corner $corner -group_path_count 1 -fields {fanout} \
+    -digits 1 -format full_clock_expanded >> $paths_file
+}
 set paths_handle [open $paths_file a]
 puts $paths_handle "== clock latency"
 close $paths_handle

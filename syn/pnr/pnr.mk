@@ -3,6 +3,11 @@
 #   make pnr-sched               one target
 #   make pnr-table               the table of the targets laid out so far
 #
+# Each of them fails when a target has negative setup or hold slack at WC or
+# BC, a routing violation or an unrouted net, or when a report or one of its
+# figures is missing. A finished layout is judged again on every call
+# without being run again.
+#
 # The block target is the whole block at the reduced configuration, from a
 # flat synthesis of its own, and block_proof the same at the proof
 # configuration. Every other target is a unit at the full configuration,
@@ -69,6 +74,7 @@ $(call pnr_summary,$(1)): $(call pnr_netlist,$(1)) syn/pnr/$(1)/config.mk $(PNR_
 
 .PHONY: pnr-$(1)
 pnr-$(1): $(call pnr_summary,$(1))
+	python3 syn/pnr/table.py --work $(PNR_DIR) $(1)
 endef
 $(foreach target,$(PNR_TARGETS),$(eval $(call pnr_rule,$(target))))
 

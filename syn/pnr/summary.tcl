@@ -1,5 +1,5 @@
 # LAYOUT SUMMARY
-# The figures of the layout table, setup at WC and hold at BC, with the
+# The figures of the layout table, setup and hold at both corners, with the
 # parasitics of the final report. Slacks are in picoseconds and areas in
 # square microns.
 proc summary_ps {seconds} {
@@ -74,9 +74,26 @@ foreach {kind from to} $kinds {
   puts $summary "${kind}_worst_slack $worst"
 }
 
-puts $summary "== hold BC"
-puts $summary "worst_slack [summary_ps [sta::worst_slack_scene $fast min]]"
-puts $summary "tns [summary_ps [sta::total_negative_slack_scene_cmd $fast min]]"
+foreach {check corner scene min_max} [list setup BC $fast max hold WC $slow min hold BC $fast min] {
+  puts $summary "== $check $corner"
+  puts $summary "worst_slack [summary_ps [sta::worst_slack_scene $scene $min_max]]"
+  puts $summary "tns [summary_ps [sta::total_negative_slack_scene_cmd $scene $min_max]]"
+}
+
+# UNROUTED NETS
+# A signal net that joins two pins or more and has no wire is unrouted.
+set unrouted 0
+foreach net [[ord::get_db_block] getNets] {
+  if {[$net isSpecial] || [$net getSigType] in {POWER GROUND}} {
+    continue
+  }
+  set pins [expr {[llength [$net getITerms]] + [llength [$net getBTerms]]}]
+  if {$pins > 1 && [$net getWire] eq "NULL"} {
+    incr unrouted
+  }
+}
+puts $summary "== route"
+puts $summary "unrouted_nets $unrouted"
 
 # Fillers, decaps, taps and end caps are left out of the cell count and the
 # area.

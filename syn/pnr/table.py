@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Gather the layout reports of each target into one table."""
+"""Gather the layout reports of each target into one table, and fail on a miss."""
 
 import argparse
 import os
@@ -11,7 +11,10 @@ SECTIONS = {
     + [f"{kind}_{figure}" for kind in ("failing", "pass_through", "input_to_storage",
                                        "storage_to_output", "storage_to_storage")
        for figure in ("endpoints", "worst_slack")],
+    "setup BC": ["worst_slack", "tns"],
+    "hold WC": ["worst_slack", "tns"],
     "hold BC": ["worst_slack", "tns"],
+    "route": ["unrouted_nets"],
     "area": ["core_area", "cell_area", "macro_area", "utilization"],
     "counts": ["cells", "macros"],
 }
@@ -24,6 +27,8 @@ COLUMNS = [
     ("setup WC internal_worst_slack", "Setup WNS WC inside (ps)"),
     ("setup WC failing_endpoints", "Failing endpoints"),
     ("setup WC pass_through_endpoints", "Pass-through"),
+    ("setup BC worst_slack", "Setup WNS BC (ps)"),
+    ("hold WC worst_slack", "Hold WNS WC (ps)"),
     ("hold BC worst_slack", "Hold WNS BC (ps)"),
     ("area core_area", "Core area (um2)"),
     ("area cell_area", "Cell area (um2)"),
@@ -31,9 +36,16 @@ COLUMNS = [
     ("counts cells", "Cells"),
     ("counts macros", "Macros"),
     ("route violations", "Route DRC"),
+    ("route unrouted_nets", "Unrouted nets"),
     ("run minutes", "Run time (min)"),
     ("peak memory", "Peak memory (GB)"),
+    ("result", "Result"),
 ]
+# The release gate: no negative slack of either check at either corner, no
+# routing violation and no unrouted net.
+SLACKS = ["setup WC worst_slack", "setup BC worst_slack", "hold WC worst_slack",
+          "hold BC worst_slack"]
+COUNTS = ["route violations", "route unrouted_nets"]
 VIOLATIONS = re.compile(r"Number of violations\s*=\s*(\d+)")
 ELAPSED = re.compile(r"Elapsed time: ([0-9:.]+)\[h:\]min:sec\..*Peak memory: (\d+)KB")
 
@@ -111,6 +123,23 @@ def read_run_time(folder):
     return f"{seconds / 60:.1f}", f"{peak / 1024 / 1024:.1f}"
 
 
+def misses(row):
+    found = []
+    for key in SLACKS:
+        try:
+            slack = float(row[key])
+        except ValueError:
+            raise ValueError(f"{key} is not a number: {row[key]}") from None
+        if slack < 0:
+            found.append(f"{key.replace(' worst_slack', '')} {row[key]} ps")
+    for key in COUNTS:
+        if not row[key].isdigit():
+            raise ValueError(f"{key} is not a count: {row[key]}")
+        if int(row[key]) > 0:
+            found.append(f"{key} {row[key]}")
+    return found
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--work", required=True, help="folder with one flow folder per target")
@@ -129,10 +158,16 @@ def main():
             row["rtl commit"] = read_commit(os.path.join(flow, "rtl_commit"))
             row["route violations"] = read_violations(route_log)
             row["run minutes"], row["peak memory"] = read_run_time(os.path.dirname(route_log))
+            missed = misses(row)
         except (OSError, ValueError) as error:
             print(f"error: {target}: {error}", file=sys.stderr)
             failed = True
-            row = {}
+            row = {"result": "no report"}
+        else:
+            row["result"] = "missed" if missed else "met"
+            for miss in missed:
+                print(f"error: {target}: {miss}", file=sys.stderr)
+            failed = failed or bool(missed)
         row["target"] = target
         row["make target"] = f"pnr-{target}"
         rows.append(row)
