@@ -116,10 +116,15 @@ fall in the same cycle.
 ``vrf`` at or above the configured number of VRFs is looked up as an empty
 VRF and answers miss.
 
+In the proof configuration IPv4 keys are ``key[7:0]``, lengths 0 to 8.
+IPv6 tree routes take ``key[127:120]``, lengths 1 to 8, and overflow routes
+``key[127:112]``, lengths 9 to 16. A longer length is a bad command.
+
 Every accepted request gives exactly one response on the same lane, exactly
-30 cycles after the cycle in which it was accepted, for both families and
-every status. Responses therefore leave each lane in request order. A cycle
-without an accepted request gives no response 30 cycles later. The tag is
+30 cycles (12 in the proof configuration) after the cycle in which it was
+accepted, for both families and every status. Responses therefore leave
+each lane in request order. A cycle without an accepted request gives no
+response 30 cycles later. The tag is
 returned unchanged.
 
 .. list-table:: Response status
@@ -247,7 +252,9 @@ A completion is 16 bytes, written in one 128-bit beat.
      - the VRF's tree would need a level above its top. Nothing was written
    * - 5
      - overflow full
-     - the IPv6 overflow table has no free entry. Nothing was written
+     - the overflow table has no entry for the partition, because none is
+       free or every free one is held for other partitions' reservations.
+       Nothing was written
    * - 6
      - bad command
      - bad opcode, an IPv4 length above 32, an IPv6 length above 128, a VRF
@@ -441,9 +448,14 @@ and wrap.
   enables the ring, and a completion is new when its phase bit equals the
   phase software expects.
 - A ring is configured while ``CTRL.ENABLE`` of its partition is 0. Setting
-  ``ENABLE`` resets ``CMD_CONS``, ``CPL_PROD`` and the phase to their reset
-  values. Clearing ``ENABLE`` stops fetching. Commands already fetched still
-  run and their completions are still written.
+  ``ENABLE`` (a write of 1 while it is 0) resets ``CMD_CONS``, ``CPL_PROD``
+  and the phase to their reset values. A write of 1 while it is 1, such as
+  one with ``RESTART``, resets nothing. Clearing ``ENABLE`` stops new reads.
+  Reads already issued still complete, and their commands run and complete.
+- Completions not yet written when ``ENABLE`` is set again are written into
+  the new ring from its first entry. A burst already in flight to the old
+  ring stays there, and an error response to it stops the new ring, after
+  whose restart its completions are written into the new ring as well.
 
 The manager port uses INCR bursts of 128-bit beats, ``AxCACHE`` 0 and
 ``AxPROT`` 0. Partition ``p`` uses AXI ID ``p`` for its reads and its
@@ -486,9 +498,17 @@ ring was being accessed. Other partitions continue.
   first completion of the failed burst. Part of the failed burst may have
   reached memory, and such completions are written again after the
   restart with the same contents.
-- ``ERROR_RESP`` holds the code of the latest error. A RESTART written in
-  the same cycle as a new error is lost, so software reads ``STATUS`` after
-  a restart.
+- An error response to a read that is already being dropped is ignored.
+  An error response to a completion burst of a stopped partition is a new
+  error: ``ERROR_RESP`` and ``RING_ERROR`` are set again, and its
+  completions are kept as well.
+- A read or completion write that the partition offers in the cycle after
+  its error response is still made, and is dropped, or kept and written
+  again, like one in flight.
+- ``ERROR_RESP`` holds the code of the latest error. A RESTART whose write
+  is accepted (the later of its two channels) before the cycle of a new
+  error response is overtaken by that error, and the partition stops
+  again. One accepted in that cycle or later restarts it.
 - The partition's ``STATUS.STOPPED`` is set with the response code in
   ``STATUS.ERROR_RESP``, and ``IRQ_STATUS.RING_ERROR`` is set.
 - Software restarts the partition by writing 1 to ``CTRL.RESTART``. Fetching
@@ -512,7 +532,10 @@ is empty when it holds no route of any length in either family (so no
 default route and no overflow entry) and neither of its trees holds a word
 (both roots are invalid). A tree can hold words without a route, when a
 command stopped by an uncorrectable word left them behind (see Faulted
-VRFs), and the VRF then stays in its partition. A write naming a VRF or a
+VRFs), and the VRF then stays in its partition. A command counts as queued
+once both of its beats have arrived. A map write decided while a read of a
+command for its VRF is in flight does not count that command, which is then
+checked against the new map. A write naming a VRF or a
 partition at or above the configured number is refused too, and a read of
 such a VRF returns 0. A refused write sets
 ``MAP_STATUS.REFUSED`` and ``IRQ_STATUS.MAP_REFUSED``. A taken write clears
@@ -720,7 +743,9 @@ step that started while no other partition could take the grant may have
 held the engine that long and is charged for it.
 
 A partition is eligible only while its completion ring has room for a
-completion of every command it has started. A partition whose software
+completion of every command it has started, and while fewer than the queue
+depth (8, or 2 in the proof configuration) of its completions wait to be
+written. A partition whose software
 stops reading completions stops on its own, and other partitions continue.
 
 Node accounts
@@ -758,6 +783,8 @@ is judged as follows.
   so it is answered once those words have returned.
 - A class whose words are all shadow words is never refused while the class
   could hold them with its deferred words returned. It only waits.
+- For the overflow class a refusal for space is given as overflow full, and
+  the wait for deferred free applies as to every class.
 
 ``NO_SPACE`` takes precedence over ``CAP_EXCEEDED``, so with the reset caps
 a command is never refused for its cap. A refused command
@@ -854,10 +881,15 @@ the words go up from 0. A pass ends when the last default table word has
 been checked, and the walk starts again at the first word. The overflow
 table is not scrubbed.
 
-With the engine idle a pass takes one frame per word, plus two frames at
-each of the 16 changes of memory and about three frames per write-back.
-When the engine offers a wave in every frame, the scrubber has only its own
-frames and a pass takes ``SCRUB_PERIOD`` frames per word.
+With the engine idle a pass takes one frame per word and about three
+frames per write-back. At the full and reduced sizes each of the 16 changes
+of memory adds two frames, except the change from the default table back
+to the first memory, which adds three. At the proof size each of the 6
+changes adds one frame. ``SCRUB_PASS_FRAMES`` counts the first pass from
+init, so that pass includes every frame before its first read and has no
+change back to the first memory. When the engine offers a wave in every
+frame, the scrubber has only its own frames and a pass takes
+``SCRUB_PERIOD`` frames per word.
 
 .. list-table:: Words and pass time without write-backs
    :header-rows: 1
@@ -868,12 +900,16 @@ frames and a pass takes ``SCRUB_PERIOD`` frames per word.
      - Engine saturated, ``SCRUB_PERIOD`` = 16
    * - Full
      - 213,340
-     - 213,372 frames, 2.13 M cycles (6.4 ms at 333 MHz)
+     - 213,373 frames, 2.13 M cycles (6.4 ms at 333 MHz)
      - about 34.1 M cycles (102 ms)
    * - Reduced
      - 42,780
-     - 42,812 frames, 428 K cycles
+     - 42,813 frames, 428 K cycles
      - about 6.84 M cycles
+   * - Proof
+     - 52
+     - 58 frames, 580 cycles
+     - about 8.3 K cycles
 
 The scrubber is off after reset and starts when software sets
 ``SCRUB_CTRL.ENABLE``. Clearing ``ENABLE`` stops new reads. A read that has
@@ -887,7 +923,8 @@ Every lookup response is counted against its VRF: status hit or default as
 a hit, miss as a miss and error as an error. Each lane counts its own
 responses and software sees the sum of both lanes. A request whose VRF is at
 or above the configured number of VRFs is not counted. Counts are 48 bits
-wide and wrap to 0 after 2\ :sup:`48` - 1. Init sets every count to 0.
+wide (8 in the proof configuration) and wrap to 0 after their largest
+value. Init sets every count to 0.
 
 Software reads the counts of one VRF through a snapshot.
 
@@ -1002,7 +1039,8 @@ The software view is ``include/hem_regs.h``.
      - ``MAX_WEIGHT``
      - RW
      - 1
-     - bits 7:0, the largest partition weight in use. 0 is taken as 1
+     - bits 7:0, the largest partition weight in use. 0 is taken as 1 and
+       reads back as 0
    * - 0x01C
      - ``SCRUB_PERIOD``
      - RW
@@ -1279,7 +1317,7 @@ Each partition ``p`` has a block of registers at 0x100 + 0x40 * ``p``.
      - ``WEIGHT``
      - RW
      - 1
-     - bits 7:0, arbitration weight. 0 is taken as 1
+     - bits 7:0, arbitration weight. 0 is taken as 1 and reads back as 0
    * - 0x2C
      - ``CTRL``
      - RW
@@ -1295,7 +1333,7 @@ Each partition ``p`` has a block of registers at 0x100 + 0x40 * ``p``.
 
 Writes to ``CMD_BASE``, ``CMD_SIZE``, ``CPL_BASE`` and ``CPL_SIZE`` while
 ``ENABLE`` is 1 are ignored. An index written outside the ring is taken
-modulo the ring size.
+modulo the ring size when it is written, and reads back so.
 
 Lookup-path ECC
 ---------------
@@ -1485,9 +1523,9 @@ takes one or two entries. IPv6 routes of length 65 to 128 go to a 512-entry
 overflow table shared by all VRFs. The default route of each VRF and family
 is held apart.
 
-One VRF is guaranteed 561,735 IPv4 entries (about 280K routes) and 152,950
-IPv6 entries (about 76K routes) before its tree is full, when node memory
-allows. Every non-root node is at least half full after any command
+An insert is never refused as tree full while the VRF's tree holds fewer
+than 561,734 IPv4 entries (about 280K routes) or 152,914 IPv6 entries
+(about 76K routes), when node memory allows. Every non-root node is at least half full after any command
 sequence, which means at least 7 entries for IPv4 and 3 for IPv6.
 
 Node memory is sized for the worst spread of the routes over the VRFs. A
