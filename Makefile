@@ -81,11 +81,18 @@ $(filter lint-slang-%,$(LINT_RUNS)): lint-slang-%: | $(BUILD)/lint
 	  -f $(RTL_LIST) $(FILES_$(call lint_mode,$@)) $(MODELS) 2>&1 | tee $(BUILD)/lint/$@.log
 
 # TEST
+# A Verilator build folder keeps only the model once it starts. KEEP_BUILDS=1
+# keeps the objects too, so that a later run of an unchanged model skips
+# its build.
+KEEP_BUILDS ?=
+KEEP_OPTION = $(if $(filter 1,$(KEEP_BUILDS)),--keep-builds)
+
 test:
 	python3 dv/run_tests.py --list dv/tests.list --other-list dv/tests_long.list \
 	  --known dv/known_issues.list --out $(BUILD)/test --jobs $(JOBS) --results $(BUILD)/test/results.tsv \
 	  --sim-cache $(BUILD)/test/sim-cache $(addprefix --build-jobs ,$(BUILD_JOBS)) \
-	  $(addprefix --sim-threads ,$(SIM_THREADS)) $(addprefix --only ,$(TESTS)) $(addprefix --simulator ,$(SIMS)) $(COVERAGE_OPTION) 2>&1 | tee $(BUILD)/test/summary.log
+	  $(addprefix --sim-threads ,$(SIM_THREADS)) $(addprefix --only ,$(TESTS)) $(addprefix --simulator ,$(SIMS)) $(COVERAGE_OPTION) \
+	  $(KEEP_OPTION) 2>&1 | tee $(BUILD)/test/summary.log
 
 $(BUILD)/test:
 	mkdir -p $@
@@ -96,7 +103,7 @@ test-long: | $(BUILD)/test-long
 	python3 dv/run_tests.py --list dv/tests_long.list --other-list dv/tests.list \
 	  --known dv/known_issues.list --out $(BUILD)/test-long --jobs $(JOBS) --results $(BUILD)/test-long/results.tsv \
 	  $(addprefix --build-jobs ,$(BUILD_JOBS)) $(addprefix --sim-threads ,$(SIM_THREADS)) \
-	  $(addprefix --only ,$(TESTS)) $(addprefix --simulator ,$(SIMS)) 2>&1 | tee $(BUILD)/test-long/summary.log
+	  $(addprefix --only ,$(TESTS)) $(addprefix --simulator ,$(SIMS)) $(KEEP_OPTION) 2>&1 | tee $(BUILD)/test-long/summary.log
 
 $(BUILD)/test-long:
 	mkdir -p $@

@@ -44,6 +44,15 @@ VERILATOR_COVERAGE = [
 # A coverage build compiled about 2.5 times as long as a plain one.
 COVERAGE_BUILD_TIMEOUT = 3 * BUILD_TIMEOUT
 
+# BUILD FOLDERS
+# Once its model starts, a build folder keeps only the model and its build
+# log, where the coverage report reads the build time. The objects, C++ and
+# precompiled headers go because together they filled the disk of a CI run.
+# A later run then builds even an unchanged model again in full, which
+# --keep-builds avoids.
+BUILD_KEPT = ("sim", "build.log")
+MODEL_STARTS = re.compile(r"Version: Verilator")
+
 
 def coverage_file(log):
     return log[:-len(".log")] + ".dat"
@@ -208,6 +217,44 @@ def run_logged(command, log, timeout, cwd):
             pause = min(1.0, pause * 2)
 
 
+def folder_bytes(path):
+    total = 0
+    for base, _, names in os.walk(path):
+        for name in names:
+            try:
+                total += os.lstat(os.path.join(base, name)).st_size
+            except OSError:
+                pass
+    return total
+
+
+def model_starts(binary, folder):
+    """Whether the model loads and reads its command line. It prints its version
+    and stops with exit code 1."""
+    try:
+        probe = subprocess.run([binary, "+verilator+version"], cwd=folder, timeout=60,
+                               stdin=subprocess.DEVNULL, stdout=subprocess.PIPE,
+                               stderr=subprocess.STDOUT, errors="replace")
+    except (OSError, subprocess.TimeoutExpired):
+        return False
+    return bool(MODEL_STARTS.search(probe.stdout))
+
+
+def trim_build(folder):
+    """Delete all but BUILD_KEPT from a build folder. Returns the bytes before
+    and after."""
+    before = folder_bytes(folder)
+    for name in os.listdir(folder):
+        if name in BUILD_KEPT:
+            continue
+        path = os.path.join(folder, name)
+        if os.path.isdir(path) and not os.path.islink(path):
+            shutil.rmtree(path)
+        else:
+            os.remove(path)
+    return before, folder_bytes(folder)
+
+
 def verdict(log):
     found = None
     with open(log, errors="replace") as handle:
@@ -235,6 +282,7 @@ class Runner:
         self.build_jobs = str(args.build_jobs or max(1, min(4, self.jobs)))
         self.sim_threads = str(args.sim_threads)
         self.coverage = args.coverage
+        self.keep_builds = args.keep_builds
 
     def tool_missing(self, sim):
         if sim == "sim":
@@ -270,8 +318,27 @@ class Runner:
                 with open(log, "a") as out:
                     out.write(f"build took {time.monotonic() - started:.0f} s, "
                               f"processor {used:.0f} s\n")
-                entry[1] = (code == 0, os.path.join(folder, "sim") if code == 0 else log)
+                binary = os.path.join(folder, "sim")
+                if code == 0 and not self.keep_builds:
+                    self.trim(folder, binary, log)
+                entry[1] = (code == 0, binary if code == 0 else log)
             return entry[1]
+
+    def trim(self, folder, binary, log):
+        """Trim a build folder whose model starts. A model that does not start
+        keeps its whole folder, and its runs decide the outcome as before."""
+        if not model_starts(binary, folder):
+            with open(log, "a") as out:
+                out.write("the model did not print its version, so the build folder is kept\n")
+            return
+        try:
+            before, after = trim_build(folder)
+        except OSError as error:
+            with open(log, "a") as out:
+                out.write(f"the build folder was not trimmed: {error}\n")
+            return
+        with open(log, "a") as out:
+            out.write(f"build folder trimmed from {before / 2**20:.0f} MB to {after / 2**20:.0f} MB\n")
 
     def run(self, test, sim, seed):
         start = time.monotonic()
@@ -416,6 +483,8 @@ def main():
                         help="let the simulator keep its compiled designs in DIR between runs")
     parser.add_argument("--coverage", action="store_true",
                         help="build Verilator with coverage and write a data file per run")
+    parser.add_argument("--keep-builds", action="store_true",
+                        help="keep the objects and generated C++ of each Verilator build")
     parser.add_argument("--coverage-seeds", choices=("all", "first"), default="all",
                         help="with --coverage, run each test at all its seeds or at its first only")
     args = parser.parse_args()
