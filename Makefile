@@ -214,10 +214,14 @@ gate-sim: $(if $(GATE_RTL),,$(GATE_FILES))
 
 # MUTANTS
 # Each fault is a deliberate test bug, applied to a copy of the tree. JOBS
-# mutants run at once, each one simulator run.
+# mutants run at once, each one simulator run. A killed row keeps its logs
+# and verdicts only, unless KEEP_TREES=1.
+KEEP_TREES ?=
+
 mutants:
 	python3 scripts/mutants/run.py --table scripts/mutants/mutants.tsv --out $(BUILD)/mutants \
-	  --parallel $(JOBS) --results $(BUILD)/mutants/results.tsv $(addprefix --only ,$(MUTANTS))
+	  --parallel $(JOBS) --results $(BUILD)/mutants/results.tsv $(addprefix --only ,$(MUTANTS)) \
+	  $(if $(filter 1,$(KEEP_TREES)),--keep-trees)
 
 # COVERAGE
 # With COVERAGE=1, make test builds Verilator with line, branch and covergroup

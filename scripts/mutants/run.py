@@ -7,6 +7,7 @@ the tree, never to the tree itself."""
 import argparse
 import concurrent.futures
 import glob
+import gzip
 import os
 import re
 import shutil
@@ -21,6 +22,14 @@ WINDOW = 100
 VERDICT = re.compile(r"^\s*\d+ passed, (\d+) failed\s*$")
 # The make include gives the simulator's form of a failed assertion.
 FAILED = re.compile(os.environ.get("HEM_SIM_FAILED") or "(?!)")
+
+# FOLDERS
+# A killed row keeps only its logs and verdicts, and any other row also its
+# copy of the tree, to rerun it by hand. A log over COMPRESS_ABOVE bytes is
+# compressed once the verdict is out, because a fault that fails an assertion
+# in every cycle left a log of 1.9 GB.
+KEPT = ("test.log", "results.tsv", "verdict.tsv", "build")
+COMPRESS_ABOVE = 2**20
 
 
 def read_table(path):
@@ -126,7 +135,7 @@ def check_lines(root, table, rows, renumber):
     return 1 if gone else 0
 
 
-def run_mutant(root, out, row, jobs):
+def run_mutant(root, out, row, jobs, keep):
     start = time.monotonic()
     # A row shown equivalent is not run, since no test can tell it apart. Its
     # line is still looked up, so that a row whose line is gone is reported.
@@ -135,7 +144,34 @@ def run_mutant(root, out, row, jobs):
             return row[0], "not run", "line gone", time.monotonic() - start
         return row[0], "equivalent", row[6].split(":", 1)[1].strip(), time.monotonic() - start
     verdict, detail = decide(root, out, row, jobs)
+    dest = os.path.join(out, row[0])
+    with open(os.path.join(dest, "verdict.tsv"), "w") as handle:
+        handle.write(f"{row[0]}\t{verdict}\t{detail}\n")
+    try:
+        tidy(dest, keep or verdict != "killed")
+    except OSError as error:
+        detail += f"; its folder was not tidied ({error})"
     return row[0], verdict, detail, time.monotonic() - start
+
+
+def tidy(dest, keep_tree):
+    """Compress the large logs of a mutant's folder and, unless keep_tree,
+    delete its copy of the tree."""
+    for log in glob.glob(os.path.join(dest, "**", "*.log"), recursive=True):
+        if os.path.getsize(log) > COMPRESS_ABOVE:
+            with open(log, "rb") as source, gzip.open(log + ".gz", "wb", compresslevel=1) as target:
+                shutil.copyfileobj(source, target, 2**20)
+            os.remove(log)
+    if keep_tree:
+        return
+    for name in os.listdir(dest):
+        if name in KEPT:
+            continue
+        path = os.path.join(dest, name)
+        if os.path.isdir(path) and not os.path.islink(path):
+            shutil.rmtree(path)
+        else:
+            os.remove(path)
 
 
 def decide(root, out, row, jobs):
@@ -208,6 +244,8 @@ def main():
                         help="mutants run at once, one simulator run each")
     parser.add_argument("--results", help="write one line per mutant: id, verdict, seconds, detail")
     parser.add_argument("--test", help="run the rows against this run (test/seed) instead of their own")
+    parser.add_argument("--keep-trees", action="store_true",
+                        help="keep the copy of the tree of every row, killed rows too")
     parser.add_argument("--check", action="store_true",
                         help="only check that every row's text is at its line")
     parser.add_argument("--renumber", action="store_true",
@@ -260,7 +298,7 @@ def main():
                     last[fields[0]] = float(fields[2])
     rows.sort(key=lambda row: -last.get(row[0], float("inf")))
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.parallel) as pool:
-        futures = [pool.submit(run_mutant, root, out, row, 1) for row in rows]
+        futures = [pool.submit(run_mutant, root, out, row, 1, args.keep_trees) for row in rows]
         for future in concurrent.futures.as_completed(futures):
             ident, verdict, detail, elapsed = future.result()
             note = notes[ident]
