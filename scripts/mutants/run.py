@@ -145,9 +145,9 @@ def run_mutant(root, out, row, jobs, keep):
         return row[0], "equivalent", row[6].split(":", 1)[1].strip(), time.monotonic() - start
     verdict, detail = decide(root, out, row, jobs)
     dest = os.path.join(out, row[0])
-    with open(os.path.join(dest, "verdict.tsv"), "w") as handle:
-        handle.write(f"{row[0]}\t{verdict}\t{detail}\n")
     try:
+        with open(os.path.join(dest, "verdict.tsv"), "w") as handle:
+            handle.write(f"{row[0]}\t{verdict}\t{detail}\n")
         tidy(dest, keep or verdict != "killed")
     except OSError as error:
         detail += f"; its folder was not tidied ({error})"
@@ -159,8 +159,13 @@ def tidy(dest, keep_tree):
     delete its copy of the tree."""
     for log in glob.glob(os.path.join(dest, "**", "*.log"), recursive=True):
         if os.path.getsize(log) > COMPRESS_ABOVE:
-            with open(log, "rb") as source, gzip.open(log + ".gz", "wb", compresslevel=1) as target:
-                shutil.copyfileobj(source, target, 2**20)
+            try:
+                with open(log, "rb") as source, gzip.open(log + ".gz", "wb", compresslevel=1) as target:
+                    shutil.copyfileobj(source, target, 2**20)
+            except OSError:
+                if os.path.exists(log + ".gz"):
+                    os.remove(log + ".gz")
+                raise
             os.remove(log)
     if keep_tree:
         return
