@@ -47,9 +47,9 @@ COVERAGE_BUILD_TIMEOUT = 3 * BUILD_TIMEOUT
 # BUILD FOLDERS
 # Once its model starts, a build folder keeps only the model and its build
 # log, where the coverage report reads the build time. The objects, C++ and
-# precompiled headers go because together they filled the disk of a CI run.
-# A later run then builds even an unchanged model again in full, which
-# --keep-builds avoids.
+# precompiled headers are deleted, because they take 150 MB to 450 MB a build
+# and the test list has over thirty builds. A later run then builds even an
+# unchanged model again in full, which --keep-builds avoids.
 BUILD_KEPT = ("sim", "build.log")
 MODEL_STARTS = re.compile(r"Version: Verilator")
 
@@ -325,8 +325,8 @@ class Runner:
             return entry[1]
 
     def trim(self, folder, binary, log):
-        """Trim a build folder whose model starts. A model that does not start
-        keeps its whole folder, and its runs decide the outcome as before."""
+        """Trim a build folder whose model starts. The folder of a model that
+        does not start is kept whole, and its runs report the fault."""
         if not model_starts(binary, folder):
             with open(log, "a") as out:
                 out.write("the model did not print its version, so the build folder is kept\n")

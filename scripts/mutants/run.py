@@ -27,7 +27,7 @@ FAILED = re.compile(os.environ.get("HEM_SIM_FAILED") or "(?!)")
 # A killed row keeps only its logs and verdicts, and any other row also its
 # copy of the tree, to rerun it by hand. A log over COMPRESS_ABOVE bytes is
 # compressed once the verdict is out, because a fault that fails an assertion
-# in every cycle left a log of 1.9 GB.
+# in every cycle can leave a log of 2 GB.
 KEPT = ("test.log", "results.tsv", "verdict.tsv", "build")
 COMPRESS_ABOVE = 2**20
 
