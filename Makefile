@@ -81,11 +81,18 @@ $(filter lint-slang-%,$(LINT_RUNS)): lint-slang-%: | $(BUILD)/lint
 	  -f $(RTL_LIST) $(FILES_$(call lint_mode,$@)) $(MODELS) 2>&1 | tee $(BUILD)/lint/$@.log
 
 # TEST
+# A Verilator build folder keeps only the model once it starts. KEEP_BUILDS=1
+# keeps the objects too, so that a later run of an unchanged model skips
+# its build.
+KEEP_BUILDS ?=
+KEEP_OPTION = $(if $(filter 1,$(KEEP_BUILDS)),--keep-builds)
+
 test:
 	python3 dv/run_tests.py --list dv/tests.list --other-list dv/tests_long.list \
 	  --known dv/known_issues.list --out $(BUILD)/test --jobs $(JOBS) --results $(BUILD)/test/results.tsv \
 	  --sim-cache $(BUILD)/test/sim-cache $(addprefix --build-jobs ,$(BUILD_JOBS)) \
-	  $(addprefix --sim-threads ,$(SIM_THREADS)) $(addprefix --only ,$(TESTS)) $(addprefix --simulator ,$(SIMS)) $(COVERAGE_OPTION) 2>&1 | tee $(BUILD)/test/summary.log
+	  $(addprefix --sim-threads ,$(SIM_THREADS)) $(addprefix --only ,$(TESTS)) $(addprefix --simulator ,$(SIMS)) $(COVERAGE_OPTION) \
+	  $(KEEP_OPTION) 2>&1 | tee $(BUILD)/test/summary.log
 
 $(BUILD)/test:
 	mkdir -p $@
@@ -96,7 +103,7 @@ test-long: | $(BUILD)/test-long
 	python3 dv/run_tests.py --list dv/tests_long.list --other-list dv/tests.list \
 	  --known dv/known_issues.list --out $(BUILD)/test-long --jobs $(JOBS) --results $(BUILD)/test-long/results.tsv \
 	  $(addprefix --build-jobs ,$(BUILD_JOBS)) $(addprefix --sim-threads ,$(SIM_THREADS)) \
-	  $(addprefix --only ,$(TESTS)) $(addprefix --simulator ,$(SIMS)) 2>&1 | tee $(BUILD)/test-long/summary.log
+	  $(addprefix --only ,$(TESTS)) $(addprefix --simulator ,$(SIMS)) $(KEEP_OPTION) 2>&1 | tee $(BUILD)/test-long/summary.log
 
 $(BUILD)/test-long:
 	mkdir -p $@
@@ -207,10 +214,14 @@ gate-sim: $(if $(GATE_RTL),,$(GATE_FILES))
 
 # MUTANTS
 # Each fault is a deliberate test bug, applied to a copy of the tree. JOBS
-# mutants run at once, each one simulator run.
+# mutants run at once, each one simulator run. A killed row keeps its logs
+# and verdicts only, unless KEEP_TREES=1.
+KEEP_TREES ?=
+
 mutants:
 	python3 scripts/mutants/run.py --table scripts/mutants/mutants.tsv --out $(BUILD)/mutants \
-	  --parallel $(JOBS) --results $(BUILD)/mutants/results.tsv $(addprefix --only ,$(MUTANTS))
+	  --parallel $(JOBS) --results $(BUILD)/mutants/results.tsv $(addprefix --only ,$(MUTANTS)) \
+	  $(if $(filter 1,$(KEEP_TREES)),--keep-trees)
 
 # COVERAGE
 # With COVERAGE=1, make test builds Verilator with line, branch and covergroup
