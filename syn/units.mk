@@ -36,9 +36,13 @@ SYNTH_UNIT_MODULES = $(sort $(foreach unit,$(SYNTH_UNITS),$(call unit_module,$(u
 SYNTH_INPUTS = $(shell grep -v '^[[:space:]]*\(//\|\#\|$$\)' $(RTL_LIST)) $(RTL_LIST) \
   tools/synth.tcl tools/tools.mk syn/units.mk
 
+# A unit with a file of its own under syn/ (syn/UNIT.sdc) reads that file,
+# which starts from the common budget.
+unit_sdc = $(or $(wildcard syn/$(1).sdc),syn/unit.sdc)
+
 define synth_unit_rule
-$(SYNTH_DIR)/units/$(1)/netlist.v: SYNTH_SDC = syn/unit.sdc
-$(SYNTH_DIR)/units/$(1)/netlist.v: $(SYNTH_INPUTS) syn/unit.sdc
+$(SYNTH_DIR)/units/$(1)/netlist.v: SYNTH_SDC = $(call unit_sdc,$(1))
+$(SYNTH_DIR)/units/$(1)/netlist.v: $(SYNTH_INPUTS) syn/unit.sdc $(call unit_sdc,$(1))
 	mkdir -p $$(@D) $(SYNTH_DIR)/liberty
 	$$(call synth_limited,$$(call synth_cmd,$(call unit_module,$(1)),$(addprefix CFG=,$(CFG_$(SYNTH_BUILD))) $(call unit_params,$(1)),$$(MACROS),$$(RTL_LIST),$$(@D)) 2>&1 | tee $$(@D)/synth.log) \
 	  || { rm -f $$@; exit 1; }

@@ -61,7 +61,8 @@ synth-proof: $(SYNTH_DIR)/proof/netlist.v
 # The flow reads the netlist and the constraints from its results folder,
 # where they are placed before the call, so that it starts at floorplan.
 define pnr_rule
-$(call pnr_summary,$(1)): $(call pnr_netlist,$(1)) syn/pnr/$(1)/config.mk $(PNR_INPUTS)
+$(call pnr_summary,$(1)): $(call pnr_netlist,$(1)) syn/pnr/$(1)/config.mk $(PNR_INPUTS) \
+  $(call pnr_sdc,$(1)) $(wildcard syn/$(1).sdc)
 	test -n "$(FLOW_HOME)" || { echo "error: FLOW_HOME is not set"; exit 1; }
 	rm -rf $(PNR_DIR)/$(1)
 	mkdir -p $(call pnr_results,$(1))

@@ -1,6 +1,6 @@
 export HEM_TARGET = maint_seq
 export DESIGN_NAME = hem_maint_seq
-export HEM_SDC = unit.sdc
+export HEM_SDC = maint_seq/unit.sdc
 
 # FLOORPLAN
 # The port bits, not the cells, set the die. Pins take two layers of each
