@@ -55,7 +55,9 @@ The block runs at 333 MHz (a 3.0 ns period, with 50 ps of clock
 uncertainty). Every port other than ``clk`` and ``rst_n`` is timed against
 the rising edge of ``clk`` with the delays below, which are those of the
 block's constraints. Each input is driven by a ``BUFx2_ASAP7_75t_R`` and
-each output drives 2 fF.
+each output drives 2 fF. The last row is the border inside the block where
+the sequencer passes a wave's probes to the lanes without a register, as its
+own unit layout times it.
 
 .. list-table:: Port delays from the rising edge of ``clk``
    :header-rows: 1
@@ -70,9 +72,16 @@ each output drives 2 fF.
      - 0 ps: an output holds its value until the edge, and past it by the
        clock uncertainty
      - 900 ps: an output is stable 900 ps before the next edge
+   * - Sequencer probe path (the probes of ``wave_i`` and ``wave_valid_i``
+       to ``probe_o``)
+     - 50 ps on the probes of ``wave_i``, which reach no register, and 0 ps
+       on ``wave_valid_i`` and ``probe_o``
+     - inputs 1,800 ps after the edge, and ``probe_o`` stable 975 ps before
+       the next edge, so the lane ingress takes it as arriving at 2,625 ps
 
-The minimum delays are zero on both sides, so a neighbour that meets the
-same table holds every border without help from the other side.
+The minimum delays at the block's ports are zero on both sides, so a
+neighbour that meets the same table holds every border without help from
+the other side.
 
 Lookup lanes
 ------------
