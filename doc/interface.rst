@@ -76,8 +76,9 @@ own unit layout times it.
        to ``probe_o``)
      - 50 ps on the probes of ``wave_i``, which reach no register, and 0 ps
        on ``wave_valid_i`` and ``probe_o``
-     - inputs 1,800 ps after the edge, and ``probe_o`` stable 975 ps before
-       the next edge, so the lane ingress takes it as arriving at 2,625 ps
+     - 1,800 ps on the probes of ``wave_i`` and 1,650 ps on ``wave_valid_i``
+       after the edge, and ``probe_o`` stable 975 ps before the next edge,
+       so the lane ingress takes it as arriving at 2,625 ps
 
 The minimum delays at the block's ports are zero on both sides, so a
 neighbour that meets the same table holds every border without help from
