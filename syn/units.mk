@@ -20,7 +20,8 @@ synth_limited = ( ulimit -v $$(( $(SYNTH_MEM_GB) * 1024 * 1024 )); \
 
 # UNITS
 # Each unit is synthesized alone at the full configuration with the budget of
-# syn/unit.sdc. Names are level_stage_N for the level stage of stage N and
+# syn/unit.sdc, or of syn/UNIT.sdc where a unit has a file of its own that
+# starts from it. Names are level_stage_N for the level stage of stage N and
 # the module without its prefix for the rest. The top keeps them as black
 # boxes and builds the glue logic of hem_top and hem_lane. Lane ingress and
 # result take the request and response types as parameters, which a black
@@ -36,8 +37,6 @@ SYNTH_UNIT_MODULES = $(sort $(foreach unit,$(SYNTH_UNITS),$(call unit_module,$(u
 SYNTH_INPUTS = $(shell grep -v '^[[:space:]]*\(//\|\#\|$$\)' $(RTL_LIST)) $(RTL_LIST) \
   tools/synth.tcl tools/tools.mk syn/units.mk
 
-# A unit with a file of its own under syn/ (syn/UNIT.sdc) reads that file,
-# which starts from the common budget.
 unit_sdc = $(or $(wildcard syn/$(1).sdc),syn/unit.sdc)
 
 define synth_unit_rule
