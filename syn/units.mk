@@ -20,7 +20,8 @@ synth_limited = ( ulimit -v $$(( $(SYNTH_MEM_GB) * 1024 * 1024 )); \
 
 # UNITS
 # Each unit is synthesized alone at the full configuration with the budget of
-# syn/unit.sdc. Names are level_stage_N for the level stage of stage N and
+# syn/unit.sdc, or of syn/UNIT.sdc where a unit has a file of its own that
+# starts from it. Names are level_stage_N for the level stage of stage N and
 # the module without its prefix for the rest. The top keeps them as black
 # boxes and builds the glue logic of hem_top and hem_lane. Lane ingress and
 # result take the request and response types as parameters, which a black
@@ -36,9 +37,11 @@ SYNTH_UNIT_MODULES = $(sort $(foreach unit,$(SYNTH_UNITS),$(call unit_module,$(u
 SYNTH_INPUTS = $(shell grep -v '^[[:space:]]*\(//\|\#\|$$\)' $(RTL_LIST)) $(RTL_LIST) \
   tools/synth.tcl tools/tools.mk syn/units.mk
 
+unit_sdc = $(or $(wildcard syn/$(1).sdc),syn/unit.sdc)
+
 define synth_unit_rule
-$(SYNTH_DIR)/units/$(1)/netlist.v: SYNTH_SDC = syn/unit.sdc
-$(SYNTH_DIR)/units/$(1)/netlist.v: $(SYNTH_INPUTS) syn/unit.sdc
+$(SYNTH_DIR)/units/$(1)/netlist.v: SYNTH_SDC = $(call unit_sdc,$(1))
+$(SYNTH_DIR)/units/$(1)/netlist.v: $(SYNTH_INPUTS) syn/unit.sdc $(call unit_sdc,$(1))
 	mkdir -p $$(@D) $(SYNTH_DIR)/liberty
 	$$(call synth_limited,$$(call synth_cmd,$(call unit_module,$(1)),$(addprefix CFG=,$(CFG_$(SYNTH_BUILD))) $(call unit_params,$(1)),$$(MACROS),$$(RTL_LIST),$$(@D)) 2>&1 | tee $$(@D)/synth.log) \
 	  || { rm -f $$@; exit 1; }
