@@ -1103,15 +1103,17 @@ Allocator
 ---------
 
 Each class has a free list, a stack in its own memory. A pop takes the top
-pointer and hands it out two cycles later. The list count drops in the
-cycle the pop is asked for, and the stack reads the word in the next cycle,
-at the new count, from a register that holds the pop. A pop request decoded
-straight onto the macro pins missed setup in the routed allocator, so now
-no input port reaches a stack macro in its own cycle. The pointer leaves
-straight from the macro output through the class mux, which keeps the two
-cycles. A word released in the cycle of a pop of its class is written at
-the old count and is the word popped. A release waits only while its class
-reads a pop. A freed word waits in the
+pointer and hands it out two cycles later. While a class has words
+promised, its stack reads the word below the count in every cycle without a
+push, so the word of a pop is at the macro output in the cycle after the
+request and no input port reaches a stack macro. The list count drops in
+the cycle the pop is asked for. In the next cycle the word passes the class
+mux into the pointer register, from which ``pop_ptr_o`` leaves. The mux
+spans the macros of the whole unit and does not fit in the output budget,
+which is why the pointer is registered. A word released in the cycle of a
+pop of its class is written at the old count and is the word popped, so it
+is taken from a register of the pushed pointer. A release waits in the
+cycle after a pop of its class. A freed word waits in the
 deferred queue, stamped with its handover cycle, and returns to its list
 ``lookup_latency + frame_len`` cycles later, when no lookup can still hold
 its address. The queue holds 32 words and ``free_ready_o`` drops before it

@@ -181,6 +181,12 @@ module hem_alloc
   reserve_t [C-1:0] borrowed_q;
   count_t   [C-1:0] deferred_q;
   reserve_t [C-1:0] take_reserve_q;
+  count_t   [C-1:0] deferred_kept;  // deferred count after the push of this cycle
+
+  // A handover only selects between counts that come from registers.
+  for (genvar c = 0; c < C; c++) begin : g_deferred
+    assign deferred_kept[c] = deferred_q[c] - count_t'(push_fire[c]);
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -197,8 +203,11 @@ module hem_alloc
           lent = (32'(lent) > 32'(promised_q[c])) ? lent - (RESERVE_W + 1)'(promised_q[c]) : '0;
         end
         borrowed_q[c] <= RESERVE_W'(lent);
-        deferred_q[c] <= deferred_q[c] + count_t'(free_fire && free_i.class_id == CLASS_W'(c))
-            - count_t'(push_fire[c]);
+        if (free_fire && free_i.class_id == CLASS_W'(c)) begin
+          deferred_q[c] <= deferred_kept[c] + 1'b1;
+        end else begin
+          deferred_q[c] <= deferred_kept[c];
+        end
       end
     end
   end
@@ -301,6 +310,12 @@ module hem_alloc
   );
 
   // FREE LISTS
+  logic [C-1:0] armed;
+
+  for (genvar c = 0; c < C; c++) begin : g_armed
+    assign armed[c] = promised_q[c] != '0;
+  end
+
   hem_alloc_lists #(
       .CFG       (CFG),
       .COUNT_BITS(WORD_COUNT_W)
@@ -311,6 +326,7 @@ module hem_alloc
       .init_idx_i     (init_idx_q),
       .pop_valid_i    (pop_valid_i),
       .pop_class_i    (pop_class_i),
+      .armed_i        (armed),
       .pop_done_o     (pop_done_o),
       .pop_ptr_o      (pop_ptr_o),
       .release_valid_i(rel_valid_q),

@@ -62,14 +62,23 @@ module hem_alloc_accounts
     end else begin
       for (int unsigned p = 0; p < P; p++) begin
         for (int unsigned c = 0; c < C; c++) begin
-          count_t up;
-          count_t down;
-          up = (charge_i && charge_partition_i == PART_W'(p)) ? count_t'(charge_count_i[c]) : '0;
-          down = (refund_i && refund_partition_i == PART_W'(p)) ? refund_count_i[c] : '0;
-          if (credit_i && credit_partition_i == PART_W'(p) && credit_class_i == CLASS_W'(c)) begin
-            down = down + 1'b1;
+          count_t kept;  // usage after a charge
+          count_t refunded;  // the same, less the refund
+          logic   refund_hit;
+          logic   credit_hit;
+
+          // The refund and the credit come from input ports late in the
+          // cycle, so they select among sums of registers.
+          kept = used_q[p][c]
+              + ((charge_i && charge_partition_i == PART_W'(p)) ? count_t'(charge_count_i[c]) : '0);
+          refunded = kept - refund_count_i[c];
+          refund_hit = refund_i && refund_partition_i == PART_W'(p);
+          credit_hit = credit_i && credit_partition_i == PART_W'(p) && credit_class_i == CLASS_W'(c);
+          if (refund_hit) begin
+            used_q[p][c] <= credit_hit ? refunded - 1'b1 : refunded;
+          end else begin
+            used_q[p][c] <= credit_hit ? kept - 1'b1 : kept;
           end
-          used_q[p][c] <= used_q[p][c] + up - down;
 
           if (set_i && set_partition_i == PART_W'(p) && set_class_i == CLASS_W'(c)) begin
             if (set_cap_i) begin

@@ -385,14 +385,18 @@ module hem_alloc_admit
       promised_q <= '0;
     end else begin
       for (int unsigned c = 0; c < C; c++) begin
-        logic take;
+        logic   take;
+        count_t kept;  // promise after a commit
+
+        // The pop request selects between sums of registers.
         take = pop_valid_i && pop_class_i == CLASS_W'(c);
+        kept = commit ? promised_q[c] + count_t'(admission_q.count[c]) : promised_q[c];
         if (adm_release_i) begin
           promised_q[c] <= '0;
-        end else if (commit) begin
-          promised_q[c] <= promised_q[c] + count_t'(admission_q.count[c]) - count_t'(take);
         end else if (take) begin
-          promised_q[c] <= promised_q[c] - 1'b1;
+          promised_q[c] <= kept - 1'b1;
+        end else begin
+          promised_q[c] <= kept;
         end
       end
     end

@@ -14,6 +14,7 @@ module hem_alloc_lists
     input  logic [COUNT_BITS-1:0]                 init_idx_i,
     input  logic                                  pop_valid_i,
     input  logic [   CLASS_W-1:0]                 pop_class_i,
+    input  logic [         C-1:0]                 armed_i,          // classes with words promised
     output logic                                  pop_done_o,
     output logic [     PTR_W-1:0]                 pop_ptr_o,
     input  logic                                  release_valid_i,
@@ -27,23 +28,31 @@ module hem_alloc_lists
   typedef logic [NODE_PTR_W-1:0] ptr_t;
 
   // FREE LISTS
-  // Each list is a stack in its own memory. A pop is counted in the cycle
-  // it is asked for and reads its word in the next cycle, from the pop
-  // register, so no input reaches a stack macro in its own cycle. The
-  // pointer leaves one cycle later, straight from the macro. A release
-  // waits while its class reads a pop.
+  // Each list is a stack in its own memory. A pop is counted in the cycle it
+  // is asked for, and no input reaches a stack macro. Instead, every stack
+  // whose class has words promised reads the word below its count in each
+  // cycle without a push, so the word of a pop is at the macro output in the
+  // next cycle, where it is registered. A word pushed in the cycle of a pop
+  // of its class is the word popped and is taken from the push register,
+  // because the port wrote it and read nothing. A release waits in the cycle
+  // after a pop of its class.
   ptr_t stack_rdata[C];
   logic pop_read_q;
   logic [CLASS_W-1:0] pop_class_q;
-  logic [CLASS_W-1:0] answer_class_q;
+  logic [C-1:0] pushed_q;
+  ptr_t pushed_ptr_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pop_read_q  <= 1'b0;
-      pop_class_q <= '0;
+      pop_read_q   <= 1'b0;
+      pop_class_q  <= '0;
+      pushed_q     <= '0;
+      pushed_ptr_q <= '0;
     end else begin
-      pop_read_q  <= pop_valid_i && !init_i;
-      pop_class_q <= pop_class_i;
+      pop_read_q   <= pop_valid_i && !init_i;
+      pop_class_q  <= pop_class_i;
+      pushed_q     <= push_o;
+      pushed_ptr_q <= release_ptr_i;
     end
   end
 
@@ -54,8 +63,10 @@ module hem_alloc_lists
       localparam int unsigned STACK_ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
 
       count_t free_count_q;
+      count_t count_kept;  // count after the push of this cycle
+      count_t count_popped;  // the same, less one pop
       logic pop_take;
-      logic pop_fire;  // the stack reads a pop
+      logic pop_fire;  // the stack answers a pop
       logic en;
       logic write;
       logic [STACK_ADDR_W-1:0] addr;
@@ -65,7 +76,6 @@ module hem_alloc_lists
       assign pop_fire  = pop_read_q && pop_class_q == CLASS_W'(c);
       assign push_o[c] = release_valid_i && release_class_i == CLASS_W'(c) && !pop_fire && !init_i;
 
-      // A word pushed in the cycle of a pop of its class is the word popped.
       always_comb begin
         en    = 1'b0;
         write = 1'b0;
@@ -76,14 +86,14 @@ module hem_alloc_lists
           write = 1'b1;
           addr  = STACK_ADDR_W'(init_idx_i);
           wdata = ptr_t'(init_idx_i);
-        end else if (pop_fire) begin
-          en   = 1'b1;
-          addr = STACK_ADDR_W'(free_count_q);
         end else if (push_o[c]) begin
           en    = 1'b1;
           write = 1'b1;
           addr  = STACK_ADDR_W'(free_count_q);
           wdata = release_ptr_i;
+        end else if (armed_i[c] && free_count_q != '0) begin
+          en   = 1'b1;
+          addr = STACK_ADDR_W'(free_count_q - 1'b1);
         end
       end
 
@@ -100,6 +110,11 @@ module hem_alloc_lists
           .rdata_o(stack_rdata[c])
       );
 
+      // COUNT
+      // Both counts come from registers, so the pop request only selects.
+      assign count_kept   = push_o[c] ? free_count_q + 1'b1 : free_count_q;
+      assign count_popped = push_o[c] ? free_count_q : free_count_q - 1'b1;
+
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           free_count_q <= '0;
@@ -107,8 +122,10 @@ module hem_alloc_lists
           if (int'(init_idx_i) < DEPTH) begin
             free_count_q <= free_count_q + 1'b1;
           end
+        end else if (pop_take) begin
+          free_count_q <= count_popped;
         end else begin
-          free_count_q <= free_count_q + count_t'(push_o[c]) - count_t'(pop_take);
+          free_count_q <= count_kept;
         end
       end
 
@@ -121,22 +138,25 @@ module hem_alloc_lists
   end
 
   // POP ANSWER
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pop_done_o     <= 1'b0;
-      answer_class_q <= '0;
-    end else begin
-      pop_done_o     <= pop_read_q;
-      answer_class_q <= pop_class_q;
+  // The pointer leaves from a register.
+  ptr_t popped;
+
+  always_comb begin
+    popped = '0;
+    for (int unsigned c = 0; c < C; c++) begin
+      if (pop_class_q == CLASS_W'(c)) begin
+        popped = pushed_q[c] ? pushed_ptr_q : stack_rdata[c];
+      end
     end
   end
 
-  always_comb begin
-    pop_ptr_o = '0;
-    for (int unsigned c = 0; c < C; c++) begin
-      if (pop_done_o && answer_class_q == CLASS_W'(c)) begin
-        pop_ptr_o = PTR_W'(stack_rdata[c]);
-      end
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pop_done_o <= 1'b0;
+      pop_ptr_o  <= '0;
+    end else begin
+      pop_done_o <= pop_read_q;
+      pop_ptr_o  <= pop_read_q ? PTR_W'(popped) : '0;
     end
   end
 
@@ -160,6 +180,10 @@ module hem_alloc_lists
     assert property (@(posedge clk) disable iff (!rst_n)
         pop_valid_i && pop_class_i == CLASS_W'(c) && !init_i |-> free_count_o[c] != '0 || push_o[c])
     else $error("hem_alloc_lists: pop from the empty list of class %0d", c);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        pop_valid_i && pop_class_i == CLASS_W'(c) && !init_i |-> armed_i[c])
+    else $error("hem_alloc_lists: pop of class %0d, whose stack was not read", c);
   end
 `endif
   // verilator lint_on SYNCASYNCNET
