@@ -64,21 +64,22 @@ module hem_alloc_accounts
         for (int unsigned c = 0; c < C; c++) begin
           count_t kept;  // usage after a charge
           count_t refunded;  // the same, less the refund
+          count_t base;
+          count_t flip;
           logic   refund_hit;
           logic   credit_hit;
 
           // The refund and the credit come from input ports late in the
-          // cycle, so they select among sums of registers.
+          // cycle, so they only select among sums of registers.
           kept = used_q[p][c]
               + ((charge_i && charge_partition_i == PART_W'(p)) ? count_t'(charge_count_i[c]) : '0);
           refunded = kept - refund_count_i[c];
           refund_hit = refund_i && refund_partition_i == PART_W'(p);
           credit_hit = credit_i && credit_partition_i == PART_W'(p) && credit_class_i == CLASS_W'(c);
-          if (refund_hit) begin
-            used_q[p][c] <= credit_hit ? refunded - 1'b1 : refunded;
-          end else begin
-            used_q[p][c] <= credit_hit ? kept - 1'b1 : kept;
-          end
+          base = refund_hit ? refunded : kept;
+          flip = refund_hit ? count_t'(alloc_borrow_mask(ALLOC_WORD_W'(refunded))) :
+              count_t'(alloc_borrow_mask(ALLOC_WORD_W'(kept)));
+          used_q[p][c] <= credit_hit ? base ^ flip : base;
 
           if (set_i && set_partition_i == PART_W'(p) && set_class_i == CLASS_W'(c)) begin
             if (set_cap_i) begin

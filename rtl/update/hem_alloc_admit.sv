@@ -394,7 +394,7 @@ module hem_alloc_admit
         if (adm_release_i) begin
           promised_q[c] <= '0;
         end else if (take) begin
-          promised_q[c] <= kept - 1'b1;
+          promised_q[c] <= kept ^ count_t'(alloc_borrow_mask(ALLOC_WORD_W'(kept)));
         end else begin
           promised_q[c] <= kept;
         end

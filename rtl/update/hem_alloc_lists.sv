@@ -65,6 +65,7 @@ module hem_alloc_lists
       count_t free_count_q;
       count_t count_kept;  // count after the push of this cycle
       count_t count_popped;  // the same, less one pop
+      count_t count_mask;
       logic pop_take;
       logic pop_fire;  // the stack answers a pop
       logic en;
@@ -112,8 +113,9 @@ module hem_alloc_lists
 
       // COUNT
       // Both counts come from registers, so the pop request only selects.
+      assign count_mask   = count_t'(alloc_borrow_mask(ALLOC_WORD_W'(free_count_q)));
       assign count_kept   = push_o[c] ? free_count_q + 1'b1 : free_count_q;
-      assign count_popped = push_o[c] ? free_count_q : free_count_q - 1'b1;
+      assign count_popped = push_o[c] ? free_count_q : free_count_q ^ count_mask;
 
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin

@@ -24,4 +24,16 @@ package hem_alloc_pkg;
     return (class_id != CLASS_OVF && alloc_class_depth(cfg, class_id) != 0) ? 2 : 0;
   endfunction
 
+  // The bits that a decrement flips: the lowest set bit and every bit below
+  // it, or every bit of zero. A late request that takes one word then only
+  // gates the mask and stays off the carry chain.
+  function automatic logic [ALLOC_WORD_W-1:0] alloc_borrow_mask(logic [ALLOC_WORD_W-1:0] value);
+    logic [ALLOC_WORD_W-1:0] mask;
+    mask[0] = 1'b1;
+    for (int unsigned i = 1; i < ALLOC_WORD_W; i++) begin
+      mask[i] = mask[i-1] && !value[i-1];
+    end
+    return mask;
+  endfunction
+
 endpackage
