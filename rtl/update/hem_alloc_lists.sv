@@ -133,6 +133,10 @@ module hem_alloc_lists
 
       assign free_count_o[c] = free_count_q;
     end else begin : g_none
+      // A class without a list is never popped.
+      logic unused_armed;
+
+      assign unused_armed    = armed_i[c];
       assign push_o[c]       = 1'b0;
       assign stack_rdata[c]  = '0;
       assign free_count_o[c] = '0;
