@@ -1156,10 +1156,12 @@ Word counts, pointers into a class and the account fields are
 ``ALLOC_WORD_W`` (17) bits wide.
 
 Synthesized alone at the slow corner against the unit budget (``make
-synth-unit UNIT=hem_alloc``), the allocator has no negative slack. Its
-worst path, +277 ps, runs from ``free_valid_i`` into a usage count, the
-pop pointer leaves the macros with +641 ps, and the worst path between its
-own registers has +821 ps. Frees are not held back by an account write
+synth-unit UNIT=hem_alloc``), the allocator has no negative slack in
+203,613 cells. Its worst input path, +507 ps, runs from ``pop_class_i``
+into a promise count, its worst output path has +871 ps at
+``free_ready_o``, the popped word reaches the pointer register from the
+macros with +2,295 ps, and the worst path between its own registers has
++1,476 ps. Frees are not held back by an account write
 request in its own cycle, because the write's check waits for the sums to
 settle after a free, and that keeps ``acct_write_valid_i`` off
 ``free_ready_o``.
