@@ -5,11 +5,13 @@ source [file join $::env(HEM_ROOT) syn pnr reset_timing.tcl]
 # repair pads every one of the 71,000 taps on its own, which passes its cap
 # on buffers. A chain in front of the register's D pin serves all the taps of
 # a bit at once. It is sized for the fast corner and taken only as far as
-# setup at the slow corner allows. Setup repair must not take the chain
-# apart again, so it is kept as placed.
+# setup at the slow corner allows, which is 30 ps of slack or, while setup
+# still fails, the worst slack of the word registers, so that no register
+# ends worse than the worst one. Setup repair must not take the chain apart
+# again, so it is kept as placed.
 set pad_cell BUFx2_ASAP7_75t_R
 set pad_fast 11.0  ;# ps per buffer at BC
-set pad_slow 25.0  ;# ps per buffer at WC
+set pad_slow 30.0  ;# ps per buffer at WC
 set pad_setup_kept 30.0
 set pad_hold_target [expr {$::env(HOLD_SLACK_MARGIN) + 2.0}]
 set pad_most 6
@@ -20,20 +22,25 @@ set dbu [$block getDbUnitsPerMicron]
 set padded_registers 0
 set pad_buffers 0
 set pad_short 0
+set pad_registers {}
+set pad_floor $pad_setup_kept
 foreach register [get_cells -filter "is_sequential == true" {word_*}] {
-  set data_pin {}
   foreach pin [get_pins -of_objects $register] {
     if {[get_property $pin lib_pin_name] eq "D"} {
-      set data_pin $pin
+      lappend pad_registers $register $pin
+      set pad_floor [expr {min($pad_floor, [get_property $pin slack_max])}]
     }
   }
+}
+
+foreach {register data_pin} $pad_registers {
   set hold [get_property $data_pin slack_min]
   set setup [get_property $data_pin slack_max]
   if {$hold >= $pad_hold_target} {
     continue
   }
   set wanted [expr {int(ceil(($pad_hold_target - $hold) / $pad_fast))}]
-  set allowed [expr {int(floor(($setup - $pad_setup_kept) / $pad_slow))}]
+  set allowed [expr {int(floor(($setup - $pad_floor) / $pad_slow))}]
   set count [expr {min($wanted, $allowed, $pad_most)}]
   if {$count < $wanted} {
     incr pad_short
@@ -53,14 +60,17 @@ foreach register [get_cells -filter "is_sequential == true" {word_*}] {
   incr pad_buffers $count
 }
 puts "Hold padding: $pad_buffers buffers in front of $padded_registers word registers,\
-  $pad_short registers with less than they want for setup"
+  $pad_short registers with less than they want for setup, setup kept above\
+  [format %.1f $pad_floor] ps"
 
 detailed_placement
 estimate_parasitics -placement
 
 # HOLD REPAIR AGAIN
 # What the padding leaves is repaired once more, with room for more buffers
-# than the stock step allows.
-repair_timing -hold -hold_margin $::env(HOLD_SLACK_MARGIN) -max_buffer_percent 40 -verbose
+# than the stock step allows. Reaching the cap is then a warning, as it is
+# in the stock step.
+repair_timing -hold -hold_margin $::env(HOLD_SLACK_MARGIN) -max_buffer_percent 40 \
+  -warn_on_max_buffer_count -verbose
 detailed_placement
 check_placement -verbose
