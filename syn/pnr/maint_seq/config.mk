@@ -13,3 +13,8 @@ export CORE_UTILIZATION =
 export DIE_AREA = 0 0 440 440
 export CORE_AREA = 2.16 2.16 437.84 437.84
 include $(dir $(lastword $(MAKEFILE_LIST)))../common.mk
+
+# HOLD
+# After the clock tree, hold is repaired a second time with a larger cap on
+# buffers, and the reset tree is timed as for every target.
+export POST_CTS_TCL = $(HEM_ROOT)/syn/pnr/maint_seq/hold_repair.tcl
