@@ -34,20 +34,15 @@ the README's Known issues and in ``dv/known_issues.list``. In short:
   600 cycles in the simulator's draw, because a walk cannot rewrite more
   than one leaf per frame. The random 32K table meets every update target.
 - Layout: under minimum port delays of 0 on both sides of every unit
-  border, with setup and hold judged at WC and BC, ten targets are routed
-  again and seven of them meet both checks at both corners. The sequencer
-  misses setup and hold on paths straight through its ports, which only
-  the joined block times, the scrubber misses setup on inputs across its
-  die and hold at BC where the hold repair stopped, and the allocator
-  misses setup on its pop pointer and usage counts. The whole block at the
-  proof configuration meets both checks at both corners. The per-VRF
-  counters do
-  not route, the leaf level stage misses the clock by far at placement
-  because its row mux spans 2,121 macros without a register stage, and the
-  tree engine, range rewriter and overflow table at the full configuration
-  were not laid out to the end, all under the earlier constraints. The
-  whole block was laid out at the proof configuration only, and its timing
-  is not the product's.
+  border, with setup and hold judged at WC and BC, eleven targets are
+  routed and ten of them meet both checks at both corners, the whole
+  block at the proof configuration among them. The scrubber misses setup
+  on inputs through its tap select. The leaf level stage misses the clock
+  by far at placement because its row mux spans 2,121 macros without a
+  register stage, and the tree engine, range rewriter and overflow table
+  at the full configuration were not laid out to the end. The whole block
+  was laid out at the proof configuration only, and its timing is not the
+  product's.
 - The end-to-end proof of lookup answers is bounded, and the whole range
   rewriter and tree engine are proved equal to their netlists by parts
   only.
