@@ -37,10 +37,12 @@ the README's Known issues and in ``dv/known_issues.list``. In short:
   border, with setup and hold judged at WC and BC, eleven targets are
   routed and ten of them meet both checks at both corners, the whole
   block at the proof configuration among them. The scrubber misses setup
-  on inputs through its tap select. The leaf level stage misses the clock
-  by far at placement because its row mux spans 2,121 macros without a
-  register stage, and the tree engine, range rewriter and overflow table
-  at the full configuration were not laid out to the end. The whole block
+  on inputs through its tap select. The level stages 6 and 7 miss the
+  clock by far after the clock tree, because the leaf stage's row mux
+  spans 2,121 macros without a register stage and no clock buffer can
+  stand between the macro columns. The tree engine and range rewriter at
+  the full configuration were not laid out to the end, and the overflow
+  table was not laid out. The whole block
   was laid out at the proof configuration only, and its timing is not the
   product's.
 - The end-to-end proof of lookup answers is bounded, and the whole range
