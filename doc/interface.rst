@@ -513,8 +513,8 @@ ring was being accessed. Other partitions continue.
   error: ``ERROR_RESP`` and ``RING_ERROR`` are set again, and its
   completions are kept as well.
 - A read or completion write that the partition offers in the cycle after
-  its error response is still made, and is dropped, or kept and written
-  again, like one in flight.
+  its error response, or a read that it offers in the second cycle after a
+  write error response, is still made and treated like one in flight.
 - ``ERROR_RESP`` holds the code of the latest error. A RESTART whose write
   is accepted (the later of its two channels) before the cycle of a new
   error response is overtaken by that error, and the partition stops
