@@ -179,7 +179,10 @@ module hem_scrub
   logic                                writeback_q;
   logic                                writeback_dirty_q;
   logic         [PTR_W-1:0]            writeback_addr_q;
-  hem_node_t                           word_node_q;
+  hem_node_t    [      1:0]            lane_node_q;  // tapped words of each lane
+  hem_root_t    [      1:0]            lane_root_q;
+  hem_default_t [      1:0]            lane_default_q;
+  hem_node_t                           word_node_q;  // word of the offer
   hem_root_t                           word_root_q;
   hem_default_t                        word_default_q;
 
@@ -284,21 +287,11 @@ module hem_scrub
   end
 
   always_comb begin
-    scrub_wave_o = '0;
-    if (offer_write_q) begin
-      // Only the scrubbed table's word goes out. The taps of the other
-      // tables carry no word in that read.
-      scrub_wave_o.ops[0] = make_op(offer_position_q, MNT_WRITE);
-      if (offer_position_q.mem == MEM_ROOT) begin
-        scrub_wave_o.ops[0].root = word_root_q;
-      end else if (offer_position_q.mem == MEM_DEFAULT) begin
-        scrub_wave_o.ops[0].dflt = word_default_q;
-      end else begin
-        scrub_wave_o.ops[0].node = word_node_q;
-      end
-    end else begin
-      scrub_wave_o.ops[0] = make_op(offer_position_q, MNT_READ);
-    end
+    scrub_wave_o              = '0;
+    scrub_wave_o.ops[0]       = make_op(offer_position_q, offer_write_q ? MNT_WRITE : MNT_READ);
+    scrub_wave_o.ops[0].node  = word_node_q;
+    scrub_wave_o.ops[0].root  = word_root_q;
+    scrub_wave_o.ops[0].dflt  = word_default_q;
     scrub_wave_o.ops[0].valid = offer_q;
   end
 
@@ -342,11 +335,9 @@ module hem_scrub
 
   logic                 tap_hit;
   logic [WAVE_ID_W-1:0] tap_id;
-  logic                 good_lane;
 
-  assign tap_id = tap_wave[0];
+  assign tap_id  = tap_wave[0];
   assign tap_hit = tap_valid[0] && tap_valid[1] && tap_wave[1] == tap_id && entry_live_q[tap_id];
-  assign good_lane = tap_ecc[0] == ECC_UNCORRECTABLE;
 
   // DECISION
   logic       decide_clean;
@@ -452,12 +443,44 @@ module hem_scrub
     end
   end
 
-  // The good replica's word is kept until its write-back leaves.
+  // LANE WORDS
+  // Both lanes' words are registered in every cycle and held from a capture
+  // until its write-back leaves. The tap hit and the ECC status arrive late
+  // from the ports, so they steer no word bit.
+  logic lane_hold;
+  logic good_lane;
+
+  assign lane_hold = capture_q || writeback_q;
+  assign good_lane = capture_ecc_q[0] == ECC_UNCORRECTABLE;
+
   always_ff @(posedge clk) begin
-    if (tap_hit) begin
-      word_node_q    <= tap_node[good_lane];
-      word_root_q    <= tap_root[good_lane];
-      word_default_q <= tap_default[good_lane];
+    if (!lane_hold) begin
+      lane_node_q    <= tap_node;
+      lane_root_q    <= tap_root;
+      lane_default_q <= tap_default;
+    end
+  end
+
+  // OFFERED WORD
+  // The word on the port is loaded while no offer is up, from the good lane
+  // for a write-back and as zero for a read. Only a write-back can be raised
+  // while one waits and only a read while none does, so no late raise steers
+  // the word bits. The taps of the other tables carry no word in a scrubber
+  // read, so only the scrubbed table's word goes out.
+  always_ff @(posedge clk) begin
+    if (!offer_q) begin
+      word_node_q    <= '0;
+      word_root_q    <= '0;
+      word_default_q <= '0;
+      if (writeback_q) begin
+        if (active_mem_q == MEM_ROOT) begin
+          word_root_q <= lane_root_q[good_lane];
+        end else if (active_mem_q == MEM_DEFAULT) begin
+          word_default_q <= lane_default_q[good_lane];
+        end else begin
+          word_node_q <= lane_node_q[good_lane];
+        end
+      end
     end
   end
 
@@ -584,6 +607,31 @@ module hem_scrub
 
   assert property (@(posedge clk) disable iff (!rst_n) scrub_valid_o |-> !$isunknown(scrub_wave_o))
   else $error("hem_scrub: unknown wave offered");
+
+  // Good replica's word at each capture
+  hem_node_t    captured_node_q;
+  hem_root_t    captured_root_q;
+  hem_default_t captured_default_q;
+
+  always_ff @(posedge clk) begin
+    if (tap_hit) begin
+      captured_node_q    <= tap_node[tap_ecc[0] == ECC_UNCORRECTABLE];
+      captured_root_q    <= tap_root[tap_ecc[0] == ECC_UNCORRECTABLE];
+      captured_default_q <= tap_default[tap_ecc[0] == ECC_UNCORRECTABLE];
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      scrub_valid_o && offer_write_q |-> word_root_q == (offer_position_q.mem == MEM_ROOT ?
+      captured_root_q : '0) && word_default_q == (offer_position_q.mem == MEM_DEFAULT ?
+      captured_default_q : '0) && word_node_q == (offer_position_q.mem < MEM_ROOT ?
+      captured_node_q : '0))
+  else $error("hem_scrub: write-back offered with another word than its capture");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      scrub_valid_o && !offer_write_q |-> word_node_q == '0 && word_root_q == '0
+      && word_default_q == '0)
+  else $error("hem_scrub: read offered with a word");
 
   logic [WAVE_WRITES-1:0] snoop_valid;
 
