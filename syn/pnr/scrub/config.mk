@@ -15,9 +15,9 @@ export CORE_AREA = 2.16 2.16 637.84 637.84
 include $(SCRUB_DIR)/../common.mk
 
 # PINS AND HOLD
-# The taps and output of each word bit are placed as one pin group, and the
-# control ports in the middle of the bottom edge. After the clock tree the
-# word registers are padded for hold in front of their D pins, and the reset
-# tree is timed as for every target.
+# The taps of both lanes and the output of each word bit are placed as one
+# pin group, and the control ports in the middle of the bottom edge. After
+# the clock tree the lane registers are padded for hold in front of their D
+# pins, and the reset tree is timed as for every target.
 export PRE_IO_PLACEMENT_TCL = $(SCRUB_DIR)/pin_groups.tcl
 export POST_CTS_TCL = $(SCRUB_DIR)/hold_pad.tcl

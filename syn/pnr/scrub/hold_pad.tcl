@@ -1,12 +1,12 @@
 source [file join $::env(HEM_ROOT) syn pnr reset_timing.tcl]
 
-# HOLD PADDING AT THE WORD REGISTERS
-# Each tap reaches its word register through a few gates only, and hold
+# HOLD PADDING AT THE LANE REGISTERS
+# Each tap reaches its lane register through a few gates only, and hold
 # repair pads every one of the 71,000 taps on its own, which passes its cap
 # on buffers. A chain in front of the register's D pin serves all the taps of
 # a bit at once. It is sized for the fast corner and taken only as far as
 # setup at the slow corner allows, which is 30 ps of slack or, while setup
-# still fails, the worst slack of the word registers, so that no register
+# still fails, the worst slack of the lane registers, so that no register
 # ends worse than the worst one. Setup repair must not take the chain apart
 # again, so it is kept as placed.
 set pad_cell BUFx2_ASAP7_75t_R
@@ -24,7 +24,7 @@ set pad_buffers 0
 set pad_short 0
 set pad_registers {}
 set pad_floor $pad_setup_kept
-foreach register [get_cells -filter "is_sequential == true" {word_*}] {
+foreach register [get_cells -filter "is_sequential == true" {lane_*}] {
   foreach pin [get_pins -of_objects $register] {
     if {[get_property $pin lib_pin_name] eq "D"} {
       lappend pad_registers $register $pin
@@ -59,7 +59,7 @@ foreach {register data_pin} $pad_registers {
   incr padded_registers
   incr pad_buffers $count
 }
-puts "Hold padding: $pad_buffers buffers in front of $padded_registers word registers,\
+puts "Hold padding: $pad_buffers buffers in front of $padded_registers lane registers,\
   $pad_short registers with less than they want for setup, setup kept above\
   [format %.1f $pad_floor] ps"
 

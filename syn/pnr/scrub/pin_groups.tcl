@@ -1,10 +1,10 @@
 # WORD BIT GROUPS
-# Every bit of the captured word is a mux of the same bit of every tap, and
-# the pin placer alone scatters those taps around the die, so the mux tree of
-# one bit crosses it. The taps and the output of each word bit are kept
-# together as one pin group instead, and the ports that feed or leave the
-# control logic are placed in the middle of the bottom edge, from where the
-# tap select reaches every group over at most one side and a half of the die.
+# Every bit of each lane's word is a mux of the same bit of the taps of every
+# memory, and the pin placer alone scatters those taps around the die, so the
+# mux tree of one bit crosses it. The taps of both lanes and the output of
+# each word bit are kept together as one pin group instead, and the ports
+# that feed or leave the control logic are placed in the middle of the bottom
+# edge.
 set block [ord::get_db_block]
 
 foreach port [all_inputs] {
@@ -14,22 +14,48 @@ foreach port [all_outputs] {
   set port_output([get_full_name $port]) 1
 }
 
-# Taps and outputs of each word register
+# Start points of the data pins of a register
+proc data_starts {register} {
+  set starts {}
+  foreach pin [get_pins -of_objects $register] {
+    if {[get_property $pin direction] eq "input" && ![get_property $pin is_clock]} {
+      set starts [concat $starts [get_fanin -to $pin -startpoints_only -flat]]
+    }
+  }
+  return $starts
+}
+
+# Taps of each lane register
+foreach register [get_cells -filter "is_sequential == true" {lane_*}] {
+  set taps {}
+  foreach start [data_starts $register] {
+    set name [get_full_name $start]
+    if {[info exists port_input($name)]} {
+      lappend taps $name
+    }
+  }
+  set lane_taps([get_full_name $register]) $taps
+}
+
+# Taps of both lanes and outputs of each word register
 set word_registers [get_cells -filter "is_sequential == true" {word_*}]
 set word_ports {}
 foreach register $word_registers {
   set inputs {}
   set outputs {}
-  foreach pin [get_pins -of_objects $register] {
-    set direction [get_property $pin direction]
-    if {$direction eq "input" && ![get_property $pin is_clock]} {
-      foreach start [get_fanin -to $pin -startpoints_only -flat] {
-        set name [get_full_name $start]
-        if {[info exists port_input($name)]} {
-          lappend inputs $name
-        }
+  foreach start [data_starts $register] {
+    set name [get_full_name $start]
+    if {[info exists port_input($name)]} {
+      lappend inputs $name
+    } else {
+      set source [get_full_name [get_cells -of_objects $start]]
+      if {[info exists lane_taps($source)]} {
+        set inputs [concat $inputs $lane_taps($source)]
       }
-    } elseif {$direction eq "output"} {
+    }
+  }
+  foreach pin [get_pins -of_objects $register] {
+    if {[get_property $pin direction] eq "output"} {
       foreach end [get_fanout -from $pin -endpoints_only -flat] {
         set name [get_full_name $end]
         if {[info exists port_output($name)]} {
