@@ -1478,6 +1478,15 @@ never withdrawn, and is discarded like the others. The write-back is
 offered after it. The scrubber therefore holds at most one word for
 writing, and a discarded read is simply made again.
 
+The tap hit and the SECDED outcomes arrive late on the tap ports, so they
+steer none of the word bits. Both lanes' words of the memory being walked
+are registered in every cycle, and these lane registers hold from the
+decision until the write-back leaves. The word on the port is loaded in
+every cycle without an offer, from the good replica's lane while a
+write-back waits and as zero otherwise. A write-back is raised only while
+one waits and a read only while none does, so the word changes with the
+raise of an offer and stays until the offer is taken.
+
 Write-back race
 ~~~~~~~~~~~~~~~
 
