@@ -89,4 +89,13 @@ package hem_ram_pkg;
     return best;
   endfunction
 
+  // ROW SELECT COPIES
+  // A memory of this many macros or more spans much of its die, so its row
+  // select is registered once per macro column, beside the column's read mux.
+  localparam int unsigned RAM_COPY_MACROS = 192;
+
+  function automatic int unsigned ram_select_copies(int unsigned rows, int unsigned cols);
+    return (rows > 1 && rows * cols >= RAM_COPY_MACROS) ? cols : 1;
+  endfunction
+
 endpackage

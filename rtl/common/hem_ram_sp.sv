@@ -69,6 +69,7 @@ module hem_ram_sp
         .ADDR_W (ADDR_W),
         .MACRO_A(MACRO_A),
         .ROWS   (ROWS),
+        .COLS   (COLS),
         .PAD_W  (PAD_W)
     ) u_rows (
         .clk         (clk),
