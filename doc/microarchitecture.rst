@@ -1255,6 +1255,13 @@ macro row of the read address, registers it one-hot with the read, and
 selects the row's macro outputs through an AND-OR mux. The write row decode
 stays in ``hem_ram_1r1w``, the only wrapper with a separate write address.
 
+A memory of 192 macros or more (the level stages 6 and 7 at the full
+configuration, and the leaf stage at the reduced one) registers the row
+select once per macro column, and each column's part of the mux reads its
+own copy. The copies are equal, so the read data and its cycle do not
+change. They let the layout place each copy beside its column, where one
+register per row would drive every mux gate across the die.
+
 SECDED
 ------
 
