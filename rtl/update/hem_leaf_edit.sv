@@ -5,9 +5,8 @@ module hem_leaf_edit
     input logic clk,
     input logic rst_n,
     input logic clear_i,
-    input logic start_i,
-    input hem_node_t node_i,  // read at start
-    input hem_node_t held_node_i,  // node_i, held from the next cycle
+    input logic start_i,  // leaf word on the tap now
+    input hem_node_t held_node_i,  // leaf word, held from the cycle after start_i
     input logic remove_i,
     input logic inner_i,  // delete of an entry held above the leaf
     input logic bound_above_i,  // boundary held above the leaf
@@ -65,61 +64,61 @@ module hem_leaf_edit
 
   // Leaves carry no children.
   logic unused_children;
-  assign unused_children = ^{node_i.children, held_node_i.children};
+  assign unused_children = ^held_node_i.children;
 
-  // STAGE 1: PER-ENTRY COMPARES
-  logic [N-1:0] before_start_q;  // {addr, code} below {s, L}
-  logic [N-1:0] start_match_q;  // the entry {s, L}
-  logic [N-1:0] longer_at_start_q;  // {s, l} with l above L
-  logic [N-1:0] before_bound_q;  // address below e+1
-  logic [N-1:0] at_bound_q;  // address equal to e+1
-  logic [N-1:0] bound_match_q;  // the entry {e+1, 0}
-  logic [N-1:0] value_hit_q;  // walk rewrites the value
-  logic [N-1:0] under_hit_q;  // walk rewrites the covering route
+  // STAGE 1: PER-ENTRY COMPARES, POSITIONS AND WALK
+  // The compares read the leaf word from its path buffer, a cycle after the
+  // tap, so that no compare hangs on the tap inputs. They share that cycle
+  // with the positions and the walk.
+  logic [N-1:0] before_start;  // {addr, code} below {s, L}
+  logic [N-1:0] start_match;  // the entry {s, L}
+  logic [N-1:0] longer_at_start;  // {s, l} with l above L
+  logic [N-1:0] before_bound;  // address below e+1
+  logic [N-1:0] at_bound;  // address equal to e+1
+  logic [N-1:0] bound_match;  // the entry {e+1, 0}
+  logic [N-1:0] value_hit;  // walk rewrites the value
+  logic [N-1:0] under_hit;  // walk rewrites the covering route
 
-  always_ff @(posedge clk) begin
-    if (start_i) begin
-      for (int unsigned i = 0; i < N; i++) begin
-        logic       used;
-        logic       below_start;
-        logic       at_start;
-        logic       below_bound;
-        logic       at_bound;
-        logic       in_range;
-        hem_entry_t entry;
+  always_comb begin
+    for (int unsigned i = 0; i < N; i++) begin
+      logic       used;
+      logic       addr_below_start;
+      logic       addr_at_start;
+      logic       addr_below_bound;
+      logic       addr_at_bound;
+      logic       in_range;
+      hem_entry_t entry;
 
-        entry = node_i.entries[i];
-        used = COUNT_W'(i) < node_i.count;
-        below_start = entry.addr < start_addr_i;
-        at_start = entry.addr == start_addr_i;
-        below_bound = entry.addr < bound_addr_i;
-        at_bound = entry.addr == bound_addr_i;
-        in_range = used && !below_start && (!bound_valid_i || below_bound);
+      entry = held_node_i.entries[i];
+      used = COUNT_W'(i) < held_node_i.count;
+      addr_below_start = entry.addr < start_addr_i;
+      addr_at_start = entry.addr == start_addr_i;
+      addr_below_bound = entry.addr < bound_addr_i;
+      addr_at_bound = entry.addr == bound_addr_i;
+      in_range = used && !addr_below_start && (!bound_valid_i || addr_below_bound);
 
-        before_start_q[i] <= used && (below_start || (at_start && entry.code < len_i));
-        start_match_q[i] <= used && at_start && entry.code == len_i;
-        longer_at_start_q[i] <= used && at_start && entry.code > len_i;
-        before_bound_q[i] <= used && bound_valid_i && below_bound;
-        at_bound_q[i] <= used && bound_valid_i && at_bound;
-        bound_match_q[i] <= used && bound_valid_i && at_bound && entry.code == '0;
+      before_start[i] = used && (addr_below_start || (addr_at_start && entry.code < len_i));
+      start_match[i] = used && addr_at_start && entry.code == len_i;
+      longer_at_start[i] = used && addr_at_start && entry.code > len_i;
+      before_bound[i] = used && bound_valid_i && addr_below_bound;
+      at_bound[i] = used && bound_valid_i && addr_at_bound;
+      bound_match[i] = used && bound_valid_i && addr_at_bound && entry.code == '0;
 
-        // An insert takes over every interval held by a route of length L or
-        // shorter, and a delete hands the intervals of its own length back.
-        if (plain_i || walked_i) begin
-          value_hit_q[i] <= 1'b0;
-          under_hit_q[i] <= 1'b0;
-        end else if (remove_i) begin
-          value_hit_q[i] <= in_range && entry.value.len == len_i;
-          under_hit_q[i] <= in_range && entry.code != '0 && entry.aux.len == len_i;
-        end else begin
-          value_hit_q[i] <= in_range && entry.value.len <= len_i;
-          under_hit_q[i] <= in_range && entry.code > len_i && entry.aux.len <= len_i;
-        end
+      // An insert takes over every interval held by a route of length L or
+      // shorter, and a delete hands the intervals of its own length back.
+      if (plain_i || walked_i) begin
+        value_hit[i] = 1'b0;
+        under_hit[i] = 1'b0;
+      end else if (remove_i) begin
+        value_hit[i] = in_range && entry.value.len == len_i;
+        under_hit[i] = in_range && entry.code != '0 && entry.aux.len == len_i;
+      end else begin
+        value_hit[i] = in_range && entry.value.len <= len_i;
+        under_hit[i] = in_range && entry.code > len_i && entry.aux.len <= len_i;
       end
     end
   end
 
-  // STAGE 2: POSITIONS, SELECTS AND WALK
   function automatic logic [N-1:0] first_one(logic [N-1:0] bits);
     return bits & ~(bits - 1'b1);
   endfunction
@@ -145,10 +144,10 @@ module hem_leaf_edit
   logic               found;
   logic               bound_found;
 
-  assign longer_pick = first_one(longer_at_start_q);
-  assign bound_pick  = first_one(at_bound_q);
-  assign found       = |start_match_q;
-  assign bound_found = |bound_match_q;
+  assign longer_pick = first_one(longer_at_start);
+  assign bound_pick  = first_one(at_bound);
+  assign found       = |start_match;
+  assign bound_found = |bound_match;
 
   always_comb begin
     own_under    = '0;
@@ -157,11 +156,11 @@ module hem_leaf_edit
     bound_value  = '0;
     bound_count  = '0;
     for (int unsigned i = 0; i < N; i++) begin
-      own_under |= start_match_q[i] ? held_node_i.entries[i].aux : '0;
+      own_under |= start_match[i] ? held_node_i.entries[i].aux : '0;
       longer_value |= longer_pick[i] ? held_node_i.entries[i].value : '0;
       longer_under |= longer_pick[i] ? held_node_i.entries[i].aux : '0;
       bound_value |= bound_pick[i] ? held_node_i.entries[i].value : '0;
-      bound_count |= bound_match_q[i] ? held_node_i.entries[i].aux : '0;
+      bound_count |= bound_match[i] ? held_node_i.entries[i].aux : '0;
     end
   end
 
@@ -185,17 +184,17 @@ module hem_leaf_edit
     if (compare_valid_q) begin
       for (int unsigned i = 0; i < N; i++) begin
         walked_q[i] <= held_node_i.entries[i];
-        if (value_hit_q[i]) begin
+        if (value_hit[i]) begin
           walked_q[i].value <= walk_value;
         end
-        if (under_hit_q[i]) begin
+        if (under_hit[i]) begin
           walked_q[i].aux <= walk_value;
         end
         // The boundary count moves only for a new route or a removed one.
-        if (bound_match_q[i] && (remove_i || !found)) begin
+        if (bound_match[i] && (remove_i || !found)) begin
           walked_q[i].aux <= bound_count_next;
         end
-        if (start_match_q[i] && plain_i) begin
+        if (start_match[i] && plain_i) begin
           walked_q[i].aux <= remove_i ? held_node_i.entries[i].aux - 1'b1 :
               held_node_i.entries[i].aux + 1'b1;
         end
@@ -205,19 +204,19 @@ module hem_leaf_edit
       bound_add_q <= !remove_i && !found && bound_valid_i && !bound_found && !bound_above_i;
       bound_remove_q <= remove_i && (found || inner_i) && bound_found && bound_count == VALUE_W'(1);
       count_down_q <= plain_i && remove_i && own_under != VALUE_W'(1);
-      start_pos_q <= ones(before_start_q);
-      bound_pos_q <= ones(before_bound_q);
+      start_pos_q <= ones(before_start);
+      bound_pos_q <= ones(before_bound);
       count_q <= pos_t'(held_node_i.count);
-      longer_found_o <= |longer_at_start_q;
+      longer_found_o <= |longer_at_start;
       longer_value_o <= longer_value;
       longer_under_o <= longer_under;
       own_under_o <= own_under;
-      bound_addr_found_o <= |at_bound_q;
+      bound_addr_found_o <= |at_bound;
       bound_value_o <= bound_value;
     end
   end
 
-  // STAGE 3: SHIFT
+  // STAGE 2: SHIFT
   // Source offsets: out[j] takes walked[j + offset - 2].
   localparam int unsigned NUM_OFFSETS = 5;
 
@@ -323,9 +322,9 @@ module hem_leaf_edit
   else $error("hem_leaf_edit: new count %0d above %0d", count_next, MAX_ENTRIES + 2);
 
   assert property (@(posedge clk) disable iff (!rst_n) compare_valid_q |-> $onehot0(
-      start_match_q
+      start_match
   ) && $onehot0(
-      bound_match_q
+      bound_match
   ))
   else $error("hem_leaf_edit: duplicate {addr, code} in the leaf");
 

@@ -29,7 +29,6 @@ module hem_path_capture
     output logic default_seen_o,
     output hem_default_t default_o,
     output logic leaf_tap_o,  // leaf word on the tap now
-    output hem_node_t leaf_tap_node_o,
     output logic [MAX_STAGES-1:0] seen_o,
     output hem_node_t [MAX_STAGES-1:0] node_o,
     output logic [MAX_STAGES-1:0][PTR_W-1:0] ptr_o,
@@ -77,7 +76,6 @@ module hem_path_capture
   end
 
   assign leaf_tap_o      = tap_hit[LEAF_STAGE];
-  assign leaf_tap_node_o = tap_node_i[family_i][LEAF_STAGE].node;
 
   logic root_hit;
   logic default_hit;

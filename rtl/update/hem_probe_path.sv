@@ -102,7 +102,6 @@ module hem_probe_path
     output logic [1:0] judge_leaf_seen_o,  // leaves as the outcome judges them
     output logic [1:0][PTR_W-1:0] judge_leaf_ptr_o,
     output logic edit_start_o,
-    output hem_node_t edit_node_o,
     output hem_node_t edit_held_o,
     output logic edit_started_o,
     output logic longer_found_o,  // value at s
@@ -290,7 +289,6 @@ module hem_probe_path
   logic         [1:0]                            default_seen;
   hem_default_t [1:0]                            dflt;
   logic         [1:0]                            leaf_tap;
-  hem_node_t    [1:0]                            leaf_tap_node;
   logic         [1:0][MAX_STAGES-1:0]            path_seen;
   hem_node_t    [1:0][MAX_STAGES-1:0]            path_node;
   logic         [1:0][MAX_STAGES-1:0][PTR_W-1:0] path_ptr;
@@ -320,7 +318,7 @@ module hem_probe_path
   // Lane 1 serves the plan and the boundary value only.
   logic unused_lane1;
   assign unused_lane1 = ^{root_seen[1], root[1], root[0].ptr, default_seen[1], dflt, leaf_tap[1],
-                          leaf_tap_node[1], inner_touch[1], inner_match[1], inner_other[1],
+                          inner_touch[1], inner_match[1], inner_other[1],
                           inner_longer[1], inner_longer_value[1], inner_longer_under[1],
                           inner_bound_addr[0], inner_bound_value[0]};
 
@@ -353,7 +351,6 @@ module hem_probe_path
         .default_seen_o (default_seen[lane]),
         .default_o      (dflt[lane]),
         .leaf_tap_o     (leaf_tap[lane]),
-        .leaf_tap_node_o(leaf_tap_node[lane]),
         .seen_o         (path_seen[lane]),
         .node_o         (path_node[lane]),
         .ptr_o          (path_ptr[lane]),
@@ -463,7 +460,6 @@ module hem_probe_path
 
   assign edit_start = tree_i && !edit_started_q &&
       (leaf_tap[0] || (plan_i && !path_seen[0][LEAF_STAGE]));
-  assign edit_node_o = leaf_tap[0] ? leaf_tap_node[0] : '0;
   assign edit_held_o = path_seen[0][LEAF_STAGE] ? path_node[0][LEAF_STAGE] : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -90,6 +90,23 @@ module hem_tree_engine
     end
   end
 
+  // FRAME SLOT
+  // The slot that the step and walk counts compare is taken from a register
+  // of the slot before it, which the frame counter steps by one, so that no
+  // path runs from slot_i to the step and walk ports. It resets to 0 with
+  // the counter.
+  logic [SLOT_W-1:0] slot_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_q <= '0;
+    end else if (slot_i == SLOT_W'(CFG.frame_len - 1)) begin
+      slot_q <= '0;
+    end else begin
+      slot_q <= slot_i + 1'b1;
+    end
+  end
+
   // COMMAND, CHECKS AND PARTITION QUERY
   logic [  PART_W-1:0] part;
   logic [   VRF_W-1:0] cmd_vrf;
@@ -282,7 +299,6 @@ module hem_tree_engine
 
   // LEAF EDIT
   logic edit_start;
-  hem_node_t edit_node;
   hem_node_t edit_held;
   logic edit_started;
   logic edit_counted;  // found and count known, entries a cycle later
@@ -304,7 +320,6 @@ module hem_tree_engine
       .rst_n             (rst_n),
       .clear_i           (edit_clear),
       .start_i           (edit_start),
-      .node_i            (edit_node),
       .held_node_i       (edit_held),
       .remove_i          (remove),
       .inner_i           (inner_delete),
@@ -626,7 +641,7 @@ module hem_tree_engine
   ) u_walk_step (
       .clk             (clk),
       .rst_n           (rst_n),
-      .slot_i          (slot_i),
+      .slot_i          (slot_q),
       .grant_i         (grant_valid_i && grant_ready_o),
       .grant_ctx_i     (grant_i.ctx),
       .idle_i          (state_q == S_IDLE),
@@ -692,7 +707,9 @@ module hem_tree_engine
   // A lookup accepted after the bubble of the last write wave follows it
   // through every memory, so the completion and the freed words need not
   // wait for the wave to leave the pipeline. The completion goes out in the
-  // take cycle unless words are to be freed or the command goes on.
+  // cycle after the take unless words are to be freed or the command goes
+  // on. It is not offered in the take cycle itself, so that no path runs
+  // from the wave's ready input to the completion and free ports.
   logic                       free_pending;
   logic                       write_last;  // last write wave of the command
   logic                       write_taken;  // taken now
@@ -702,7 +719,7 @@ module hem_tree_engine
 
   assign write_taken = state_q == S_WRITE && wave_accept && write_last;
   assign cpl_at_take = write_taken && !free_pending && !pass_more && !walk_after;
-  assign cpl_offer   = state_q == S_CPL || cpl_at_take;
+  assign cpl_offer   = state_q == S_CPL;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -1030,7 +1047,6 @@ module hem_tree_engine
       .judge_leaf_seen_o(judge_leaf_seen),
       .judge_leaf_ptr_o(judge_leaf_ptr),
       .edit_start_o(edit_start),
-      .edit_node_o(edit_node),
       .edit_held_o(edit_held),
       .edit_started_o(edit_started),
       .longer_found_o(longer_found),
@@ -1069,7 +1085,7 @@ module hem_tree_engine
       .decide_i          (state_q == S_DECIDE),
       .write_enter_i     (state_next == S_WRITE && state_q != S_WRITE && state_q != S_BUILD),
       .write_i           (state_q == S_WRITE),
-      .free_i            (state_q == S_FREE || write_taken),
+      .free_i            (state_q == S_FREE),
       .wave_accept_i     (wave_accept),
       .edit_tree_i       (edit_tree),
       .part_i            (part),
@@ -1277,7 +1293,7 @@ module hem_tree_engine
       S_BUILD:      if (build_done) state_next = S_WRITE;
       S_WRITE: begin
         if (cpl_at_take) begin
-          state_next = cpl_ready_i ? S_STEP : S_CPL;
+          state_next = S_CPL;
         end else if (write_taken ||
                      (!offer && !want_offer && !(edit_tree ? tree_pending : simple_pending))) begin
           state_next = S_FREE;
@@ -1317,7 +1333,7 @@ module hem_tree_engine
   ) u_ports (
       .clk            (clk),
       .rst_n          (rst_n),
-      .slot_i         (slot_i),
+      .slot_i         (slot_q),
       .grant_valid_i  (grant_valid_i),
       .grant_ready_o  (grant_ready_o),
       .idle_i         (state_q == S_IDLE),

@@ -3,10 +3,13 @@ module hem_tree_engine_check
   import hem_pkg::*;
 #(
     parameter hem_cfg_t    CFG      = HEM_CFG_FULL,
-    parameter int unsigned FLIGHT_W = 2
+    parameter int unsigned FLIGHT_W = 2,
+    localparam int unsigned SLOT_W = $clog2(CFG.frame_len)
 ) (
     input logic                                         clk,
     input logic                                         rst_n,
+    input logic        [    SLOT_W-1:0]                 slot_i,
+    input logic        [    SLOT_W-1:0]                 slot,
     input logic                                         step_valid_o,
     input logic                                         step_finished,
     input logic                                         walk_valid_o,
@@ -135,16 +138,19 @@ module hem_tree_engine_check
   ))
   else $error("hem_tree_engine: wave writes a word that goes to deferred free");
 
+  // The registered slot follows the frame counter.
+  assert property (@(posedge clk) disable iff (!rst_n) slot == slot_i)
+  else $error("hem_tree_engine: registered slot %0d, frame slot %0d", slot, slot_i);
+
   // A word goes to deferred free, and the completion out, no earlier than
-  // the cycle in which the last write wave is taken, and never while a wave
-  // of the command waits on offer or is still to be built.
+  // the cycle after the last write wave is taken, and never while a wave of
+  // the command waits on offer or is still to be built.
   assert property (@(posedge clk) disable iff (!rst_n)
-      free_valid_o |-> write_taken || (in_free && !offer && !simple_pending && !tree_pending))
+      free_valid_o |-> in_free && !offer && !simple_pending && !tree_pending)
   else $error("hem_tree_engine: word freed before the last write wave was taken");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      cpl_valid_o |-> write_taken ||
-      (in_cpl && !offer && !simple_pending && !tree_pending && !walk_busy))
+      cpl_valid_o |-> in_cpl && !offer && !simple_pending && !tree_pending && !walk_busy)
   else $error("hem_tree_engine: completion before the last write wave was taken");
 
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -211,6 +217,8 @@ bind hem_tree_engine hem_tree_engine_check #(
 ) u_check (
     .clk            (clk),
     .rst_n          (rst_n),
+    .slot_i         (slot_i),
+    .slot           (slot_q),
     .step_valid_o   (step_valid_o),
     .step_finished  (step_o.finished),
     .walk_valid_o   (walk_valid_o),

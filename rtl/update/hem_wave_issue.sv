@@ -227,8 +227,11 @@ module hem_wave_issue
     inner_pick_q    <= inner_pick;
   end
 
+  // The hint leaves out the accept, which the sequencer gives only in slot
+  // 0, while it reads the hint only in the last slot of the frame. So no
+  // path runs from the ready input to the hint.
   assign wave_valid_o    = offer_q;
-  assign wave_soon_o     = offer_d;
+  assign wave_soon_o     = want_offer && !read_cancel_i;
   assign wave_o          = wave_q;
 
   assign flight_o        = flight_q;

@@ -8,7 +8,7 @@ module hem_write_set
     input logic decide_i,  // engine in its decide state
     input logic write_enter_i,  // writes start without a cascade
     input logic write_i,  // engine in its write state
-    input logic free_i,  // last write wave taken now, or the engine in its free state
+    input logic free_i,  // engine in its free state
     input logic wave_accept_i,
     input logic edit_tree_i,
     input logic [PART_W-1:0] part_i,
