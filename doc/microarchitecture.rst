@@ -249,8 +249,10 @@ Because the readies are registers, both sources show their offers a cycle
 ahead of slot 0:
 
 - The engine side raises ``wave_soon_i`` in the cycle before its valid. The
-  engine drives it from the input of its offer register and the range
-  rewriter from the states that offer in the next cycle. An engine wave
+  engine drives it from the input of its offer register, less the accept,
+  and the range rewriter from the states that offer in the next cycle. An
+  accept comes only in slot 0, so the hint read in slot 9 is the same, and
+  no path runs from the engine's ready to its hint. An engine wave
   first offered in slot 0 therefore still keeps an idle frame from the
   scrubber, and the engine's first write wave takes the first slot after
   its plan. A wrong hint costs a slot but never breaks the handshake.
@@ -576,7 +578,9 @@ that carry another id (a scrubber read, an older wave) are ignored.
        the frames and probes of each step
 
 The engine file itself holds the control state machine and connects the
-modules above. Each module sees the states it acts in as single flags.
+modules above. It also keeps the frame slot in a register, stepped from
+``slot_i``, for the frame counts of the step and the walk, so that no path
+runs from ``slot_i`` to an output port. Each module sees the states it acts in as single flags.
 The engine's assertions are in ``hem_tree_engine_check``, which the
 simulation file lists bind to every instance of the engine. Its ports
 take the engine's ports and internal signals by name, and the states it
@@ -590,7 +594,9 @@ A tree command runs through these steps:
    lane's path is kept whole, so two path buffers of eight node words are
    held. A delete sends a sibling probe of ``{s, L}`` on lane 1 instead
    (see Sibling probe).
-2. The leaf edit starts on the leaf tap. When the probe wave is done the
+2. The leaf edit starts on the leaf tap and compares the leaf's entries a
+   cycle later, from lane 0's path buffer, so that no compare hangs on the
+   tap inputs. When the probe wave is done the
    plans are taken from the node counts of both paths, with the boundary
    applied before the start entry, so a node on both paths that gains two
    entries is counted once with both.
@@ -629,16 +635,18 @@ A tree command runs through these steps:
    per memory and three per wave. The link (the rewritten parent or the
    root table entry) goes in the wave of the last new word. A leaf split
    takes two write waves, because its two halves share a memory.
-7. In the cycle in which the last write wave is taken, the replaced words
+7. In the cycle after the last write wave is taken, the replaced words
    start to go to deferred free, one a cycle, each held until the allocator
-   takes it. The completion is offered in that same cycle when no word is
-   to be freed and no pass or walk follows, and otherwise two cycles after
+   takes it. The completion is offered in that cycle when no word is to be
+   freed and no pass or walk follows, and otherwise two cycles after
    the last word is handed over, or after the walk or the passes that
    follow. The engine does not wait for the wave to
    leave the pipeline. Its bubble passes every memory ahead of any later
    lookup or probe, so the next pass, the walk and the next command all see
-   its writes. Assertions check that neither the completion nor a freed word
-   comes before the last write wave is taken.
+   its writes. Neither waits on the take cycle itself, so that no path runs
+   from the wave's ready to the completion and free ports. Assertions check
+   that neither the completion nor a freed word comes before the cycle after
+   the last write wave is taken.
 
 An insert whose leaf has room and a delete that keeps its leaf at least at
 the minimum rewrite the leaf in place in one wave. The first insert into an
