@@ -249,10 +249,12 @@ Because the readies are registers, both sources show their offers a cycle
 ahead of slot 0:
 
 - The engine side raises ``wave_soon_i`` in the cycle before its valid. The
-  engine drives it from the input of its offer register, less the accept,
-  and the range rewriter from the states that offer in the next cycle. An
-  accept comes only in slot 0, so the hint read in slot 9 is the same, and
-  no path runs from the engine's ready to its hint. An engine wave
+  engine drives it from the input of its offer register, less the accept
+  and the decision's cancel of its first read wave, and the range rewriter
+  from the states that offer in the next cycle. An accept comes only in
+  slot 0, so neither the engine's ready nor its decision logic reaches the
+  hint. A read wave that the decision cancels in slot 9 leaves that frame
+  idle. An engine wave
   first offered in slot 0 therefore still keeps an idle frame from the
   scrubber, and the engine's first write wave takes the first slot after
   its plan. A wrong hint costs a slot but never breaks the handshake.

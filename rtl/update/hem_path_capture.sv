@@ -127,12 +127,13 @@ module hem_path_capture
 
   // PATH BUFFER
   // The engine reuses the buffer for the nodes it builds once the path has
-  // been judged.
+  // been judged. Each level takes its own stage's tap, so the select of
+  // the rank copy stays off the buffer's inputs.
   always_ff @(posedge clk) begin
     for (int unsigned stage = 0; stage < MAX_STAGES; stage++) begin
       if (tap_hit[stage]) begin
-        node_o[stage] <= tap_word.node;
-        ptr_o[stage]  <= tap_word.ptr;
+        node_o[stage] <= tap_node_i[family_i][stage].node;
+        ptr_o[stage]  <= tap_node_i[family_i][stage].ptr;
       end else if (store_i && store_stage_i == STAGE_W'(stage)) begin
         node_o[stage] <= store_node_i;
       end
@@ -292,7 +293,8 @@ module hem_path_capture
   end
 
   logic unused_tap;
-  assign unused_tap = ^{tap_word.valid, tap_word.wave, tap_word.ecc};
+  assign unused_tap = ^{tap_word.valid, tap_word.wave, tap_word.ecc, tap_word.ptr,
+                        tap_word.node.children};
 
   // ASSERTIONS
   // Lint reads the reset in disable iff as a synchronous use of rst_n.

@@ -228,10 +228,13 @@ module hem_wave_issue
   end
 
   // The hint leaves out the accept, which the sequencer gives only in slot
-  // 0, while it reads the hint only in the last slot of the frame. So no
-  // path runs from the ready input to the hint.
+  // 0, while it reads the hint only in the last slot of the frame, so no
+  // path runs from the ready input to the hint. It also leaves out the
+  // decision's cancel of its first read wave, so that the decision logic
+  // stays off the port. A cancel in slot 9 then costs the scrubber that
+  // frame, which the handshake allows for a hint.
   assign wave_valid_o    = offer_q;
-  assign wave_soon_o     = want_offer && !read_cancel_i;
+  assign wave_soon_o     = want_offer;
   assign wave_o          = wave_q;
 
   assign flight_o        = flight_q;
