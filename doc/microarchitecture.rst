@@ -250,7 +250,9 @@ ahead of slot 0:
 
 - The engine side raises ``wave_soon_i`` in the cycle before its valid. The
   engine drives it from the input of its offer register and the range
-  rewriter from the states that offer in the next cycle. An engine wave
+  rewriter from the states that offer in the next cycle. The rewriter makes
+  its hint from registers, and the top completes it with the sequencer's
+  ready and the scheduler's ``others_wait_o`` (see Range rewriter). An engine wave
   first offered in slot 0 therefore still keeps an idle frame from the
   scrubber, and the engine's first write wave takes the first slot after
   its plan. A wrong hint costs a slot but never breaks the handshake.
@@ -883,16 +885,32 @@ its own.
 Range rewriter
 --------------
 
-The range rewriter (``hem_range_walk``) sits between the engine's wave port
-and the sequencer. While no walk runs it is a wire: the engine's waves go
-to the sequencer unchanged and the engine sees the sequencer's ready. The
-engine offers a walk only once all of its write waves are taken, and from
-acceptance to the done pulse the rewriter owns the slot, so the engine's
-ready is low. The scrubber's write detection watches the rewriter's output,
-so it sees the walk's writes too.
+The range rewriter (``hem_range_walk``) offers its own waves to the
+sequencer, and a select in the top gives the sequencer's wave port to either
+the engine or the rewriter. The engine offers a walk only once all of its
+write waves are taken. From acceptance to the done pulse the rewriter is
+busy and owns the port, so the engine's ready is low. At all other times the
+engine's waves reach the sequencer unchanged and the engine sees the
+sequencer's ready. The scrubber's write detection watches the selected
+waves, so it sees the walk's writes too. No engine wave passes through the
+rewriter.
+
+The offer hint leaves the rewriter from registers only, in two parts. The
+top raises ``wave_soon_i`` of the sequencer during a walk when
+
+- ``wave_soon_o`` is high (a state that offers in the next cycle, or a leaf
+  write on offer with a probe, write or read behind it),
+- ``wave_valid_o`` is high and the sequencer's ready is low, so the wave
+  stays on offer, or
+- ``wave_soon_unless_wait_o`` is high and the scheduler's ``others_wait_o``
+  is low, so the chunk goes on to its next probe.
+
+This is the hint of the states that offer in the next cycle, exactly. The
+chunk length ``WALK_CHUNK.FRAMES`` is registered in the rewriter, so a write
+of it takes effect a cycle later.
 
 ``hem_range_walk`` holds the batch state machine, the frame count, the waves
-in flight and the pass-through to the sequencer. Its submodules are:
+in flight and the offer. Its submodules are:
 
 .. list-table::
    :header-rows: 1
@@ -933,16 +951,16 @@ in flight and the pass-through to the sequencer. Its submodules are:
      - out
      - one-cycle pulse once the walk has stopped and its last write wave is
        taken, with ``hem_walk_rsp_t``
-   * - ``engine_wave_valid_i``, ``engine_wave_ready_o``, ``engine_wave_i``
-     - in, out, in
-     - the engine's waves
-   * - ``engine_wave_soon_i``, ``wave_soon_o``
-     - in, out
-     - a wave is offered in the next cycle, the engine's while no walk runs
-       and the rewriter's own otherwise
+   * - ``busy_o``
+     - out
+     - a walk owns the sequencer's wave port, from the cycle after
+       acceptance to the done pulse
    * - ``wave_valid_o``, ``wave_ready_i``, ``wave_o``
      - out, in, out
-     - to the sequencer
+     - the rewriter's waves, to the sequencer through the top's select
+   * - ``wave_soon_o``, ``wave_soon_unless_wait_o``
+     - out
+     - the two parts of the offer hint from registers
    * - ``wave_id_i``, ``wave_done_i``, ``wave_done_id_i``
      - in
      - wave numbering from the sequencer

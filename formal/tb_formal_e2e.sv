@@ -70,6 +70,11 @@ module tb_formal_e2e
   logic engine_wave_soon;
   logic engine_wave_ready;
   hem_wave_t engine_wave;
+  logic walk_busy;
+  logic walk_wave_valid;
+  logic walk_wave_soon;
+  logic walk_wave_soon_unless_wait;
+  hem_wave_t walk_wave;
   hem_probe_t [1:0] probe;
   hem_mnt_root_t mnt_root;
   hem_mnt_default_t mnt_default;
@@ -297,33 +302,39 @@ module tb_formal_e2e
   hem_range_walk #(
       .CFG(CFG)
   ) u_range_walk (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .slot_i             (slot),
-      .chunk_frames_i     (CHUNK_W'(CHUNK_FRAMES)),
-      .others_wait_i      (1'b0),
-      .walk_valid_i       (walk_valid),
-      .walk_ready_o       (walk_ready),
-      .walk_i             (walk),
-      .walk_done_o        (walk_done),
-      .walk_rsp_o         (walk_rsp),
-      .engine_wave_valid_i(engine_wave_valid),
-      .engine_wave_soon_i (engine_wave_soon),
-      .engine_wave_ready_o(engine_wave_ready),
-      .engine_wave_i      (engine_wave),
-      .wave_valid_o       (wave_valid),
-      .wave_soon_o        (wave_soon),
-      .wave_ready_i       (wave_ready),
-      .wave_o             (wave),
-      .wave_id_i          (wave_id),
-      .wave_done_i        (wave_done),
-      .wave_done_id_i     (wave_done_id),
-      .tap_root_i         (tap_root),
-      .tap_node_i         (tap_node),
-      .probe_rsp_i        (probe_rsp),
-      .ecc_event_o        ()
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .slot_i                 (slot),
+      .chunk_frames_i         (CHUNK_W'(CHUNK_FRAMES)),
+      .others_wait_i          (1'b0),
+      .walk_valid_i           (walk_valid),
+      .walk_ready_o           (walk_ready),
+      .walk_i                 (walk),
+      .walk_done_o            (walk_done),
+      .walk_rsp_o             (walk_rsp),
+      .busy_o                 (walk_busy),
+      .wave_valid_o           (walk_wave_valid),
+      .wave_soon_o            (walk_wave_soon),
+      .wave_soon_unless_wait_o(walk_wave_soon_unless_wait),
+      .wave_ready_i           (wave_ready),
+      .wave_o                 (walk_wave),
+      .wave_id_i              (wave_id),
+      .wave_done_i            (wave_done),
+      .wave_done_id_i         (wave_done_id),
+      .tap_root_i             (tap_root),
+      .tap_node_i             (tap_node),
+      .probe_rsp_i            (probe_rsp),
+      .ecc_event_o            ()
   );
   // verilator lint_on PINCONNECTEMPTY
+
+  // WAVE SELECT
+  // As in the top, with no other partition waiting.
+  assign wave_valid = walk_busy ? walk_wave_valid : engine_wave_valid;
+  assign wave_soon = walk_busy ? walk_wave_soon || (walk_wave_valid && !wave_ready)
+      || walk_wave_soon_unless_wait : engine_wave_soon;
+  assign wave = walk_busy ? walk_wave : engine_wave;
+  assign engine_wave_ready = !walk_busy && wave_ready;
 
   // GRANT PORT
   // Each command is granted as soon as init is done and the one before has

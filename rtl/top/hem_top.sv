@@ -611,37 +611,52 @@ module hem_top
   );
 
   // RANGE WALK
-  // The walk sits between the engine's waves and the sequencer, so the
-  // scrubber's write detection sees the waves of both.
+  logic      walk_busy;
+  logic      walk_wave_valid;
+  logic      walk_wave_soon;
+  logic      walk_wave_soon_unless_wait;
+  hem_wave_t walk_wave;
+
   hem_range_walk #(
       .CFG(CFG)
   ) u_range_walk (
-      .clk                (clk),
-      .rst_n              (rst_sync_n),
-      .slot_i             (slot),
-      .chunk_frames_i     (walk_chunk),
-      .others_wait_i      (others_wait),
-      .walk_valid_i       (walk_valid),
-      .walk_ready_o       (walk_ready),
-      .walk_i             (walk),
-      .walk_done_o        (walk_done),
-      .walk_rsp_o         (walk_rsp),
-      .engine_wave_valid_i(engine_wave_valid),
-      .engine_wave_soon_i (engine_wave_soon),
-      .engine_wave_ready_o(engine_wave_ready),
-      .engine_wave_i      (engine_wave),
-      .wave_valid_o       (wave_valid),
-      .wave_soon_o        (wave_soon),
-      .wave_ready_i       (wave_ready),
-      .wave_o             (wave),
-      .wave_id_i          (wave_id),
-      .wave_done_i        (wave_done),
-      .wave_done_id_i     (wave_done_id),
-      .tap_root_i         (tap_root),
-      .tap_node_i         (tap_node),
-      .probe_rsp_i        (probe_rsp),
-      .ecc_event_o        (update_ecc_event[3:2])
+      .clk                    (clk),
+      .rst_n                  (rst_sync_n),
+      .slot_i                 (slot),
+      .chunk_frames_i         (walk_chunk),
+      .others_wait_i          (others_wait),
+      .walk_valid_i           (walk_valid),
+      .walk_ready_o           (walk_ready),
+      .walk_i                 (walk),
+      .walk_done_o            (walk_done),
+      .walk_rsp_o             (walk_rsp),
+      .busy_o                 (walk_busy),
+      .wave_valid_o           (walk_wave_valid),
+      .wave_soon_o            (walk_wave_soon),
+      .wave_soon_unless_wait_o(walk_wave_soon_unless_wait),
+      .wave_ready_i           (wave_ready),
+      .wave_o                 (walk_wave),
+      .wave_id_i              (wave_id),
+      .wave_done_i            (wave_done),
+      .wave_done_id_i         (wave_done_id),
+      .tap_root_i             (tap_root),
+      .tap_node_i             (tap_node),
+      .probe_rsp_i            (probe_rsp),
+      .ecc_event_o            (update_ecc_event[3:2])
   );
+
+  // WAVE SELECT
+  // The walk's waves go to the sequencer from its acceptance to its done
+  // pulse, and the engine's at all other times. The scrubber's write
+  // detection watches the selected waves, so it sees both. The walk's offer
+  // hint comes from its registers and is completed here with the sequencer's
+  // ready and the scheduler's others_wait, both registers, so that no path
+  // runs through the walk from an input to the hint.
+  assign wave_valid = walk_busy ? walk_wave_valid : engine_wave_valid;
+  assign wave_soon = walk_busy ? walk_wave_soon || (walk_wave_valid && !wave_ready)
+      || (walk_wave_soon_unless_wait && !others_wait) : engine_wave_soon;
+  assign wave = walk_busy ? walk_wave : engine_wave;
+  assign engine_wave_ready = !walk_busy && wave_ready;
 
   // SCRUBBER
   hem_scrub #(
@@ -677,6 +692,12 @@ module hem_top
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  assert property (@(posedge clk) disable iff (!rst_sync_n) walk_valid |-> !engine_wave_valid)
+  else $error("walk offered with an engine wave pending");
+
+  assert property (@(posedge clk) disable iff (!rst_sync_n) walk_busy |-> !engine_wave_ready)
+  else $error("engine wave taken during a walk");
+
   for (genvar lane = 0; lane < 2; lane++) begin : g_lane_assert
     assert property (@(posedge clk) disable iff (!rst_sync_n) !init_done |-> !req_ready_o[lane])
     else $error("lane %0d ready before init done", lane);

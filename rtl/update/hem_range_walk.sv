@@ -1,4 +1,4 @@
-// Range rewriter: covered-interval walk between the engine and the maintenance sequencer.
+// Range rewriter: covered-interval walk, offering its waves to the maintenance sequencer.
 module hem_range_walk
   import hem_pkg::*;
 #(
@@ -15,12 +15,10 @@ module hem_range_walk
     input  hem_walk_req_t                                       walk_i,
     output logic                                                walk_done_o,
     output hem_walk_rsp_t                                       walk_rsp_o,
-    input  logic                                                engine_wave_valid_i,
-    input  logic                                                engine_wave_soon_i,
-    output logic                                                engine_wave_ready_o,
-    input  hem_wave_t                                           engine_wave_i,
+    output logic                                                busy_o,
     output logic                                                wave_valid_o,
     output logic                                                wave_soon_o,
+    output logic                                                wave_soon_unless_wait_o,
     input  logic                                                wave_ready_i,
     output hem_wave_t                                           wave_o,
     input  logic           [WAVE_ID_W-1:0]                      wave_id_i,
@@ -76,21 +74,29 @@ module hem_range_walk
   // A chunk ends at the next node boundary once it has held the engine for B
   // frames, or as soon as another partition waits. Every batch boundary
   // comes after a finished node, so a chunk always makes progress.
+  // The chunk length is registered because the offer hint depends on it and
+  // must leave this unit from registers. A write of the length therefore takes
+  // effect a cycle later.
   logic [FRAMES_W-1:0] frames_q;
+  logic [ CHUNK_W-1:0] chunk_frames_q;
   logic                chunk_over;
   logic                chunk_end;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      frames_q <= '0;
-    end else if (walk_accept) begin
-      frames_q <= walk_i.frames;
-    end else if (state_q != S_IDLE && slot_i == '0 && frames_q != '1) begin
-      frames_q <= frames_q + 1'b1;
+      frames_q       <= '0;
+      chunk_frames_q <= CHUNK_W'(1);
+    end else begin
+      chunk_frames_q <= chunk_frames_i;
+      if (walk_accept) begin
+        frames_q <= walk_i.frames;
+      end else if (state_q != S_IDLE && slot_i == '0 && frames_q != '1) begin
+        frames_q <= frames_q + 1'b1;
+      end
     end
   end
 
-  assign chunk_over = frames_q >= FRAMES_W'(chunk_frames_i);
+  assign chunk_over = frames_q >= FRAMES_W'(chunk_frames_q);
   assign chunk_end  = chunk_over || others_wait_i;
 
   // WAVES IN FLIGHT
@@ -269,6 +275,8 @@ module hem_range_walk
   logic                                  walk_valid;
   logic                                  walk_soon;
   logic                                  offer_next;
+  logic                                  offer_unless_wait;
+  logic                                  fast_ready;
   hem_wave_t                             walk_wave;
   logic      [LANES-1:0][MAX_STAGES-1:0] leaf_mask;
   logic                                  leaves_only;
@@ -291,7 +299,12 @@ module hem_range_walk
   assign leaves_only = pend != '0 && (pend & ~leaf_mask) == '0;
   assign leaf_load = fast || (state_q == S_JUDGE && leaf_idle && !lane_retry
       && !(dual_q && path_bad) && root_valid && leaves_only);
-  assign leaf_capture = fast || (state_q == S_JUDGE && leaf_idle);
+  // The leaf words are copied whenever a fast batch is possible, whether or
+  // not the chunk ends, because others_wait_i would otherwise drive the
+  // enable of every buffered bit. The copy is read only after a load of
+  // leaves, which always comes with a copy, and is never taken while leaves
+  // are pending.
+  assign leaf_capture = fast_ready || (state_q == S_JUDGE && leaf_idle);
   assign leaf_offer = state_q == S_CAPTURE || state_q == S_JUDGE || state_q == S_DRAIN
       || state_q == S_READ_WAIT;
 
@@ -332,16 +345,21 @@ module hem_range_walk
 
   assign wave_accept = walk_valid && wave_ready_i;
 
-  assign fast = state_q == S_CAPTURE && captured && ahead_ready && ahead_go && !dual_q
-      && lane_bad == '0 && root_valid && (pend & ~leaf_mask) == '0 && leaf_idle && !chunk_end;
+  assign fast_ready = state_q == S_CAPTURE && captured && ahead_ready && ahead_go && !dual_q
+      && lane_bad == '0 && root_valid && (pend & ~leaf_mask) == '0 && leaf_idle;
+  assign fast = fast_ready && !chunk_end;
 
+  // OFFER HINT
   // States that offer a wave in the next cycle, as the state machine below
-  // moves. The sequencer reads this in the cycle before slot 0.
-  assign offer_next = (state_q == S_PROBE && !probe_accept) ||
-      (state_q == S_WRITE && !write_accept) || (state_q == S_READ && !read_accept) ||
-      state_q == S_RESUME || state_q == S_BUILD || fast ||
+  // moves. The sequencer reads the hint in the cycle before slot 0 and
+  // registers its ready from it, so the hint is made from registers only. The
+  // top adds two parts: a wave on offer that is not taken stays on offer, and
+  // a probe that others_wait_i would stop goes ahead only while no other
+  // partition waits.
+  assign offer_next = state_q == S_RESUME || state_q == S_BUILD ||
       (state_q == S_JUDGE && leaf_idle && (lane_retry || (!path_fail && dual_q && path_bad))) ||
-      (state_q == S_NEXT && !sep_beyond && !(chunk_end && (sep_addr_q > req_q.from || hint_room)));
+      (state_q == S_NEXT && !sep_beyond && !(sep_addr_q > req_q.from || hint_room));
+  assign offer_unless_wait = !chunk_over && (fast_ready || (state_q == S_NEXT && !sep_beyond));
 
   // CONTROL
   logic          done_q;
@@ -587,15 +605,17 @@ module hem_range_walk
   assign walk_done_o = done_q;
   assign walk_rsp_o  = rsp_q;
 
-  // WAVE MUX
-  // Engine waves pass straight through while no walk runs.
+  // WAVE OFFER
+  // The walk owns the sequencer's wave port from acceptance to its done
+  // pulse. The top selects the engine's waves while it does not.
   logic walk_busy;
 
-  assign walk_busy = state_q != S_IDLE || done_q;
-  assign wave_valid_o = walk_busy ? walk_valid : engine_wave_valid_i;
-  assign wave_soon_o = walk_busy ? walk_soon : engine_wave_soon_i;
-  assign wave_o = walk_busy ? walk_wave : engine_wave_i;
-  assign engine_wave_ready_o = !walk_busy && wave_ready_i;
+  assign walk_busy               = state_q != S_IDLE || done_q;
+  assign busy_o                  = walk_busy;
+  assign wave_valid_o            = walk_valid;
+  assign wave_soon_o             = walk_soon;
+  assign wave_soon_unless_wait_o = offer_unless_wait;
+  assign wave_o                  = walk_wave;
 
   // ANSWER WAIT
   // A probe is answered, and a read is done, within the lookup latency of its
@@ -628,13 +648,13 @@ module hem_range_walk
   ))
   else $error("hem_range_walk: walk request withdrawn or changed before it was accepted");
 
-  assert property (@(posedge clk) disable iff (!rst_n) walk_valid_i |-> !engine_wave_valid_i)
-  else $error("hem_range_walk: walk offered with an engine wave pending");
+  // The whole hint, as the top completes it.
+  logic soon_whole;
 
-  assert property (@(posedge clk) disable iff (!rst_n) walk_busy |-> !engine_wave_ready_o)
-  else $error("hem_range_walk: engine wave taken during a walk");
+  assign soon_whole = walk_soon || (walk_valid && !wave_ready_i)
+      || (offer_unless_wait && !others_wait_i);
 
-  assert property (@(posedge clk) disable iff (!rst_n) walk_busy && !walk_soon |=> !walk_valid)
+  assert property (@(posedge clk) disable iff (!rst_n) walk_busy && !soon_whole |=> !walk_valid)
   else $error("hem_range_walk: wave offered without the hint a cycle before");
 
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -112,13 +112,13 @@ module hem_walk_rewrite
     end
   end
 
+  // The word is taken in every cycle and read only behind tap_valid_q, so
+  // that the select, which comes from the taps' own fields, drives no enable.
   always_ff @(posedge clk) begin
-    if (any_tap) begin
-      tap_stage_q <= tap_stage;
-      tap_ptr_q   <= tap_word.ptr;
-      tap_bad_q   <= tap_word.ecc == ECC_UNCORRECTABLE;
-      tap_node_q  <= tap_word.node;
-    end
+    tap_stage_q <= tap_stage;
+    tap_ptr_q   <= tap_word.ptr;
+    tap_bad_q   <= tap_word.ecc == ECC_UNCORRECTABLE;
+    tap_node_q  <= tap_word.node;
   end
 
   // ENTRY COMPARE

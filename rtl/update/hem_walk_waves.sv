@@ -24,9 +24,9 @@ module hem_walk_waves
     input logic probe_i,
     input logic write_i,
     input logic read_i,
-    input logic offer_next_i,  // a probe, read or write wave is on offer in the next cycle
+    input logic offer_next_i,  // a state that offers a wave in the next cycle
     output logic valid_o,
-    output logic soon_o,  // a wave is on offer in the next cycle
+    output logic soon_o,  // a wave is on offer in the next cycle, besides the one now
     input logic ready_i,
     output hem_wave_t wave_o,
     output logic probe_accept_o,
@@ -208,7 +208,9 @@ module hem_walk_waves
   assign leaf_accept_o  = accept && leaf_hold_q;
 
   // A held leaf write hides the wave of the state behind it, so either counts.
-  assign soon_o = leaf_start || (leaf_hold_q && !leaf_accept_o) || offer_next_i;
+  // The wave on offer now is left out of the hint, because it stays on offer
+  // only if the ready, an input, does not take it.
+  assign soon_o = leaf_start || (leaf_hold_q && (probe_i || write_i || read_i)) || offer_next_i;
 
   logic unused_ok;
   assign unused_ok = ^{req_i.from, req_i.to, req_i.below, req_i.len, req_i.value, req_i.frames};

@@ -57,13 +57,18 @@ module tb;
   logic walk_ready;
   hem_walk_req_t walk_req = '0;
   logic walk_done;
-  logic wave_soon;  // read by the rewriter's own check only
+  logic wave_soon;  // read by the hint check only
   hem_walk_rsp_t walk_rsp;
   logic engine_wave_valid = 1'b0;
   logic engine_wave_ready;
   hem_wave_t engine_wave = '0;
   logic wave_valid;
   hem_wave_t wave;
+  logic walk_busy;
+  logic walk_wave_valid;
+  logic walk_wave_soon;
+  logic walk_wave_soon_unless_wait;
+  hem_wave_t walk_wave;
   logic wave_done = 1'b0;
   logic [WAVE_ID_W-1:0] wave_done_id = '0;
   hem_tap_root_t [1:0] tap_root = '0;
@@ -74,32 +79,38 @@ module tb;
   hem_range_walk #(
       .CFG(CFG)
   ) dut (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .slot_i             (slot),
-      .chunk_frames_i     (chunk_frames),
-      .others_wait_i      (others_waiting),
-      .walk_valid_i       (walk_valid),
-      .walk_ready_o       (walk_ready),
-      .walk_i             (walk_req),
-      .walk_done_o        (walk_done),
-      .walk_rsp_o         (walk_rsp),
-      .engine_wave_valid_i(engine_wave_valid),
-      .engine_wave_soon_i (engine_wave_valid),
-      .engine_wave_ready_o(engine_wave_ready),
-      .engine_wave_i      (engine_wave),
-      .wave_valid_o       (wave_valid),
-      .wave_soon_o        (wave_soon),
-      .wave_ready_i       (wave_ready),
-      .wave_o             (wave),
-      .wave_id_i          (wave_id),
-      .wave_done_i        (wave_done),
-      .wave_done_id_i     (wave_done_id),
-      .tap_root_i         (tap_root),
-      .tap_node_i         (tap_node),
-      .probe_rsp_i        (probe_rsp),
-      .ecc_event_o        (ecc_event)
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .slot_i                 (slot),
+      .chunk_frames_i         (chunk_frames),
+      .others_wait_i          (others_waiting),
+      .walk_valid_i           (walk_valid),
+      .walk_ready_o           (walk_ready),
+      .walk_i                 (walk_req),
+      .walk_done_o            (walk_done),
+      .walk_rsp_o             (walk_rsp),
+      .busy_o                 (walk_busy),
+      .wave_valid_o           (walk_wave_valid),
+      .wave_soon_o            (walk_wave_soon),
+      .wave_soon_unless_wait_o(walk_wave_soon_unless_wait),
+      .wave_ready_i           (wave_ready),
+      .wave_o                 (walk_wave),
+      .wave_id_i              (wave_id),
+      .wave_done_i            (wave_done),
+      .wave_done_id_i         (wave_done_id),
+      .tap_root_i             (tap_root),
+      .tap_node_i             (tap_node),
+      .probe_rsp_i            (probe_rsp),
+      .ecc_event_o            (ecc_event)
   );
+
+  // WAVE SELECT
+  // The top's select between the engine's waves and the walk's.
+  assign wave_valid = walk_busy ? walk_wave_valid : engine_wave_valid;
+  assign wave_soon = walk_busy ? walk_wave_soon || (walk_wave_valid && !wave_ready)
+      || (walk_wave_soon_unless_wait && !others_waiting) : engine_wave_valid;
+  assign wave = walk_busy ? walk_wave : engine_wave;
+  assign engine_wave_ready = !walk_busy && wave_ready;
 
   // ERROR EVENTS
   // Copies of the word that stopped a walk, as the walk reports them.
@@ -406,11 +417,22 @@ module tb;
     end
   end
 
-  // PASS-THROUGH CHECK
-  // While no walk runs the DUT is a wire between the engine and the sequencer.
+  // HINT CHECK
+  // A walk wave is offered only after the hint in the cycle before.
+  logic hint_missing_q = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst_n && hint_missing_q) begin
+      check(!walk_wave_valid, "walk wave offered without the hint a cycle before");
+    end
+    hint_missing_q <= rst_n && walk_busy && !wave_soon;
+  end
+
+  // IDLE CHECK
+  // While no walk runs the DUT leaves the wave port to the engine.
   always @(posedge clk) begin
     if (rst_n && engine_phase) begin
-      check(wave_valid == engine_wave_valid && wave == engine_wave
+      check(!walk_busy && wave_valid == engine_wave_valid && wave == engine_wave
             && engine_wave_ready == wave_ready, "engine wave not passed through");
     end
   end
@@ -533,7 +555,7 @@ module tb;
       end
     end
     if (in_walk) begin
-      check(!engine_wave_ready, "engine wave ready during a walk");
+      check(walk_busy && !engine_wave_ready, "engine wave ready during a walk");
     end
   end
 
