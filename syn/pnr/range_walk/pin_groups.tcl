@@ -52,13 +52,14 @@ foreach register [get_cells -filter "is_sequential == true" *] {
   }
   foreach port $inputs {
     incr port_uses($port)
-    set port_lane($port) $register_lane
+    set port_lane($port,$register_lane) 1
   }
   lappend capture_ports $register_lane $inputs
 }
 
 # A port that reaches one register alone belongs to that register's group.
-# The ports that reach several, the select fields, go to the lane's corner.
+# The ports that reach several registers of one lane, the select fields, go
+# to the lane's corner, and those that reach both lanes to the placer.
 set groups 0
 set grouped 0
 foreach lane $lanes {
@@ -82,8 +83,12 @@ foreach {lane inputs} $capture_ports {
   }
 }
 foreach port [array names port_uses] {
-  if {![info exists port_grouped($port)]} {
-    lappend lane_control($port_lane($port)) $port
+  if {[info exists port_grouped($port)]} {
+    continue
+  }
+  set both [expr {[info exists port_lane($port,0)] && [info exists port_lane($port,1)]}]
+  if {!$both} {
+    lappend lane_control([expr {[info exists port_lane($port,0)] ? 0 : 1}]) $port
   }
 }
 
