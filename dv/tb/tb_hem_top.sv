@@ -29,6 +29,7 @@ module tb_hem_top;
   `include "hem_top_host_tests.svh"
   `include "hem_top_check_tests.svh"
   `include "hem_top_field_tests.svh"
+  `include "hem_top_race_tests.svh"
 
   // MAIN
   initial begin

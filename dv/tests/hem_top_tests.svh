@@ -1399,6 +1399,7 @@
     if (host_number(name) != 0) test_go = host_number(name);
     if (check_number(name) != 0) test_go = check_number(name);
     if (field_number(name) != 0) test_go = field_number(name);
+    if (race_number(name) != 0) test_go = race_number(name);
     if (test_go == 0) finish_fail({"unknown test ", name});
     wait (test_go == 0);
     final_checks();
