@@ -135,7 +135,7 @@
   // no lookup reads it. Lookups run at full rate on the targets throughout.
   localparam int unsigned RACE_VRF = 8;
   localparam int unsigned RACE_VRFS = 240;
-  localparam int unsigned RACE_SPACING = 14;  // words between planted targets
+  localparam int unsigned RACE_SPACING = 15;  // words between planted targets
   localparam int unsigned RACE_HOLD = 8;  // words short of a target read when the hold is asked
   localparam int unsigned RACE_TRIES = 24;
   localparam int unsigned RACE_PART = 0;
@@ -305,11 +305,11 @@
       rung = submitted[RACE_PART][$].doorbell_cycle;
     end
     entry.delay = int'(longint'(enabled) - longint'(rung));
-    wait_stored(RACE_PART);
 
-    // The scrubber goes on past the target before it is held again
+    // The scrubber is held again two words past the target, by when its
+    // decision on the target has been taken
     start = cyc;
-    while (race_pos <= int'(word)) begin
+    while (race_pos < int'(word) + 2) begin
       @(posedge clk);
       if (cyc - start > 20000) begin
         fail($sformatf("scrubber did not pass word %0d", word));
@@ -317,6 +317,7 @@
       end
     end
     reg_write(REG_SCRUB_CTRL, 32'h0);
+    wait_stored(RACE_PART);
     repeat (8 * FRAME) @(posedge clk);
     settle_waves();
     inject.armed = 1'b0;
@@ -327,21 +328,22 @@
     entry.write_cycle = follow[word].engine_cycle;
     entry.read_after = 1'b0;
     entry.read_offset = 0;
+    // A slot read of the target after the engine's write is the
+    // scrubber's, because the command's own probe comes before its write.
+    // One before it may be either.
     foreach (race_target_reads[i]) begin
-      if (race_target_reads[i] > entry.write_cycle) begin
-        if (!entry.read_after) entry.read_offset = longint'(race_target_reads[i] - entry.write_cycle);
+      if (race_target_reads[i] > entry.write_cycle && !entry.read_after) begin
+        entry.read_offset = longint'(race_target_reads[i] - entry.write_cycle);
         entry.read_after = 1'b1;
-      end else begin
-        entry.read_offset = -longint'(entry.write_cycle - race_target_reads[i]);
       end
     end
     if (follow[word].old_before[0] != 0) entry.outcome = 0;
     else if (follow[word].repairs[0] != 0) entry.outcome = 2;
     else entry.outcome = 1;
-    note($sformatf("race word %0d (vrf %0d, %s): restart %0d cycles after the doorbell, %0d words short, scrubber read %0d cycles %s the write, %s",
+    note($sformatf("race word %0d (vrf %0d, %s): restart %0d cycles after the doorbell, %0d words short, scrubber read %s, %s",
                    word, vrf, delete_cmd ? "delete" : "insert", entry.delay, entry.gap,
-                   (entry.read_offset < 0) ? -entry.read_offset : entry.read_offset,
-                   entry.read_after ? "after" : "before",
+                   entry.read_after ? $sformatf("%0d cycles after the write", entry.read_offset) :
+                   "before the write",
                    (entry.outcome == 0) ? "written back first" : (entry.outcome == 1) ?
                    "write-back dropped" : "engine's word written back"));
     note(follow_text(word));
@@ -482,7 +484,7 @@
     feed_start();
     repeat (2 * LATENCY) @(posedge clk);
     measure_start();
-    sweep_span = 17 * FRAME;
+    sweep_span = 13 * FRAME;
     foreach (targets[i]) begin
       bit delete_cmd = i % 2 == 1;
       int unsigned base = delete_cmd ? lead[1] : lead[0];
@@ -493,7 +495,7 @@
         continue;
       end
       // Restarts spread from well before the doorbell's write to after it
-      sweep_low = 21 * FRAME;
+      sweep_low = 16 * FRAME;
       delay = int'(base) - int'(sweep_low) + int'((i / 2) * sweep_span / ((targets.size() + 1) / 2));
       race_try(targets[i], vrf_at[targets[i]], delete_cmd, delay);
       tried++;
@@ -513,9 +515,13 @@
              after.uncorrectable - window_start.uncorrectable, after.lost - window_start.lost,
              after.dropped - window_start.dropped);
     begin
-      string offsets = "";
-      foreach (race_log[i]) offsets = {offsets, $sformatf(" %0d", race_log[i].read_offset)};
-      $display("MEASURE scrub_race: scrubber read less engine write, cycles:%s", offsets);
+      string delays = "";
+      foreach (race_log[i]) begin
+        delays = {delays, $sformatf(" %0d:%s", race_log[i].delay, (race_log[i].outcome == 0) ?
+                                    "first" : (race_log[i].outcome == 1) ? "dropped" : "after")};
+      end
+      $display("MEASURE scrub_race: restart less doorbell in cycles, and what the scrubber did:%s",
+               delays);
     end
     if (after.corrected - window_start.corrected != tried + skipped ||
         after.uncorrectable != window_start.uncorrectable ||
@@ -936,7 +942,9 @@
   // UPDATES ON ENTRY BOUNDARIES
   // Routes are drawn in a small block of each family's space so that many
   // share endpoints: a route starting right after another ends, ending right
-  // before another starts, sharing a start or an end, or nested. The table
+  // before another starts, sharing a start or an end, or nested. Short
+  // routes cover many leaves and are walked, and IPv6 routes longer than
+  // /64 go to the overflow table beside the tree entries they share. The table
   // grows until its leaves split up to a root two levels high and is then
   // deleted whole, which merges and borrows back down to an empty tree.
   // Each command runs alone, and while it runs both lanes look up at full
@@ -980,7 +988,7 @@
   endfunction
 
   function automatic bit edge_inside(logic family, int unsigned vrf, addr_t prefix, int unsigned len);
-    return len >= edge_block_len(family) + 1 && len <= edge_bits(family) &&
+    return len >= edge_block_len(family) + 1 && len <= family_bits(family) &&
         contains(edge_block(family, vrf), edge_block_len(family), prefix);
   endfunction
 
@@ -992,7 +1000,7 @@
     int unsigned bits = edge_bits(family);
     int unsigned low = edge_block_len(family) + 8;
     for (int unsigned attempt = 0; attempt < 50; attempt++) begin
-      int unsigned kind = (t.size() == 0) ? 0 : $urandom_range(5);
+      int unsigned kind = (t.size() == 0) ? 0 : $urandom_range(7);
       route_key_t key;
       addr_t start;
       addr_t last;
@@ -1022,10 +1030,20 @@
             if (len > bits) len = bits;
             prefix = (last - edge_size(family, len) + family_step(family)) & len_mask(len);
           end
-          default: begin  // inside it
+          5: begin  // inside it
             if (len <= key_len) len = key_len + 1;
             if (len > bits) len = bits;
             prefix = (start | (gen.random_address(family) & ~len_mask(key_len))) & len_mask(len);
+          end
+          6: begin  // covering many leaves, so that its range is walked
+            len = $urandom_range(edge_block_len(family) + 6, edge_block_len(family) + 2);
+          end
+          default: begin  // an IPv6 route longer than /64 at a start of the table
+            if (family == FAM_V6) begin
+              len = $urandom_range(V6_BITS, V6_TREE_BITS + 1);
+              prefix = (start | (gen.random_address(family) & ~len_mask(V6_TREE_BITS))) &
+                  len_mask(len);
+            end
           end
         endcase
         prefix = prefix & len_mask(len);
