@@ -1101,12 +1101,16 @@
     tree_shape_t  shape;
     route_key_t   routes[$];
     string        name = family ? "IPv6" : "IPv4";
+    int unsigned  covering = 0;
+    int unsigned  overflow = 0;
     check_tree(vrf, family, shape);
     for (int unsigned n = 0; n < EDGE_ROUTES[family]; n++) begin
       addr_t       prefix;
       int unsigned len;
       edge_route(family, vrf, prefix, len);
       if (len == 0) continue;
+      if (len <= edge_block_len(family) + 6) covering++;
+      if (len > edge_bits(family)) overflow++;
       edge_command(family, vrf, gen.make_cmd(OP_INSERT, family, vrf, to_key(family, prefix, '0),
                                              len, 20'($urandom)), shape);
       // Now and then a replace of a route of the table
@@ -1121,6 +1125,11 @@
     note($sformatf("%s table of %0d routes, root at stage %0d, %0d leaves", name,
                    model.get_table(vrf, family).size(), shape.root_stage,
                    shape.nodes[LAST_STAGE].size()));
+    $display("MEASURE update_edges %s: %0d covering routes and %0d overflow routes inserted",
+             name, covering, overflow);
+    if (covering == 0 || (family == FAM_V6 && overflow == 0)) begin
+      fail($sformatf("%s: no covering or no overflow route drawn", name));
+    end
     t = model.get_table(vrf, family);
     foreach (t.routes[key]) routes.push_back(key);
     routes.shuffle();
