@@ -116,27 +116,30 @@
   // Each target is the IPv4 root leaf of a VRF of its own, holding one flip
   // in lane 0's copy. SCRUB_PERIOD is written as 1 and runs as 2, so the
   // scrubber also takes one frame in two while the engine offers waves. For
-  // each target the scrubber is held a few words short of it, and the
-  // command that rewrites the leaf (an insert of a host route or the delete
-  // of the planted one) and the scrubber's restart are started at a spread
-  // of distances, so that the engine's write lands in the frames before,
-  // at and after the scrubber's read of the word. The engine's write puts a
-  // flip of its own in lane 1's copy, so every target gives exactly one
-  // correction in the pass, and its writes at both memories tell what the
-  // scrubber did:
+  // each target the scrubber is held a few words short of it. The command
+  // that rewrites the leaf (an insert of a host route or the delete of the
+  // planted one) and the scrubber's restart are then started at a spread of
+  // distances, so that the engine's write lands in the frames before, at
+  // and after the scrubber's read of the word. The scrubber is held again
+  // two words past the target, once its decision on the target is taken.
+  // The engine's write puts a flip of its own in lane 1's copy, so every
+  // target gives exactly one correction, and the writes of the word at both
+  // memories tell what the scrubber did:
   //
-  //   read before the engine's write, write-back served first    old word written back, then the write
-  //   read before the engine's write, write-back dropped         no other write (SCRUB_DROPPED)
-  //   read after the engine's write                              the engine's word written back
+  // - read before the engine's write and written back first: the old word,
+  //   then the engine's,
+  // - read before the engine's write and dropped: the engine's word alone,
+  //   counted in SCRUB_DROPPED,
+  // - read after the engine's write: the engine's word, then the same again.
   //
-  // The old word must never be written after the engine's write. Which of
-  // the three applies is checked against the scrubber's reads of the word,
-  // seen at lane 0's memory in the frame phase of the reserved slot, where
-  // no lookup reads it. Lookups run at full rate on the targets throughout.
+  // The old word must never be written after the engine's write. Which case
+  // applies is checked against the scrubber's reads of the word, seen at
+  // lane 0's memory in the frame phase of the reserved slot, where no lookup
+  // reads it. Lookups run at full rate on the targets throughout.
   localparam int unsigned RACE_VRF = 8;
   localparam int unsigned RACE_VRFS = 240;
   localparam int unsigned RACE_SPACING = 15;  // words between planted targets
-  localparam int unsigned RACE_HOLD = 8;  // words short of a target read when the hold is asked
+  localparam int unsigned RACE_HOLD = 8;  // words short of the target when the hold is asked
   localparam int unsigned RACE_TRIES = 24;
   localparam int unsigned RACE_PART = 0;
 
