@@ -15,75 +15,109 @@ module hem_ovf_table
 
   localparam int unsigned ENTRIES = CFG.ovf_entries;
   localparam int unsigned KEY_BITS = CFG.ovf_key_w;
+  localparam int unsigned LEN_LOW = CFG.key_w6 + 1;
+  localparam int unsigned CLASSES = KEY_W - CFG.key_w6;
+  localparam int unsigned LEN_CLASS_W = CLASSES > 1 ? $clog2(CLASSES) : 1;
   // Entries hold routes longer than the tree key, so these top bits are
   // always compared and need no mask.
   localparam int unsigned FIXED_BITS = (CFG.key_w6 < KEY_BITS) ? CFG.key_w6 : KEY_BITS;
   localparam int unsigned MASK_BITS = KEY_BITS - FIXED_BITS;
 
-  // ENTRY STORAGE
-  // The compare reads the key part in a lookup's first cycle, the length
-  // copy one cycle later and the result copy three cycles later. Each copy is
-  // written that many cycles after the key part, so every read of a search
-  // sees the same table even when a write meets it.
-  logic [  ENTRIES-1:0]                entry_valid_q;
-  logic [  ENTRIES-1:0][    VRF_W-1:0] entry_vrf_q;
-  logic [  ENTRIES-1:0][ KEY_BITS-1:0] entry_prefix_q;
-  logic [  ENTRIES-1:0][    LEN_W-1:0] entry_len_q;
-  logic [  ENTRIES-1:0][MASK_BITS-1:0] entry_low_mask_q;
-  logic [  ENTRIES-1:0][ KEY_BITS-1:0] entry_mask;
-  logic [MASK_BITS-1:0]                write_mask;
-  logic [  ENTRIES-1:0][    LEN_W-1:0] data_len_q;
-  logic [  ENTRIES-1:0][    LEN_W-1:0] out_len_q;
-  logic [  ENTRIES-1:0][     NH_W-1:0] out_next_hop_q;
+  // WRITE REGISTER
+  // A write lands one cycle late, as the searches register their queries
+  // before the compare, so a search still meets the table as it was when
+  // the search arrived.
+  localparam int unsigned INDEX_W = ENTRIES > 1 ? $clog2(ENTRIES) : 1;
 
-  localparam int unsigned OUT_DELAY = 3;
+  typedef struct packed {
+    logic                   valid;
+    logic [VRF_W-1:0]       vrf;
+    logic [KEY_BITS-1:0]    prefix;
+    logic [LEN_CLASS_W-1:0] class_index;
+    logic [NH_W-1:0]        next_hop;
+  } stored_t;
+
+  logic                  write_q;
+  logic    [INDEX_W-1:0] write_index_q;
+  stored_t               write_entry_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_q <= 1'b0;
+    end else begin
+      write_q <= mnt_i.write;
+    end
+  end
 
   // Writes stay below ENTRIES (asserted), so the index bits above a smaller
   // table are left unused.
-  localparam int unsigned INDEX_W = ENTRIES > 1 ? $clog2(ENTRIES) : 1;
-  logic [INDEX_W-1:0] write_index;
-  assign write_index = mnt_i.index[INDEX_W-1:0];
+  always_ff @(posedge clk) begin
+    if (mnt_i.write) begin
+      write_index_q <= mnt_i.index[INDEX_W-1:0];
+      write_entry_q <= '{
+          valid: mnt_i.entry.valid,
+          vrf: mnt_i.entry.vrf,
+          prefix: mnt_i.entry.prefix[KEY_W-1-:KEY_BITS],
+          class_index: LEN_CLASS_W'(mnt_i.entry.len - LEN_W'(LEN_LOW)),
+          next_hop: mnt_i.entry.next_hop
+      };
+    end
+  end
 
-  typedef struct packed {
-    logic [INDEX_W-1:0]   index;
-    logic [LEN_W-1:0]     len;
-    logic [NH_W-1:0]      next_hop;
-  } late_write_t;
-
-  logic        [OUT_DELAY-1:0] late_write_q;
-  late_write_t [OUT_DELAY-1:0] late_q;
+  // ENTRY STORAGE
+  // The compare reads the key part and the class of the entries, the longest
+  // match a class copy one cycle later and the next hop copies two cycles
+  // later. Each copy is written that many cycles after the key part, so every
+  // read of a search sees the same table even when a write meets it.
+  logic [ENTRIES-1:0]                  entry_valid_q;
+  logic [ENTRIES-1:0][      VRF_W-1:0] entry_vrf_q;
+  logic [ENTRIES-1:0][   KEY_BITS-1:0] entry_prefix_q;
+  logic [ENTRIES-1:0][LEN_CLASS_W-1:0] entry_class_q;
+  logic [ENTRIES-1:0][   KEY_BITS-1:0] entry_mask;
+  logic [ENTRIES-1:0][LEN_CLASS_W-1:0] data_class_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       entry_valid_q <= '0;
-    end else if (mnt_i.write) begin
-      entry_valid_q[write_index] <= mnt_i.entry.valid;
+    end else if (write_q) begin
+      entry_valid_q[write_index_q] <= write_entry_q.valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (mnt_i.write) begin
-      entry_vrf_q[write_index] <= mnt_i.entry.vrf;
-      entry_prefix_q[write_index] <= mnt_i.entry.prefix[KEY_W-1-:KEY_BITS];
-      entry_len_q[write_index] <= mnt_i.entry.len;
-      entry_low_mask_q[write_index] <= write_mask;
+    if (write_q) begin
+      entry_vrf_q[write_index_q] <= write_entry_q.vrf;
+      entry_prefix_q[write_index_q] <= write_entry_q.prefix;
+      entry_class_q[write_index_q] <= write_entry_q.class_index;
     end
   end
 
   // LATE COPIES
+  localparam int unsigned HOP_DELAY = 2;
+
+  typedef struct packed {
+    logic [INDEX_W-1:0] index;
+    logic [NH_W-1:0]    next_hop;
+  } late_write_t;
+
+  logic        [  HOP_DELAY-1:0] late_write_q;
+  late_write_t [  HOP_DELAY-1:0] late_q;
+  logic        [LEN_CLASS_W-1:0] late_class_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       late_write_q <= '0;
     end else begin
-      late_write_q <= {late_write_q[OUT_DELAY-2:0], mnt_i.write};
+      late_write_q <= {late_write_q[HOP_DELAY-2:0], write_q};
     end
   end
 
   always_ff @(posedge clk) begin
-    if (mnt_i.write) begin
-      late_q[0] <= '{index: write_index, len: mnt_i.entry.len, next_hop: mnt_i.entry.next_hop};
+    if (write_q) begin
+      late_q[0] <= '{index: write_index_q, next_hop: write_entry_q.next_hop};
+      late_class_q <= write_entry_q.class_index;
     end
-    for (int unsigned stage = 1; stage < OUT_DELAY; stage++) begin
+    for (int unsigned stage = 1; stage < HOP_DELAY; stage++) begin
       if (late_write_q[stage-1]) begin
         late_q[stage] <= late_q[stage-1];
       end
@@ -92,22 +126,24 @@ module hem_ovf_table
 
   always_ff @(posedge clk) begin
     if (late_write_q[0]) begin
-      data_len_q[late_q[0].index] <= late_q[0].len;
-    end
-    if (late_write_q[OUT_DELAY-1]) begin
-      out_len_q[late_q[OUT_DELAY-1].index] <= late_q[OUT_DELAY-1].len;
-      out_next_hop_q[late_q[OUT_DELAY-1].index] <= late_q[OUT_DELAY-1].next_hop;
+      data_class_q[late_q[0].index] <= late_class_q;
     end
   end
 
   // PREFIX MASKS
   // A mask keeps the top len bits of the compared key. The top FIXED_BITS are
-  // always compared, so only the bits below them are stored, and the mask is
-  // built once on the write path rather than by a shifter per entry.
-  assign write_mask = MASK_BITS'(~({KEY_BITS{1'b1}} >> mnt_i.entry.len));
+  // always compared, and the bits below them are decoded from the class of
+  // each entry, once for both lanes.
+  function automatic logic [MASK_BITS-1:0] low_mask(logic [LEN_CLASS_W-1:0] class_index);
+    logic [MASK_BITS-1:0] mask;
+    for (int unsigned b = 0; b < MASK_BITS; b++) begin
+      mask[b] = LEN_LOW + 32'(class_index) + b >= KEY_BITS;
+    end
+    return mask;
+  endfunction
 
   for (genvar e = 0; e < ENTRIES; e++) begin : g_mask
-    assign entry_mask[e] = {{FIXED_BITS{1'b1}}, entry_low_mask_q[e]};
+    assign entry_mask[e] = {{FIXED_BITS{1'b1}}, low_mask(entry_class_q[e])};
   end
 
   // COMPARE PORTS
@@ -129,6 +165,10 @@ module hem_ovf_table
     end
   end
 
+  logic [LEN_CLASS_W-1:0] exact_class;
+
+  assign exact_class = LEN_CLASS_W'(probe_i.len - LEN_W'(LEN_LOW));
+
   for (genvar lane = 0; lane < 2; lane++) begin : g_port
     hem_ovf_match #(
         .CFG(CFG)
@@ -139,13 +179,14 @@ module hem_ovf_table
         .entry_vrf_i   (entry_vrf_q),
         .entry_prefix_i(entry_prefix_q),
         .entry_mask_i  (entry_mask),
-        .entry_len_i   (entry_len_q),
-        .data_len_i    (data_len_q),
-        .out_len_i     (out_len_q),
-        .out_next_hop_i(out_next_hop_q),
+        .entry_class_i (entry_class_q),
+        .data_class_i  (data_class_q),
+        .hop_write_i   (late_write_q[HOP_DELAY-1]),
+        .hop_index_i   (late_q[HOP_DELAY-1].index),
+        .hop_data_i    (late_q[HOP_DELAY-1].next_hop),
         .query_i       (port_query[lane]),
         .exact_i       (port_exact[lane]),
-        .exact_len_i   (probe_i.len),
+        .exact_class_i (exact_class),
         .result_o      (port_result[lane]),
         .index_o       (port_index[lane])
     );
@@ -240,13 +281,12 @@ module hem_ovf_table
 
   // One entry per {vrf, prefix, len}: a write must not duplicate another entry.
   always @(posedge clk) begin
-    if (rst_n && mnt_i.write && mnt_i.entry.valid) begin
+    if (rst_n && write_q && write_entry_q.valid) begin
       for (int unsigned e = 0; e < ENTRIES; e++) begin
-        if (OVF_IDX_W'(e) != mnt_i.index && entry_valid_q[e]
-            && entry_vrf_q[e] == mnt_i.entry.vrf && entry_len_q[e] == mnt_i.entry.len
-            && ((entry_prefix_q[e] ^ mnt_i.entry.prefix[KEY_W-1-:KEY_BITS])
-                & entry_mask[e]) == '0) begin
-          $error("hem_ovf_table: overflow write %0d duplicates entry %0d", mnt_i.index, e);
+        if (INDEX_W'(e) != write_index_q && entry_valid_q[e]
+            && entry_vrf_q[e] == write_entry_q.vrf && entry_class_q[e] == write_entry_q.class_index
+            && ((entry_prefix_q[e] ^ write_entry_q.prefix) & entry_mask[e]) == '0) begin
+          $error("hem_ovf_table: overflow write %0d duplicates entry %0d", write_index_q, e);
         end
       end
     end
