@@ -1205,6 +1205,46 @@ the root table itself would take a maintenance slot for every map write.
 The price is one read-modify-write of the map port per root write, which is
 at most one per frame.
 
+Overflow table
+--------------
+
+The overflow table (``hem_ovf_table``) holds the IPv6 routes longer than
+/64, one entry per ``{vrf, prefix, len}``. Each lane searches the shared
+entries in a pipeline of its own (``hem_ovf_match``), and lane 0 takes the
+exact-match probe in the bubble. The result of a query is registered four
+cycles after it arrives.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - 1
+     - query registered, the probe in place of lane 0's query
+   * - 2
+     - VRF and masked prefix compared with every entry, one match bit per
+       entry registered
+   * - 3
+     - a binary tree over the match bits keeps the matching entry of the
+       longer length at each node, and the winner's next hop is read from
+       the lane's RAM
+   * - 4
+     - result register
+
+- An entry stores its length as a class, the length less 65 in 6 bits. The
+  top 64 prefix bits are always compared, and the mask of the bits below
+  is decoded from the class, once for both lanes.
+- Two entries that match one key never share a length, so the tree's
+  winner is the longest match.
+- The next hops sit in a 512 x 20 ``hem_ram_1r1w`` per lane, so a search
+  reads only the winner's.
+- A write is registered before it lands, as the query is, so a search
+  meets the table as it was in the cycle the search arrived. The tree reads
+  a second copy of the class, written a cycle after the entry, and the next
+  hops are written two cycles after the entry. A tree that picks the word
+  written in the same cycle takes the written next hop from a register,
+  because the RAM leaves that read undefined.
+
 Memories
 --------
 
@@ -1231,10 +1271,14 @@ Memories
      - 2
      - 2 x VRFs
      - valid, next hop
-   * - Overflow table
+   * - Overflow table entries
      - 1, flops
      - 512
-     - valid, VRF, prefix, length, next hop
+     - valid, VRF, prefix, length class, second length class
+   * - Overflow table next hops
+     - 2, one per lane
+     - 512
+     - next hop
    * - Free lists
      - 1
      - per class
@@ -1432,7 +1476,8 @@ Each table is one memory of the walk, with its words numbered
 
 After the last default word the walk starts again at the first memory, and
 the pass counter is advanced when the decision for that last word is made.
-The overflow table is held in flops and is not scrubbed.
+The overflow table, its entries in flops and its next hops in the lanes'
+RAMs, is not scrubbed.
 
 The scrubber holds at most one offer, in registers: a read of the next word
 of the walk or a write-back. It raises the offer on its own, keeps it on the
