@@ -636,7 +636,11 @@
           record.ptr = PTR_W'(rows_to);
           root_word = rows_root_word(record, word_w);
           rows_moves++;
+          // The forced port is narrower than the encoded word, whose upper
+          // bits are zero.
+          /* verilator lint_off WIDTHTRUNC */
           force `HEM_ROWS_ROOT(l).wdata_i = root_word;
+          /* verilator lint_on WIDTHTRUNC */
           @(posedge clk);
           #1;
           release `HEM_ROWS_ROOT(l).wdata_i;
@@ -652,7 +656,11 @@
           rows_from = int'(`HEM_ROWS_LEAF(l, f).addr_i);
           leaf_address = rows_to;
           rows_moves++;
+          // The address is below the leaf memory's depth, so its upper bits
+          // are zero.
+          /* verilator lint_off WIDTHTRUNC */
           force `HEM_ROWS_LEAF(l, f).addr_i = leaf_address;
+          /* verilator lint_on WIDTHTRUNC */
           @(posedge clk);
           #1;
           release `HEM_ROWS_LEAF(l, f).addr_i;
@@ -880,7 +888,7 @@
       for (int f = 0; f < 2; f++) begin
         if (rows_reads[l][f] == 0) continue;
         $display("MEASURE %s: lane %0d %s leaves, %0d lookup reads, %0d in back-to-back cycles, of which %0d change 64-word block, %0d 256-word block, %0d 2048-word block",
-                 what, l, f ? "IPv6" : "IPv4", rows_reads[l][f], rows_pairs[l][f],
+                 what, l, f != 0 ? "IPv6" : "IPv4", rows_reads[l][f], rows_pairs[l][f],
                  rows_changed[l][f][0], rows_changed[l][f][1], rows_changed[l][f][2]);
         // At least three in four back-to-back reads change the deepest
         // block, where the phase runs one family alone
@@ -920,7 +928,7 @@
       for (int i = 0; i < rows_leaves[f].size(); i++) begin
         placed = {placed, $sformatf(" %0d", rows_leaves[f][i].word)};
       end
-      note($sformatf("%s root leaves at words%s", f ? "IPv6" : "IPv4", placed));
+      note($sformatf("%s root leaves at words%s", f != 0 ? "IPv6" : "IPv4", placed));
     end
     quiet_sweep(vrfs, 4);
 
@@ -933,7 +941,7 @@
     for (int f = 0; f < 2; f++) begin
       blocks[f] = rows_seen_block[f].num();
       $display("MEASURE lookup_rows: %s lookups read %0d of the %0d 2048-word blocks of the leaf memory",
-               f ? "IPv6" : "IPv4", blocks[f], (depth(CFG, 1'(f), LAST_STAGE) + 2047) / 2048);
+               f != 0 ? "IPv6" : "IPv4", blocks[f], (depth(CFG, 1'(f), LAST_STAGE) + 2047) / 2048);
       if (blocks[f] < (depth(CFG, 1'(f), LAST_STAGE) - ROWS_TOP_KEEP) / 2048) begin
         fail($sformatf("family %0d: lookups read only %0d 2048-word blocks", f, blocks[f]));
       end
@@ -1061,17 +1069,17 @@
   function automatic void edge_keys(logic family, int unsigned vrf, addr_t prefix, int unsigned len,
                                     tree_shape_t shape);
     hem_ref_table t = model.get_table(vrf, family);
-    route_key_t near[$];
+    route_key_t nearby[$];
     focus_keys.delete();
     wide_keys.delete();
     focus_around(focus_keys, vrf, family, prefix);
     focus_around(focus_keys, vrf, family, route_end(family, prefix, len));
     focus_around(focus_keys, vrf, family, route_end(family, prefix, len) + family_step(family));
-    foreach (t.routes[key]) near.push_back(key);
-    near.sort(x) with ((x[127:0] > prefix) ? x[127:0] - prefix : prefix - x[127:0]);
-    foreach (near[i]) begin
-      addr_t start = near[i][127:0];
-      addr_t last = route_end(family, start, int'(near[i][LEN_W+127:128]));
+    foreach (t.routes[key]) nearby.push_back(key);
+    nearby.sort(x) with ((x[127:0] > prefix) ? x[127:0] - prefix : prefix - x[127:0]);
+    foreach (nearby[i]) begin
+      addr_t start = nearby[i][127:0];
+      addr_t last = route_end(family, start, int'(nearby[i][LEN_W+127:128]));
       if (i >= EDGE_NEAR) break;
       focus_around(focus_keys, vrf, family, start);
       focus_around(focus_keys, vrf, family, last);
