@@ -8,15 +8,15 @@
 # figures is missing. A finished layout is judged again on every call
 # without being run again.
 #
-# The block target is the whole block at the reduced configuration, from a
-# flat synthesis of its own, and block_proof the same at the proof
-# configuration. Every other target is a unit at the full configuration,
-# from the netlist of its make synth run.
+# The block is laid out unit by unit: every unit of make synth at the full
+# configuration, from the netlist of its make synth run, and the whole block
+# at the proof configuration (block_proof), from a flat synthesis of its
+# own, which also holds the glue of the top and the lanes. The block target,
+# the whole block at the reduced configuration, is not part of make pnr: its
+# flat netlist is past the memory limit at floorplan.
 PNR_DIR = $(BUILD)/pnr
-PNR_TARGETS ?= block sched alloc maint_seq tree_engine range_walk ovf_table level_stage_7 level_stage_6 \
-  scrub vrf_counters ecc_log
-PNR_TARGETS += vrf_map cmd_queue ring_engine host_regs
-PNR_TARGETS += block_proof
+PNR_TARGETS ?= $(SYNTH_UNITS) block_proof
+PNR_EXTRA_TARGETS ?= block
 PNR_THREADS ?= 2
 
 # RUN LIMITS
@@ -77,7 +77,7 @@ $(call pnr_summary,$(1)): $(call pnr_netlist,$(1)) syn/pnr/$(1)/config.mk $(wild
 pnr-$(1): $(call pnr_summary,$(1))
 	python3 syn/pnr/table.py --work $(PNR_DIR) $(1)
 endef
-$(foreach target,$(PNR_TARGETS),$(eval $(call pnr_rule,$(target))))
+$(foreach target,$(sort $(PNR_TARGETS) $(PNR_EXTRA_TARGETS)),$(eval $(call pnr_rule,$(target))))
 
 .PHONY: pnr pnr-table
 .NOTPARALLEL: pnr
