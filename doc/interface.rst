@@ -1441,8 +1441,8 @@ copy, and a read returns both copies of its word.
   copy and ``GRANULE`` and ``SYNDROME`` 0. A word taken from its clean copy
   is not counted.
 
-The overflow table holds no check bits (it is built of flops), so its
-answer to a probe is always used as read.
+The overflow table holds no check bits, so its answer to a probe is
+always used as read.
 
 Faulted VRFs
 ~~~~~~~~~~~~
